@@ -1,0 +1,49 @@
+# raritan-d2d build: lint, test, elab and model run in continuous integration
+
+SHELL := /bin/bash
+TOP   := rd2d_top
+FLIST := rtl/rd2d.f
+BUILD := build
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test elab model clean
+
+all: lint test elab
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FLIST)
+	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
+
+lint-slang:
+	slang --top $(TOP) -f $(FLIST)
+	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
+
+test:
+	python3 dv/run_tests.py $(TESTS)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@command -v $(ELAB_TOOL) >/dev/null || { echo "synthesis tool not found"; exit 1; }
+	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
+
+# protocol models, outside continuous integration
+MODELS := $(wildcard model/*.m)
+
+model: $(MODELS:model/%.m=$(BUILD)/model/%.done)
+
+$(BUILD)/model/%.done: model/%.m
+	@mkdir -p $(BUILD)/model
+	rumur $< --output $(BUILD)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* | tee $(BUILD)/model/$*.log
+	grep -q "No error found" $(BUILD)/model/$*.log
+	touch $@
+
+clean:
+	rm -rf $(BUILD)

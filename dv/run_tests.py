@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/tests.txt and print one line per test and a total.
+
+A test listed in doc/known_issues.rst as ``name`` runs and is reported, but
+its failure does not fail the run.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+
+def known_issues():
+    path = ROOT / "doc" / "known_issues.rst"
+    if not path.exists():
+        return {}
+    issues = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"^\s*[-*]\s+``([\w.\-]+)``:\s*(.*)$", line)
+        if match:
+            issues[match.group(1)] = match.group(2)
+    return issues
+
+
+def parse_tests(selected):
+    tests = []
+    for number, line in enumerate((ROOT / "dv" / "tests.txt").read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 4 or not words[3].isdigit():
+            sys.exit(f"dv/tests.txt:{number}: expected 'name filelist top seed [args]'")
+        name, filelist, top, seed = words[:4]
+        if selected and not any(re.fullmatch(pattern, name) for pattern in selected):
+            continue
+        tests.append((name, filelist, top, int(seed), words[4:]))
+    return tests
+
+
+def build_dpi(outdir):
+    sources = sorted((ROOT / "dv" / "c").glob("*.c"))
+    library = outdir / "librd2d_dpi.so"
+    if not sources:
+        source = outdir / "empty.c"
+        source.write_text("void rd2d_dpi_unused(void) {}\n")
+        sources = [source]
+    cmd = ["cc", "-shared", "-fPIC", "-O2", f"-I{ROOT / 'sw'}", "-o", str(library)]
+    cmd += [str(s) for s in sources] + ["-lz"]
+    subprocess.run(cmd, check=True, cwd=ROOT)
+    return library
+
+
+def run_one(test, dpi, outdir, timeout):
+    name, filelist, top, seed, extra = test
+    plusargs, init = [], []
+    for word in extra:
+        if word.startswith("init="):
+            init = shlex.split(os.environ["SIM_RANDOM_INIT"].format(seed=seed, module=word[5:]))
+        else:
+            plusargs.append(word)
+    cmd = shlex.split(os.environ["SIM_RUN"].format(
+        filelist=filelist, top=top, seed=seed, dpi=dpi, plusargs=" ".join(plusargs)))
+    log = outdir / f"{name}.log"
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    text = log.read_text(errors="replace")
+    # a run that stopped on an error message but still exited 0 is a failure too
+    if code == 0 and re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", text, re.M):
+        code = "error in log"
+    return name, code, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*", help="regular expressions of test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--out", default="build/test")
+    args = parser.parse_args()
+
+    if shutil.which(os.environ.get("SIM_TOOL", "")) is None:
+        print("simulator not found")
+        print("0 passed, 1 failed")
+        return 1
+    outdir = ROOT / args.out
+    outdir.mkdir(parents=True, exist_ok=True)
+    dpi = build_dpi(outdir)
+    tests = parse_tests(args.tests)
+    issues = known_issues()
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout) for test in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            name, code, seconds, log = job.result()
+            if code == 0:
+                passed += 1
+                verdict = "PASS"
+            elif name in issues:
+                known += 1
+                verdict = "FAIL (known issue)"
+            else:
+                failed += 1
+                verdict = "FAIL"
+            print(f"{verdict:20} {name:40} {seconds:7.1f} s  {log.relative_to(ROOT)}"
+                  + ("" if code == 0 else f"  ({code})"), flush=True)
+
+    print(f"known issues: {known} listed tests failed, reported above and not counted below")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
