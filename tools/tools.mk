@@ -1,0 +1,12 @@
+# simulator, synthesis and equivalence commands; the rest of the build is tool-neutral
+
+SIM_BIN       ?= poppy
+SYNTH_BIN     ?= gatesyn
+
+# {filelist} {top} {seed} {dpi} {plusargs} are filled in per test by dv/run_tests.py
+export SIM_RUN         = $(SIM_BIN) sim -f {filelist} --top {top} --seed {seed} -sv_lib {dpi} {plusargs}
+export SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+export SIM_TOOL        = $(SIM_BIN)
+
+ELAB_RUN = $(SYNTH_BIN) lint --top rd2d_top --rules chip --no-latches -f rtl/rd2d.f
+ELAB_TOOL = $(SYNTH_BIN)
