@@ -320,21 +320,21 @@ package rd2d_pkg;
   } link_cfg_t;
 
   localparam link_cfg_t LINK_CFG_DEFAULT = '{
-    b_age: 8'd32,
-    step_timeout: 16'd2048,
-    attempts: 4'd3,
-    timer_retrain: 4'd4,
-    replay_timer: 16'd512,
-    hyst: 8'd8,
-    min_eye: EYE_W'(12),
-    settle: 8'd16,
-    dwell: 16'd512,
-    weight_stream: 8'd4,
-    weight_axi: 8'd4,
-    offset: OFFSET_W'(64),
-    lat_det: 1'b0,
-    force_x32: 1'b0,
-    rate: RATE_17G07
+      b_age: 8'd32,
+      step_timeout: 16'd2048,
+      attempts: 4'd3,
+      timer_retrain: 4'd4,
+      replay_timer: 16'd512,
+      hyst: 8'd8,
+      min_eye: EYE_W'(12),
+      settle: 8'd16,
+      dwell: 16'd512,
+      weight_stream: 8'd4,
+      weight_axi: 8'd4,
+      offset: OFFSET_W'(64),
+      lat_det: 1'b0,
+      force_x32: 1'b0,
+      rate: RATE_17G07
   };
 
   // link-domain counters, mirrored to the register file

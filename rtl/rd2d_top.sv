@@ -1,321 +1,321 @@
 module rd2d_top
   import rd2d_pkg::*;
 (
-  // clocks and resets
-  input  logic                                i_link_clk,
-  input  logic                                i_link_rst_n,
-  input  logic                                i_fab_clk,
-  input  logic                                i_fab_rst_n,
-  input  logic                                i_sb_clk,
-  input  logic                                i_sb_rst_n,
-  input  logic                                i_ref_pulse,
+    // clocks and resets
+    input logic i_link_clk,
+    input logic i_link_rst_n,
+    input logic i_fab_clk,
+    input logic i_fab_rst_n,
+    input logic i_sb_clk,
+    input logic i_sb_rst_n,
+    input logic i_ref_pulse,
 
-  // phy transmit
-  output logic [LANES-1:0][WORD_W-1:0]        o_phy_tx_data,
-  output logic [WORD_W-1:0]                   o_phy_tx_track,
+    // phy transmit
+    output logic [ LANES-1:0][WORD_W-1:0] o_phy_tx_data,
+    output logic [WORD_W-1:0]             o_phy_tx_track,
 
-  // phy receive
-  input  logic [LANES-1:0][WORD_W-1:0]        i_phy_rx_data,
-  input  logic [WORD_W-1:0]                   i_phy_rx_track,
-  input  logic [WORD_W-1:0]                   i_phy_rx_track_edge,
-  output logic [LANES-1:0][DCODE_W-1:0]       o_phy_rx_dcode,
-  output logic [CCODE_W-1:0]                  o_phy_rx_ccode,
+    // phy receive
+    input  logic [  LANES-1:0][ WORD_W-1:0] i_phy_rx_data,
+    input  logic [ WORD_W-1:0]              i_phy_rx_track,
+    input  logic [ WORD_W-1:0]              i_phy_rx_track_edge,
+    output logic [  LANES-1:0][DCODE_W-1:0] o_phy_rx_dcode,
+    output logic [CCODE_W-1:0]              o_phy_rx_ccode,
 
-  // phy control
-  output logic [1:0]                          o_phy_rate,
-  output logic                                o_phy_cal_req,
-  input  logic                                i_phy_cal_done,
-  input  logic                                i_phy_ready,
+    // phy control
+    output logic [1:0] o_phy_rate,
+    output logic       o_phy_cal_req,
+    input  logic       i_phy_cal_done,
+    input  logic       i_phy_ready,
 
-  // sideband serial
-  output logic                                o_sb_tx_clk,
-  output logic                                o_sb_tx_data,
-  input  logic                                i_sb_rx_clk,
-  input  logic                                i_sb_rx_data,
+    // sideband serial
+    output logic o_sb_tx_clk,
+    output logic o_sb_tx_data,
+    input  logic i_sb_rx_clk,
+    input  logic i_sb_rx_data,
 
-  // apb4
-  input  logic                                i_apb_psel,
-  input  logic                                i_apb_penable,
-  input  logic                                i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]               i_apb_paddr,
-  input  logic [31:0]                         i_apb_pwdata,
-  input  logic [3:0]                          i_apb_pstrb,
-  input  logic [2:0]                          i_apb_pprot,
-  output logic [31:0]                         o_apb_prdata,
-  output logic                                o_apb_pready,
-  output logic                                o_apb_pslverr,
-  output logic                                o_irq,
+    // apb4
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [          31:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [          31:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+    output logic                  o_irq,
 
-  // axi4 subordinate port, write address
-  input  logic                                i_s_axi_awvalid,
-  output logic                                o_s_axi_awready,
-  input  logic [ID_W-1:0]                     i_s_axi_awid,
-  input  logic [ADDR_W-1:0]                   i_s_axi_awaddr,
-  input  logic [LEN_W-1:0]                    i_s_axi_awlen,
-  input  logic [2:0]                          i_s_axi_awsize,
-  input  logic [1:0]                          i_s_axi_awburst,
-  input  logic                                i_s_axi_awlock,
-  input  logic [3:0]                          i_s_axi_awcache,
-  input  logic [2:0]                          i_s_axi_awprot,
-  input  logic [3:0]                          i_s_axi_awqos,
-  input  logic [3:0]                          i_s_axi_awregion,
+    // axi4 subordinate port, write address
+    input  logic              i_s_axi_awvalid,
+    output logic              o_s_axi_awready,
+    input  logic [  ID_W-1:0] i_s_axi_awid,
+    input  logic [ADDR_W-1:0] i_s_axi_awaddr,
+    input  logic [ LEN_W-1:0] i_s_axi_awlen,
+    input  logic [       2:0] i_s_axi_awsize,
+    input  logic [       1:0] i_s_axi_awburst,
+    input  logic              i_s_axi_awlock,
+    input  logic [       3:0] i_s_axi_awcache,
+    input  logic [       2:0] i_s_axi_awprot,
+    input  logic [       3:0] i_s_axi_awqos,
+    input  logic [       3:0] i_s_axi_awregion,
 
-  // axi4 subordinate port, write data
-  input  logic                                i_s_axi_wvalid,
-  output logic                                o_s_axi_wready,
-  input  logic [DATA_W-1:0]                   i_s_axi_wdata,
-  input  logic [STRB_W-1:0]                   i_s_axi_wstrb,
-  input  logic                                i_s_axi_wlast,
+    // axi4 subordinate port, write data
+    input  logic              i_s_axi_wvalid,
+    output logic              o_s_axi_wready,
+    input  logic [DATA_W-1:0] i_s_axi_wdata,
+    input  logic [STRB_W-1:0] i_s_axi_wstrb,
+    input  logic              i_s_axi_wlast,
 
-  // axi4 subordinate port, write response
-  output logic                                o_s_axi_bvalid,
-  input  logic                                i_s_axi_bready,
-  output logic [ID_W-1:0]                     o_s_axi_bid,
-  output logic [1:0]                          o_s_axi_bresp,
+    // axi4 subordinate port, write response
+    output logic            o_s_axi_bvalid,
+    input  logic            i_s_axi_bready,
+    output logic [ID_W-1:0] o_s_axi_bid,
+    output logic [     1:0] o_s_axi_bresp,
 
-  // axi4 subordinate port, read address
-  input  logic                                i_s_axi_arvalid,
-  output logic                                o_s_axi_arready,
-  input  logic [ID_W-1:0]                     i_s_axi_arid,
-  input  logic [ADDR_W-1:0]                   i_s_axi_araddr,
-  input  logic [LEN_W-1:0]                    i_s_axi_arlen,
-  input  logic [2:0]                          i_s_axi_arsize,
-  input  logic [1:0]                          i_s_axi_arburst,
-  input  logic                                i_s_axi_arlock,
-  input  logic [3:0]                          i_s_axi_arcache,
-  input  logic [2:0]                          i_s_axi_arprot,
-  input  logic [3:0]                          i_s_axi_arqos,
-  input  logic [3:0]                          i_s_axi_arregion,
+    // axi4 subordinate port, read address
+    input  logic              i_s_axi_arvalid,
+    output logic              o_s_axi_arready,
+    input  logic [  ID_W-1:0] i_s_axi_arid,
+    input  logic [ADDR_W-1:0] i_s_axi_araddr,
+    input  logic [ LEN_W-1:0] i_s_axi_arlen,
+    input  logic [       2:0] i_s_axi_arsize,
+    input  logic [       1:0] i_s_axi_arburst,
+    input  logic              i_s_axi_arlock,
+    input  logic [       3:0] i_s_axi_arcache,
+    input  logic [       2:0] i_s_axi_arprot,
+    input  logic [       3:0] i_s_axi_arqos,
+    input  logic [       3:0] i_s_axi_arregion,
 
-  // axi4 subordinate port, read data
-  output logic                                o_s_axi_rvalid,
-  input  logic                                i_s_axi_rready,
-  output logic [ID_W-1:0]                     o_s_axi_rid,
-  output logic [DATA_W-1:0]                   o_s_axi_rdata,
-  output logic [1:0]                          o_s_axi_rresp,
-  output logic                                o_s_axi_rlast,
+    // axi4 subordinate port, read data
+    output logic              o_s_axi_rvalid,
+    input  logic              i_s_axi_rready,
+    output logic [  ID_W-1:0] o_s_axi_rid,
+    output logic [DATA_W-1:0] o_s_axi_rdata,
+    output logic [       1:0] o_s_axi_rresp,
+    output logic              o_s_axi_rlast,
 
-  // axi4 manager port, write address
-  output logic                                o_m_axi_awvalid,
-  input  logic                                i_m_axi_awready,
-  output logic [ID_W-1:0]                     o_m_axi_awid,
-  output logic [ADDR_W-1:0]                   o_m_axi_awaddr,
-  output logic [LEN_W-1:0]                    o_m_axi_awlen,
-  output logic [2:0]                          o_m_axi_awsize,
-  output logic [1:0]                          o_m_axi_awburst,
-  output logic                                o_m_axi_awlock,
-  output logic [3:0]                          o_m_axi_awcache,
-  output logic [2:0]                          o_m_axi_awprot,
-  output logic [3:0]                          o_m_axi_awqos,
-  output logic [3:0]                          o_m_axi_awregion,
+    // axi4 manager port, write address
+    output logic              o_m_axi_awvalid,
+    input  logic              i_m_axi_awready,
+    output logic [  ID_W-1:0] o_m_axi_awid,
+    output logic [ADDR_W-1:0] o_m_axi_awaddr,
+    output logic [ LEN_W-1:0] o_m_axi_awlen,
+    output logic [       2:0] o_m_axi_awsize,
+    output logic [       1:0] o_m_axi_awburst,
+    output logic              o_m_axi_awlock,
+    output logic [       3:0] o_m_axi_awcache,
+    output logic [       2:0] o_m_axi_awprot,
+    output logic [       3:0] o_m_axi_awqos,
+    output logic [       3:0] o_m_axi_awregion,
 
-  // axi4 manager port, write data
-  output logic                                o_m_axi_wvalid,
-  input  logic                                i_m_axi_wready,
-  output logic [DATA_W-1:0]                   o_m_axi_wdata,
-  output logic [STRB_W-1:0]                   o_m_axi_wstrb,
-  output logic                                o_m_axi_wlast,
+    // axi4 manager port, write data
+    output logic              o_m_axi_wvalid,
+    input  logic              i_m_axi_wready,
+    output logic [DATA_W-1:0] o_m_axi_wdata,
+    output logic [STRB_W-1:0] o_m_axi_wstrb,
+    output logic              o_m_axi_wlast,
 
-  // axi4 manager port, write response
-  input  logic                                i_m_axi_bvalid,
-  output logic                                o_m_axi_bready,
-  input  logic [ID_W-1:0]                     i_m_axi_bid,
-  input  logic [1:0]                          i_m_axi_bresp,
+    // axi4 manager port, write response
+    input  logic            i_m_axi_bvalid,
+    output logic            o_m_axi_bready,
+    input  logic [ID_W-1:0] i_m_axi_bid,
+    input  logic [     1:0] i_m_axi_bresp,
 
-  // axi4 manager port, read address
-  output logic                                o_m_axi_arvalid,
-  input  logic                                i_m_axi_arready,
-  output logic [ID_W-1:0]                     o_m_axi_arid,
-  output logic [ADDR_W-1:0]                   o_m_axi_araddr,
-  output logic [LEN_W-1:0]                    o_m_axi_arlen,
-  output logic [2:0]                          o_m_axi_arsize,
-  output logic [1:0]                          o_m_axi_arburst,
-  output logic                                o_m_axi_arlock,
-  output logic [3:0]                          o_m_axi_arcache,
-  output logic [2:0]                          o_m_axi_arprot,
-  output logic [3:0]                          o_m_axi_arqos,
-  output logic [3:0]                          o_m_axi_arregion,
+    // axi4 manager port, read address
+    output logic              o_m_axi_arvalid,
+    input  logic              i_m_axi_arready,
+    output logic [  ID_W-1:0] o_m_axi_arid,
+    output logic [ADDR_W-1:0] o_m_axi_araddr,
+    output logic [ LEN_W-1:0] o_m_axi_arlen,
+    output logic [       2:0] o_m_axi_arsize,
+    output logic [       1:0] o_m_axi_arburst,
+    output logic              o_m_axi_arlock,
+    output logic [       3:0] o_m_axi_arcache,
+    output logic [       2:0] o_m_axi_arprot,
+    output logic [       3:0] o_m_axi_arqos,
+    output logic [       3:0] o_m_axi_arregion,
 
-  // axi4 manager port, read data
-  input  logic                                i_m_axi_rvalid,
-  output logic                                o_m_axi_rready,
-  input  logic [ID_W-1:0]                     i_m_axi_rid,
-  input  logic [DATA_W-1:0]                   i_m_axi_rdata,
-  input  logic [1:0]                          i_m_axi_rresp,
-  input  logic                                i_m_axi_rlast,
+    // axi4 manager port, read data
+    input  logic              i_m_axi_rvalid,
+    output logic              o_m_axi_rready,
+    input  logic [  ID_W-1:0] i_m_axi_rid,
+    input  logic [DATA_W-1:0] i_m_axi_rdata,
+    input  logic [       1:0] i_m_axi_rresp,
+    input  logic              i_m_axi_rlast,
 
-  // axi4-stream input
-  input  logic                                i_s_axis_tvalid,
-  output logic                                o_s_axis_tready,
-  input  logic [DATA_W-1:0]                   i_s_axis_tdata,
-  input  logic                                i_s_axis_tlast,
-  input  logic [TDEST_W-1:0]                  i_s_axis_tdest,
-  input  logic [TUSER_W-1:0]                  i_s_axis_tuser,
+    // axi4-stream input
+    input  logic               i_s_axis_tvalid,
+    output logic               o_s_axis_tready,
+    input  logic [ DATA_W-1:0] i_s_axis_tdata,
+    input  logic               i_s_axis_tlast,
+    input  logic [TDEST_W-1:0] i_s_axis_tdest,
+    input  logic [TUSER_W-1:0] i_s_axis_tuser,
 
-  // axi4-stream output
-  output logic                                o_m_axis_tvalid,
-  input  logic                                i_m_axis_tready,
-  output logic [DATA_W-1:0]                   o_m_axis_tdata,
-  output logic                                o_m_axis_tlast,
-  output logic [TDEST_W-1:0]                  o_m_axis_tdest,
-  output logic [TUSER_W-1:0]                  o_m_axis_tuser
+    // axi4-stream output
+    output logic               o_m_axis_tvalid,
+    input  logic               i_m_axis_tready,
+    output logic [ DATA_W-1:0] o_m_axis_tdata,
+    output logic               o_m_axis_tlast,
+    output logic [TDEST_W-1:0] o_m_axis_tdest,
+    output logic [TUSER_W-1:0] o_m_axis_tuser
 );
 
   // link-domain control
-  link_cfg_t                                  cfg_pending;
-  link_cfg_t                                  cfg;
-  logic                                       sw_retrain;
-  logic [MF_W-1:0]                            mf_cnt;
-  ll_ctrl_t                                   ll_ctrl;
-  logic                                       rx_enable;
+  link_cfg_t                                      cfg_pending;
+  link_cfg_t                                      cfg;
+  logic                                           sw_retrain;
+  logic         [        MF_W-1:0]                mf_cnt;
+  ll_ctrl_t                                       ll_ctrl;
+  logic                                           rx_enable;
 
   // sequencer status
-  train_state_e                               train_state;
-  logic                                       link_active;
-  logic                                       link_failed;
-  rate_e                                      link_rate;
-  logic                                       ev_retrain;
-  logic [31:0]                                linkup_cycles;
+  train_state_e                                   train_state;
+  logic                                           link_active;
+  logic                                           link_failed;
+  rate_e                                          link_rate;
+  logic                                           ev_retrain;
+  logic         [            31:0]                linkup_cycles;
 
   // sideband mailbox, link side
-  logic                                       sbm_tx_valid;
-  sb_msg_t                                    sbm_tx;
-  logic                                       sbm_tx_ready;
-  logic                                       sbm_rx_valid;
-  sb_msg_t                                    sbm_rx;
-  logic                                       sbm_rx_ready;
-  logic                                       sb_link_up;
-  logic                                       sb_partner_new;
+  logic                                           sbm_tx_valid;
+  sb_msg_t                                        sbm_tx;
+  logic                                           sbm_tx_ready;
+  logic                                           sbm_rx_valid;
+  sb_msg_t                                        sbm_rx;
+  logic                                           sbm_rx_ready;
+  logic                                           sb_link_up;
+  logic                                           sb_partner_new;
 
   // sideband domain
-  logic [15:0]                                sb_timeout;
-  logic [31:0]                                cnt_sb_retx;
-  logic                                       sb_up;
-  logic                                       rra_valid;
-  rra_req_t                                   rra_req;
-  logic                                       rra_ready;
-  logic                                       rra_rsp_valid;
-  rra_rsp_t                                   rra_rsp;
-  logic                                       rri_valid;
-  rra_req_t                                   rri_req;
-  logic                                       rri_rsp_valid;
-  logic [31:0]                                rri_rdata;
+  logic         [            15:0]                sb_timeout;
+  logic         [            31:0]                cnt_sb_retx;
+  logic                                           sb_up;
+  logic                                           rra_valid;
+  rra_req_t                                       rra_req;
+  logic                                           rra_ready;
+  logic                                           rra_rsp_valid;
+  rra_rsp_t                                       rra_rsp;
+  logic                                           rri_valid;
+  rra_req_t                                       rri_req;
+  logic                                           rri_rsp_valid;
+  logic         [            31:0]                rri_rdata;
 
   // training units
-  logic                                       cal_start;
-  logic                                       cal_done;
-  logic                                       cal_fail;
-  logic                                       track_enable;
-  logic                                       drift_step;
-  logic                                       drift_dir;
-  logic                                       eye_start;
-  logic                                       eye_done;
-  logic [LANES-1:0]                           eye_fail;
-  logic [LANES-1:0][EYE_W-1:0]                eye_window;
-  logic                                       dsk_start;
-  logic                                       dsk_done;
-  logic [LANES-1:0]                           dsk_fail;
-  logic                                       dsk_headroom_low;
-  logic [LANES-1:0][WORD_W-1:0]               dsk_word;
-  logic [SLIP_W-1:0]                          dsk_phase;
+  logic                                           cal_start;
+  logic                                           cal_done;
+  logic                                           cal_fail;
+  logic                                           track_enable;
+  logic                                           drift_step;
+  logic                                           drift_dir;
+  logic                                           eye_start;
+  logic                                           eye_done;
+  logic         [       LANES-1:0]                eye_fail;
+  logic         [       LANES-1:0][    EYE_W-1:0] eye_window;
+  logic                                           dsk_start;
+  logic                                           dsk_done;
+  logic         [       LANES-1:0]                dsk_fail;
+  logic                                           dsk_headroom_low;
+  logic         [       LANES-1:0][   WORD_W-1:0] dsk_word;
+  logic         [      SLIP_W-1:0]                dsk_phase;
 
   // lane map
-  tx_mode_e                                   tx_mode;
-  lane_map_t                                  tx_map;
-  lane_map_t                                  rx_map;
-  logic                                       flit_en;
-  flit_t                                      tx_flit;
-  logic                                       rx_flit_valid;
-  flit_t                                      rx_flit;
+  tx_mode_e                                       tx_mode;
+  lane_map_t                                      tx_map;
+  lane_map_t                                      rx_map;
+  logic                                           flit_en;
+  flit_t                                          tx_flit;
+  logic                                           rx_flit_valid;
+  flit_t                                          rx_flit;
 
   // credits and markers
-  credit_vec_t                                credit_init;
-  logic                                       credit_load;
-  logic                                       credit_ret_valid;
-  chan_e                                      credit_ret_ch;
-  logic [CNT_CREDIT_W-1:0]                    credit_ret_count;
-  logic                                       marker_req;
-  logic                                       marker_sent;
-  logic                                       marker_seen;
-  logic [MF_W-1:0]                            marker_latency;
-  logic                                       offset_small;
+  credit_vec_t                                    credit_init;
+  logic                                           credit_load;
+  logic                                           credit_ret_valid;
+  chan_e                                          credit_ret_ch;
+  logic         [CNT_CREDIT_W-1:0]                credit_ret_count;
+  logic                                           marker_req;
+  logic                                           marker_sent;
+  logic                                           marker_seen;
+  logic         [        MF_W-1:0]                marker_latency;
+  logic                                           offset_small;
 
   // packer to replay buffer to header merge
-  logic                                       pack_valid;
-  logic [SLOTS-1:0][TAG_W-1:0]                pack_tags;
-  flit_body_t                                 pack_slots;
-  logic                                       pack_ready;
-  flit_kind_e                                 body_kind;
-  logic [SEQ_W-1:0]                           body_seq;
-  logic [SLOTS-1:0][TAG_W-1:0]                body_tags;
-  flit_body_t                                 body_slots;
-  logic [SEQ_W-1:0]                           hdr_ack;
-  logic                                       hdr_nak;
+  logic                                           pack_valid;
+  logic         [       SLOTS-1:0][    TAG_W-1:0] pack_tags;
+  flit_body_t                                     pack_slots;
+  logic                                           pack_ready;
+  flit_kind_e                                     body_kind;
+  logic         [       SEQ_W-1:0]                body_seq;
+  logic         [       SLOTS-1:0][    TAG_W-1:0] body_tags;
+  flit_body_t                                     body_slots;
+  logic         [       SEQ_W-1:0]                hdr_ack;
+  logic                                           hdr_nak;
 
   // receive check
-  logic                                       chk_valid;
-  logic                                       chk_crc_ok;
-  flit_kind_e                                 chk_kind;
-  logic [SEQ_W-1:0]                           chk_seq;
-  logic [SEQ_W-1:0]                           chk_ack;
-  logic                                       chk_nak;
-  logic                                       chk_drop;
-  logic                                       chk_accept;
-  logic [SEQ_W-1:0]                           exp_seq;
-  logic                                       retry_retrain_req;
-  logic                                       retry_empty;
+  logic                                           chk_valid;
+  logic                                           chk_crc_ok;
+  flit_kind_e                                     chk_kind;
+  logic         [       SEQ_W-1:0]                chk_seq;
+  logic         [       SEQ_W-1:0]                chk_ack;
+  logic                                           chk_nak;
+  logic                                           chk_drop;
+  logic                                           chk_accept;
+  logic         [       SEQ_W-1:0]                exp_seq;
+  logic                                           retry_retrain_req;
+  logic                                           retry_empty;
 
   // link-layer events
-  logic                                       ev_crc;
-  logic                                       ev_replay;
-  logic                                       ev_timer;
-  logic                                       ev_late;
-  logic [31:0]                                cnt_stream_drop;
+  logic                                           ev_crc;
+  logic                                           ev_replay;
+  logic                                           ev_timer;
+  logic                                           ev_late;
+  logic         [            31:0]                cnt_stream_drop;
 
   // send queues
-  logic [MSG_PER_FLIT-1:0]                    txq_aw_valid;
-  ax_req_t [MSG_PER_FLIT-1:0]                 txq_aw;
-  logic [1:0]                                 txq_aw_pop;
-  logic [MSG_PER_FLIT-1:0]                    txq_w_valid;
-  w_beat_t [MSG_PER_FLIT-1:0]                 txq_w;
-  logic [1:0]                                 txq_w_pop;
-  logic [MSG_PER_FLIT-1:0]                    txq_b_valid;
-  b_rsp_t [MSG_PER_FLIT-1:0]                  txq_b;
-  logic [1:0]                                 txq_b_pop;
-  logic [MSG_PER_FLIT-1:0]                    txq_ar_valid;
-  ax_req_t [MSG_PER_FLIT-1:0]                 txq_ar;
-  logic [1:0]                                 txq_ar_pop;
-  logic [MSG_PER_FLIT-1:0]                    txq_r_valid;
-  r_beat_t [MSG_PER_FLIT-1:0]                 txq_r;
-  logic [1:0]                                 txq_r_pop;
-  logic [MSG_PER_FLIT-1:0]                    txq_s_valid;
-  s_beat_t [MSG_PER_FLIT-1:0]                 txq_s;
-  logic [1:0]                                 txq_s_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_aw_valid;
+  ax_req_t      [MSG_PER_FLIT-1:0]                txq_aw;
+  logic         [             1:0]                txq_aw_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_w_valid;
+  w_beat_t      [MSG_PER_FLIT-1:0]                txq_w;
+  logic         [             1:0]                txq_w_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_b_valid;
+  b_rsp_t       [MSG_PER_FLIT-1:0]                txq_b;
+  logic         [             1:0]                txq_b_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_ar_valid;
+  ax_req_t      [MSG_PER_FLIT-1:0]                txq_ar;
+  logic         [             1:0]                txq_ar_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_r_valid;
+  r_beat_t      [MSG_PER_FLIT-1:0]                txq_r;
+  logic         [             1:0]                txq_r_pop;
+  logic         [MSG_PER_FLIT-1:0]                txq_s_valid;
+  s_beat_t      [MSG_PER_FLIT-1:0]                txq_s;
+  logic         [             1:0]                txq_s_pop;
 
   // receive buffer writes
-  logic [MSG_PER_FLIT-1:0]                    rxb_aw_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]     rxb_aw_addr;
-  ax_req_t [MSG_PER_FLIT-1:0]                 rxb_aw_data;
-  logic [MSG_PER_FLIT-1:0]                    rxb_w_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]     rxb_w_addr;
-  w_beat_t [MSG_PER_FLIT-1:0]                 rxb_w_data;
-  logic [B_PER_SLOT-1:0]                      rxb_b_we;
-  logic [B_PER_SLOT-1:0][RXB_PTR_W-2:0]       rxb_b_addr;
-  b_rsp_t [B_PER_SLOT-1:0]                    rxb_b_data;
-  logic [MSG_PER_FLIT-1:0]                    rxb_ar_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]     rxb_ar_addr;
-  ax_req_t [MSG_PER_FLIT-1:0]                 rxb_ar_data;
-  logic [MSG_PER_FLIT-1:0]                    rxb_r_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]     rxb_r_addr;
-  r_beat_t [MSG_PER_FLIT-1:0]                 rxb_r_data;
-  logic [MSG_PER_FLIT-1:0]                    rxb_s_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]     rxb_s_addr;
-  s_beat_t [MSG_PER_FLIT-1:0]                 rxb_s_data;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0]           rxb_commit;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0]           rxb_rdptr;
+  logic         [MSG_PER_FLIT-1:0]                rxb_aw_we;
+  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_aw_addr;
+  ax_req_t      [MSG_PER_FLIT-1:0]                rxb_aw_data;
+  logic         [MSG_PER_FLIT-1:0]                rxb_w_we;
+  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_w_addr;
+  w_beat_t      [MSG_PER_FLIT-1:0]                rxb_w_data;
+  logic         [  B_PER_SLOT-1:0]                rxb_b_we;
+  logic         [  B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
+  b_rsp_t       [  B_PER_SLOT-1:0]                rxb_b_data;
+  logic         [MSG_PER_FLIT-1:0]                rxb_ar_we;
+  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_ar_addr;
+  ax_req_t      [MSG_PER_FLIT-1:0]                rxb_ar_data;
+  logic         [MSG_PER_FLIT-1:0]                rxb_r_we;
+  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_r_addr;
+  r_beat_t      [MSG_PER_FLIT-1:0]                rxb_r_data;
+  logic         [MSG_PER_FLIT-1:0]                rxb_s_we;
+  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_s_addr;
+  s_beat_t      [MSG_PER_FLIT-1:0]                rxb_s_data;
+  logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
+  logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
 
   // lane status for the register file
-  lane_stat_t [LANES-1:0]                     lane_stat;
+  lane_stat_t   [       LANES-1:0]                lane_stat;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -327,464 +327,464 @@ module rd2d_top
   end
 
   rd2d_regs u_regs (
-    .i_sb_clk          (i_sb_clk),
-    .i_sb_rst_n        (i_sb_rst_n),
-    .i_link_clk        (i_link_clk),
-    .i_link_rst_n      (i_link_rst_n),
-    .i_apb_psel        (i_apb_psel),
-    .i_apb_penable     (i_apb_penable),
-    .i_apb_pwrite      (i_apb_pwrite),
-    .i_apb_paddr       (i_apb_paddr),
-    .i_apb_pwdata      (i_apb_pwdata),
-    .i_apb_pstrb       (i_apb_pstrb),
-    .i_apb_pprot       (i_apb_pprot),
-    .o_apb_prdata      (o_apb_prdata),
-    .o_apb_pready      (o_apb_pready),
-    .o_apb_pslverr     (o_apb_pslverr),
-    .o_irq             (o_irq),
-    .o_sb_timeout      (sb_timeout),
-    .i_sb_up           (sb_up),
-    .i_cnt_sb_retx     (cnt_sb_retx),
-    .o_rra_valid       (rra_valid),
-    .o_rra_req         (rra_req),
-    .i_rra_ready       (rra_ready),
-    .i_rra_rsp_valid   (rra_rsp_valid),
-    .i_rra_rsp         (rra_rsp),
-    .i_rri_valid       (rri_valid),
-    .i_rri_req         (rri_req),
-    .o_rri_rsp_valid   (rri_rsp_valid),
-    .o_rri_rdata       (rri_rdata),
-    .o_cfg_pending     (cfg_pending),
-    .o_sw_retrain      (sw_retrain),
-    .i_state           (train_state),
-    .i_active          (link_active),
-    .i_failed          (link_failed),
-    .i_rate            (link_rate),
-    .i_tx_map          (tx_map),
-    .i_rx_map          (rx_map),
-    .i_latency         (marker_latency),
-    .i_offset_small    (offset_small),
-    .i_lane_stat       (lane_stat),
-    .i_ev_crc          (ev_crc),
-    .i_ev_replay       (ev_replay),
-    .i_ev_timer        (ev_timer),
-    .i_ev_late         (ev_late),
-    .i_ev_retrain      (ev_retrain),
-    .i_linkup_cycles   (linkup_cycles),
-    .i_cnt_stream_drop (cnt_stream_drop)
+      .i_sb_clk         (i_sb_clk),
+      .i_sb_rst_n       (i_sb_rst_n),
+      .i_link_clk       (i_link_clk),
+      .i_link_rst_n     (i_link_rst_n),
+      .i_apb_psel       (i_apb_psel),
+      .i_apb_penable    (i_apb_penable),
+      .i_apb_pwrite     (i_apb_pwrite),
+      .i_apb_paddr      (i_apb_paddr),
+      .i_apb_pwdata     (i_apb_pwdata),
+      .i_apb_pstrb      (i_apb_pstrb),
+      .i_apb_pprot      (i_apb_pprot),
+      .o_apb_prdata     (o_apb_prdata),
+      .o_apb_pready     (o_apb_pready),
+      .o_apb_pslverr    (o_apb_pslverr),
+      .o_irq            (o_irq),
+      .o_sb_timeout     (sb_timeout),
+      .i_sb_up          (sb_up),
+      .i_cnt_sb_retx    (cnt_sb_retx),
+      .o_rra_valid      (rra_valid),
+      .o_rra_req        (rra_req),
+      .i_rra_ready      (rra_ready),
+      .i_rra_rsp_valid  (rra_rsp_valid),
+      .i_rra_rsp        (rra_rsp),
+      .i_rri_valid      (rri_valid),
+      .i_rri_req        (rri_req),
+      .o_rri_rsp_valid  (rri_rsp_valid),
+      .o_rri_rdata      (rri_rdata),
+      .o_cfg_pending    (cfg_pending),
+      .o_sw_retrain     (sw_retrain),
+      .i_state          (train_state),
+      .i_active         (link_active),
+      .i_failed         (link_failed),
+      .i_rate           (link_rate),
+      .i_tx_map         (tx_map),
+      .i_rx_map         (rx_map),
+      .i_latency        (marker_latency),
+      .i_offset_small   (offset_small),
+      .i_lane_stat      (lane_stat),
+      .i_ev_crc         (ev_crc),
+      .i_ev_replay      (ev_replay),
+      .i_ev_timer       (ev_timer),
+      .i_ev_late        (ev_late),
+      .i_ev_retrain     (ev_retrain),
+      .i_linkup_cycles  (linkup_cycles),
+      .i_cnt_stream_drop(cnt_stream_drop)
   );
 
   rd2d_sideband u_sideband (
-    .i_sb_clk        (i_sb_clk),
-    .i_sb_rst_n      (i_sb_rst_n),
-    .i_link_clk      (i_link_clk),
-    .i_link_rst_n    (i_link_rst_n),
-    .o_sb_tx_clk     (o_sb_tx_clk),
-    .o_sb_tx_data    (o_sb_tx_data),
-    .i_sb_rx_clk     (i_sb_rx_clk),
-    .i_sb_rx_data    (i_sb_rx_data),
-    .i_timeout       (sb_timeout),
-    .o_sb_up         (sb_up),
-    .o_cnt_retx      (cnt_sb_retx),
-    .i_rra_valid     (rra_valid),
-    .i_rra_req       (rra_req),
-    .o_rra_ready     (rra_ready),
-    .o_rra_rsp_valid (rra_rsp_valid),
-    .o_rra_rsp       (rra_rsp),
-    .o_rri_valid     (rri_valid),
-    .o_rri_req       (rri_req),
-    .i_rri_rsp_valid (rri_rsp_valid),
-    .i_rri_rdata     (rri_rdata),
-    .i_msg_valid     (sbm_tx_valid),
-    .i_msg           (sbm_tx),
-    .o_msg_ready     (sbm_tx_ready),
-    .o_msg_valid     (sbm_rx_valid),
-    .o_msg           (sbm_rx),
-    .i_msg_ready     (sbm_rx_ready),
-    .o_link_up       (sb_link_up),
-    .o_partner_new   (sb_partner_new)
+      .i_sb_clk       (i_sb_clk),
+      .i_sb_rst_n     (i_sb_rst_n),
+      .i_link_clk     (i_link_clk),
+      .i_link_rst_n   (i_link_rst_n),
+      .o_sb_tx_clk    (o_sb_tx_clk),
+      .o_sb_tx_data   (o_sb_tx_data),
+      .i_sb_rx_clk    (i_sb_rx_clk),
+      .i_sb_rx_data   (i_sb_rx_data),
+      .i_timeout      (sb_timeout),
+      .o_sb_up        (sb_up),
+      .o_cnt_retx     (cnt_sb_retx),
+      .i_rra_valid    (rra_valid),
+      .i_rra_req      (rra_req),
+      .o_rra_ready    (rra_ready),
+      .o_rra_rsp_valid(rra_rsp_valid),
+      .o_rra_rsp      (rra_rsp),
+      .o_rri_valid    (rri_valid),
+      .o_rri_req      (rri_req),
+      .i_rri_rsp_valid(rri_rsp_valid),
+      .i_rri_rdata    (rri_rdata),
+      .i_msg_valid    (sbm_tx_valid),
+      .i_msg          (sbm_tx),
+      .o_msg_ready    (sbm_tx_ready),
+      .o_msg_valid    (sbm_rx_valid),
+      .o_msg          (sbm_rx),
+      .i_msg_ready    (sbm_rx_ready),
+      .o_link_up      (sb_link_up),
+      .o_partner_new  (sb_partner_new)
   );
 
   rd2d_train_seq u_train_seq (
-    .i_clk              (i_link_clk),
-    .i_rst_n            (i_link_rst_n),
-    .i_ref_pulse        (i_ref_pulse),
-    .i_cfg_pending      (cfg_pending),
-    .i_sw_retrain       (sw_retrain),
-    .o_cfg              (cfg),
-    .o_mf_cnt           (mf_cnt),
-    .o_sb_msg_valid     (sbm_tx_valid),
-    .o_sb_msg           (sbm_tx),
-    .i_sb_msg_ready     (sbm_tx_ready),
-    .i_sb_msg_valid     (sbm_rx_valid),
-    .i_sb_msg           (sbm_rx),
-    .o_sb_msg_ready     (sbm_rx_ready),
-    .i_sb_up            (sb_link_up),
-    .i_sb_partner_new   (sb_partner_new),
-    .o_phy_rate         (o_phy_rate),
-    .o_phy_cal_req      (o_phy_cal_req),
-    .i_phy_cal_done     (i_phy_cal_done),
-    .i_phy_ready        (i_phy_ready),
-    .o_cal_start        (cal_start),
-    .i_cal_done         (cal_done),
-    .i_cal_fail         (cal_fail),
-    .o_track_enable     (track_enable),
-    .o_eye_start        (eye_start),
-    .i_eye_done         (eye_done),
-    .i_eye_fail         (eye_fail),
-    .o_dsk_start        (dsk_start),
-    .i_dsk_done         (dsk_done),
-    .i_dsk_fail         (dsk_fail),
-    .i_dsk_headroom_low (dsk_headroom_low),
-    .o_tx_mode          (tx_mode),
-    .o_tx_map           (tx_map),
-    .o_rx_map           (rx_map),
-    .o_ll_ctrl          (ll_ctrl),
-    .o_rx_enable        (rx_enable),
-    .o_credit_init      (credit_init),
-    .o_credit_load      (credit_load),
-    .o_marker_req       (marker_req),
-    .i_marker_sent      (marker_sent),
-    .i_marker_seen      (marker_seen),
-    .i_marker_latency   (marker_latency),
-    .i_retry_retrain    (retry_retrain_req),
-    .i_retry_empty      (retry_empty),
-    .o_state            (train_state),
-    .o_active           (link_active),
-    .o_failed           (link_failed),
-    .o_rate             (link_rate),
-    .o_ev_retrain       (ev_retrain),
-    .o_linkup_cycles    (linkup_cycles)
+      .i_clk             (i_link_clk),
+      .i_rst_n           (i_link_rst_n),
+      .i_ref_pulse       (i_ref_pulse),
+      .i_cfg_pending     (cfg_pending),
+      .i_sw_retrain      (sw_retrain),
+      .o_cfg             (cfg),
+      .o_mf_cnt          (mf_cnt),
+      .o_sb_msg_valid    (sbm_tx_valid),
+      .o_sb_msg          (sbm_tx),
+      .i_sb_msg_ready    (sbm_tx_ready),
+      .i_sb_msg_valid    (sbm_rx_valid),
+      .i_sb_msg          (sbm_rx),
+      .o_sb_msg_ready    (sbm_rx_ready),
+      .i_sb_up           (sb_link_up),
+      .i_sb_partner_new  (sb_partner_new),
+      .o_phy_rate        (o_phy_rate),
+      .o_phy_cal_req     (o_phy_cal_req),
+      .i_phy_cal_done    (i_phy_cal_done),
+      .i_phy_ready       (i_phy_ready),
+      .o_cal_start       (cal_start),
+      .i_cal_done        (cal_done),
+      .i_cal_fail        (cal_fail),
+      .o_track_enable    (track_enable),
+      .o_eye_start       (eye_start),
+      .i_eye_done        (eye_done),
+      .i_eye_fail        (eye_fail),
+      .o_dsk_start       (dsk_start),
+      .i_dsk_done        (dsk_done),
+      .i_dsk_fail        (dsk_fail),
+      .i_dsk_headroom_low(dsk_headroom_low),
+      .o_tx_mode         (tx_mode),
+      .o_tx_map          (tx_map),
+      .o_rx_map          (rx_map),
+      .o_ll_ctrl         (ll_ctrl),
+      .o_rx_enable       (rx_enable),
+      .o_credit_init     (credit_init),
+      .o_credit_load     (credit_load),
+      .o_marker_req      (marker_req),
+      .i_marker_sent     (marker_sent),
+      .i_marker_seen     (marker_seen),
+      .i_marker_latency  (marker_latency),
+      .i_retry_retrain   (retry_retrain_req),
+      .i_retry_empty     (retry_empty),
+      .o_state           (train_state),
+      .o_active          (link_active),
+      .o_failed          (link_failed),
+      .o_rate            (link_rate),
+      .o_ev_retrain      (ev_retrain),
+      .o_linkup_cycles   (linkup_cycles)
   );
 
   rd2d_clk_cal u_clk_cal (
-    .i_clk          (i_link_clk),
-    .i_rst_n        (i_link_rst_n),
-    .i_hyst         (cfg.hyst),
-    .i_start        (cal_start),
-    .o_done         (cal_done),
-    .o_fail         (cal_fail),
-    .i_track_enable (track_enable),
-    .i_track_data   (i_phy_rx_track),
-    .i_track_edge   (i_phy_rx_track_edge),
-    .o_ccode        (o_phy_rx_ccode),
-    .i_step_allow   (flit_en),
-    .o_drift_step   (drift_step),
-    .o_drift_dir    (drift_dir)
+      .i_clk         (i_link_clk),
+      .i_rst_n       (i_link_rst_n),
+      .i_hyst        (cfg.hyst),
+      .i_start       (cal_start),
+      .o_done        (cal_done),
+      .o_fail        (cal_fail),
+      .i_track_enable(track_enable),
+      .i_track_data  (i_phy_rx_track),
+      .i_track_edge  (i_phy_rx_track_edge),
+      .o_ccode       (o_phy_rx_ccode),
+      .i_step_allow  (flit_en),
+      .o_drift_step  (drift_step),
+      .o_drift_dir   (drift_dir)
   );
 
   rd2d_eye_sweep u_eye_sweep (
-    .i_clk        (i_link_clk),
-    .i_rst_n      (i_link_rst_n),
-    .i_dwell      (cfg.dwell),
-    .i_settle     (cfg.settle),
-    .i_min_eye    (cfg.min_eye),
-    .i_start      (eye_start),
-    .o_done       (eye_done),
-    .i_rx_data    (i_phy_rx_data),
-    .i_drift_step (drift_step),
-    .i_drift_dir  (drift_dir),
-    .o_dcode      (o_phy_rx_dcode),
-    .o_lane_fail  (eye_fail),
-    .o_window     (eye_window)
+      .i_clk       (i_link_clk),
+      .i_rst_n     (i_link_rst_n),
+      .i_dwell     (cfg.dwell),
+      .i_settle    (cfg.settle),
+      .i_min_eye   (cfg.min_eye),
+      .i_start     (eye_start),
+      .o_done      (eye_done),
+      .i_rx_data   (i_phy_rx_data),
+      .i_drift_step(drift_step),
+      .i_drift_dir (drift_dir),
+      .o_dcode     (o_phy_rx_dcode),
+      .o_lane_fail (eye_fail),
+      .o_window    (eye_window)
   );
 
   rd2d_deskew u_deskew (
-    .i_clk           (i_link_clk),
-    .i_rst_n         (i_link_rst_n),
-    .i_start         (dsk_start),
-    .o_done          (dsk_done),
-    .i_lane_exclude  (eye_fail),
-    .o_lane_fail     (dsk_fail),
-    .i_rx_data       (i_phy_rx_data),
-    .i_dcode         (o_phy_rx_dcode),
-    .i_drift_step    (drift_step),
-    .i_drift_dir     (drift_dir),
-    .o_word          (dsk_word),
-    .o_phase         (dsk_phase),
-    .o_headroom_low  (dsk_headroom_low)
+      .i_clk         (i_link_clk),
+      .i_rst_n       (i_link_rst_n),
+      .i_start       (dsk_start),
+      .o_done        (dsk_done),
+      .i_lane_exclude(eye_fail),
+      .o_lane_fail   (dsk_fail),
+      .i_rx_data     (i_phy_rx_data),
+      .i_dcode       (o_phy_rx_dcode),
+      .i_drift_step  (drift_step),
+      .i_drift_dir   (drift_dir),
+      .o_word        (dsk_word),
+      .o_phase       (dsk_phase),
+      .o_headroom_low(dsk_headroom_low)
   );
 
   rd2d_lane_map u_lane_map (
-    .i_clk           (i_link_clk),
-    .i_rst_n         (i_link_rst_n),
-    .i_tx_mode       (tx_mode),
-    .i_tx_map        (tx_map),
-    .i_tx_flit       (tx_flit),
-    .o_tx_flit_en    (flit_en),
-    .o_phy_tx_data   (o_phy_tx_data),
-    .o_phy_tx_track  (o_phy_tx_track),
-    .i_rx_map        (rx_map),
-    .i_rx_word       (dsk_word),
-    .i_rx_phase      (dsk_phase),
-    .o_rx_flit_valid (rx_flit_valid),
-    .o_rx_flit       (rx_flit)
+      .i_clk          (i_link_clk),
+      .i_rst_n        (i_link_rst_n),
+      .i_tx_mode      (tx_mode),
+      .i_tx_map       (tx_map),
+      .i_tx_flit      (tx_flit),
+      .o_tx_flit_en   (flit_en),
+      .o_phy_tx_data  (o_phy_tx_data),
+      .o_phy_tx_track (o_phy_tx_track),
+      .i_rx_map       (rx_map),
+      .i_rx_word      (dsk_word),
+      .i_rx_phase     (dsk_phase),
+      .o_rx_flit_valid(rx_flit_valid),
+      .o_rx_flit      (rx_flit)
   );
 
   rd2d_flit_tx u_flit_tx (
-    .i_clk              (i_link_clk),
-    .i_rst_n            (i_link_rst_n),
-    .i_flit_en          (flit_en),
-    .i_weight_axi       (cfg.weight_axi),
-    .i_weight_stream    (cfg.weight_stream),
-    .i_b_age            (cfg.b_age),
-    .i_ll_ctrl          (ll_ctrl),
-    .i_credit_init      (credit_init),
-    .i_credit_load      (credit_load),
-    .i_credit_ret_valid (credit_ret_valid),
-    .i_credit_ret_ch    (credit_ret_ch),
-    .i_credit_ret_count (credit_ret_count),
-    .i_rxb_rdptr        (rxb_rdptr),
-    .i_aw_valid         (txq_aw_valid),
-    .i_aw               (txq_aw),
-    .o_aw_pop           (txq_aw_pop),
-    .i_w_valid          (txq_w_valid),
-    .i_w                (txq_w),
-    .o_w_pop            (txq_w_pop),
-    .i_b_valid          (txq_b_valid),
-    .i_b                (txq_b),
-    .o_b_pop            (txq_b_pop),
-    .i_ar_valid         (txq_ar_valid),
-    .i_ar               (txq_ar),
-    .o_ar_pop           (txq_ar_pop),
-    .i_r_valid          (txq_r_valid),
-    .i_r                (txq_r),
-    .o_r_pop            (txq_r_pop),
-    .i_s_valid          (txq_s_valid),
-    .i_s                (txq_s),
-    .o_s_pop            (txq_s_pop),
-    .o_pack_valid       (pack_valid),
-    .o_pack_tags        (pack_tags),
-    .o_pack_slots       (pack_slots),
-    .i_pack_ready       (pack_ready),
-    .i_body_kind        (body_kind),
-    .i_body_seq         (body_seq),
-    .i_body_tags        (body_tags),
-    .i_body_slots       (body_slots),
-    .i_hdr_ack          (hdr_ack),
-    .i_hdr_nak          (hdr_nak),
-    .i_mf_cnt           (mf_cnt),
-    .i_marker_req       (marker_req),
-    .o_marker_sent      (marker_sent),
-    .o_tx_flit          (tx_flit)
+      .i_clk             (i_link_clk),
+      .i_rst_n           (i_link_rst_n),
+      .i_flit_en         (flit_en),
+      .i_weight_axi      (cfg.weight_axi),
+      .i_weight_stream   (cfg.weight_stream),
+      .i_b_age           (cfg.b_age),
+      .i_ll_ctrl         (ll_ctrl),
+      .i_credit_init     (credit_init),
+      .i_credit_load     (credit_load),
+      .i_credit_ret_valid(credit_ret_valid),
+      .i_credit_ret_ch   (credit_ret_ch),
+      .i_credit_ret_count(credit_ret_count),
+      .i_rxb_rdptr       (rxb_rdptr),
+      .i_aw_valid        (txq_aw_valid),
+      .i_aw              (txq_aw),
+      .o_aw_pop          (txq_aw_pop),
+      .i_w_valid         (txq_w_valid),
+      .i_w               (txq_w),
+      .o_w_pop           (txq_w_pop),
+      .i_b_valid         (txq_b_valid),
+      .i_b               (txq_b),
+      .o_b_pop           (txq_b_pop),
+      .i_ar_valid        (txq_ar_valid),
+      .i_ar              (txq_ar),
+      .o_ar_pop          (txq_ar_pop),
+      .i_r_valid         (txq_r_valid),
+      .i_r               (txq_r),
+      .o_r_pop           (txq_r_pop),
+      .i_s_valid         (txq_s_valid),
+      .i_s               (txq_s),
+      .o_s_pop           (txq_s_pop),
+      .o_pack_valid      (pack_valid),
+      .o_pack_tags       (pack_tags),
+      .o_pack_slots      (pack_slots),
+      .i_pack_ready      (pack_ready),
+      .i_body_kind       (body_kind),
+      .i_body_seq        (body_seq),
+      .i_body_tags       (body_tags),
+      .i_body_slots      (body_slots),
+      .i_hdr_ack         (hdr_ack),
+      .i_hdr_nak         (hdr_nak),
+      .i_mf_cnt          (mf_cnt),
+      .i_marker_req      (marker_req),
+      .o_marker_sent     (marker_sent),
+      .o_tx_flit         (tx_flit)
   );
 
   rd2d_retry u_retry (
-    .i_clk           (i_link_clk),
-    .i_rst_n         (i_link_rst_n),
-    .i_flit_en       (flit_en),
-    .i_replay_timer  (cfg.replay_timer),
-    .i_timer_retrain (cfg.timer_retrain),
-    .i_ll_ctrl       (ll_ctrl),
-    .i_pack_valid    (pack_valid),
-    .i_pack_tags     (pack_tags),
-    .i_pack_slots    (pack_slots),
-    .o_pack_ready    (pack_ready),
-    .o_body_kind     (body_kind),
-    .o_body_seq      (body_seq),
-    .o_body_tags     (body_tags),
-    .o_body_slots    (body_slots),
-    .o_hdr_ack       (hdr_ack),
-    .o_hdr_nak       (hdr_nak),
-    .i_chk_valid     (chk_valid),
-    .i_chk_crc_ok    (chk_crc_ok),
-    .i_chk_kind      (chk_kind),
-    .i_chk_seq       (chk_seq),
-    .i_chk_ack       (chk_ack),
-    .i_chk_nak       (chk_nak),
-    .i_chk_drop      (chk_drop),
-    .o_chk_accept    (chk_accept),
-    .o_exp_seq       (exp_seq),
-    .o_retrain_req   (retry_retrain_req),
-    .o_empty         (retry_empty),
-    .o_ev_replay     (ev_replay),
-    .o_ev_timer      (ev_timer)
+      .i_clk          (i_link_clk),
+      .i_rst_n        (i_link_rst_n),
+      .i_flit_en      (flit_en),
+      .i_replay_timer (cfg.replay_timer),
+      .i_timer_retrain(cfg.timer_retrain),
+      .i_ll_ctrl      (ll_ctrl),
+      .i_pack_valid   (pack_valid),
+      .i_pack_tags    (pack_tags),
+      .i_pack_slots   (pack_slots),
+      .o_pack_ready   (pack_ready),
+      .o_body_kind    (body_kind),
+      .o_body_seq     (body_seq),
+      .o_body_tags    (body_tags),
+      .o_body_slots   (body_slots),
+      .o_hdr_ack      (hdr_ack),
+      .o_hdr_nak      (hdr_nak),
+      .i_chk_valid    (chk_valid),
+      .i_chk_crc_ok   (chk_crc_ok),
+      .i_chk_kind     (chk_kind),
+      .i_chk_seq      (chk_seq),
+      .i_chk_ack      (chk_ack),
+      .i_chk_nak      (chk_nak),
+      .i_chk_drop     (chk_drop),
+      .o_chk_accept   (chk_accept),
+      .o_exp_seq      (exp_seq),
+      .o_retrain_req  (retry_retrain_req),
+      .o_empty        (retry_empty),
+      .o_ev_replay    (ev_replay),
+      .o_ev_timer     (ev_timer)
   );
 
   rd2d_flit_rx u_flit_rx (
-    .i_clk              (i_link_clk),
-    .i_rst_n            (i_link_rst_n),
-    .i_rx_enable        (rx_enable),
-    .i_ll_ctrl          (ll_ctrl),
-    .i_lat_det          (cfg.lat_det),
-    .i_offset           (cfg.offset),
-    .i_mf_cnt           (mf_cnt),
-    .i_rx_flit_valid    (rx_flit_valid),
-    .i_rx_flit          (rx_flit),
-    .o_chk_valid        (chk_valid),
-    .o_chk_crc_ok       (chk_crc_ok),
-    .o_chk_kind         (chk_kind),
-    .o_chk_seq          (chk_seq),
-    .o_chk_ack          (chk_ack),
-    .o_chk_nak          (chk_nak),
-    .o_chk_drop         (chk_drop),
-    .i_chk_accept       (chk_accept),
-    .i_exp_seq          (exp_seq),
-    .o_credit_ret_valid (credit_ret_valid),
-    .o_credit_ret_ch    (credit_ret_ch),
-    .o_credit_ret_count (credit_ret_count),
-    .o_marker_seen      (marker_seen),
-    .o_marker_latency   (marker_latency),
-    .o_offset_small     (offset_small),
-    .o_rxb_aw_we        (rxb_aw_we),
-    .o_rxb_aw_addr      (rxb_aw_addr),
-    .o_rxb_aw_data      (rxb_aw_data),
-    .o_rxb_w_we         (rxb_w_we),
-    .o_rxb_w_addr       (rxb_w_addr),
-    .o_rxb_w_data       (rxb_w_data),
-    .o_rxb_b_we         (rxb_b_we),
-    .o_rxb_b_addr       (rxb_b_addr),
-    .o_rxb_b_data       (rxb_b_data),
-    .o_rxb_ar_we        (rxb_ar_we),
-    .o_rxb_ar_addr      (rxb_ar_addr),
-    .o_rxb_ar_data      (rxb_ar_data),
-    .o_rxb_r_we         (rxb_r_we),
-    .o_rxb_r_addr       (rxb_r_addr),
-    .o_rxb_r_data       (rxb_r_data),
-    .o_rxb_s_we         (rxb_s_we),
-    .o_rxb_s_addr       (rxb_s_addr),
-    .o_rxb_s_data       (rxb_s_data),
-    .o_rxb_commit       (rxb_commit),
-    .i_rxb_rdptr        (rxb_rdptr),
-    .o_ev_crc           (ev_crc),
-    .o_ev_late          (ev_late)
+      .i_clk             (i_link_clk),
+      .i_rst_n           (i_link_rst_n),
+      .i_rx_enable       (rx_enable),
+      .i_ll_ctrl         (ll_ctrl),
+      .i_lat_det         (cfg.lat_det),
+      .i_offset          (cfg.offset),
+      .i_mf_cnt          (mf_cnt),
+      .i_rx_flit_valid   (rx_flit_valid),
+      .i_rx_flit         (rx_flit),
+      .o_chk_valid       (chk_valid),
+      .o_chk_crc_ok      (chk_crc_ok),
+      .o_chk_kind        (chk_kind),
+      .o_chk_seq         (chk_seq),
+      .o_chk_ack         (chk_ack),
+      .o_chk_nak         (chk_nak),
+      .o_chk_drop        (chk_drop),
+      .i_chk_accept      (chk_accept),
+      .i_exp_seq         (exp_seq),
+      .o_credit_ret_valid(credit_ret_valid),
+      .o_credit_ret_ch   (credit_ret_ch),
+      .o_credit_ret_count(credit_ret_count),
+      .o_marker_seen     (marker_seen),
+      .o_marker_latency  (marker_latency),
+      .o_offset_small    (offset_small),
+      .o_rxb_aw_we       (rxb_aw_we),
+      .o_rxb_aw_addr     (rxb_aw_addr),
+      .o_rxb_aw_data     (rxb_aw_data),
+      .o_rxb_w_we        (rxb_w_we),
+      .o_rxb_w_addr      (rxb_w_addr),
+      .o_rxb_w_data      (rxb_w_data),
+      .o_rxb_b_we        (rxb_b_we),
+      .o_rxb_b_addr      (rxb_b_addr),
+      .o_rxb_b_data      (rxb_b_data),
+      .o_rxb_ar_we       (rxb_ar_we),
+      .o_rxb_ar_addr     (rxb_ar_addr),
+      .o_rxb_ar_data     (rxb_ar_data),
+      .o_rxb_r_we        (rxb_r_we),
+      .o_rxb_r_addr      (rxb_r_addr),
+      .o_rxb_r_data      (rxb_r_data),
+      .o_rxb_s_we        (rxb_s_we),
+      .o_rxb_s_addr      (rxb_s_addr),
+      .o_rxb_s_data      (rxb_s_data),
+      .o_rxb_commit      (rxb_commit),
+      .i_rxb_rdptr       (rxb_rdptr),
+      .o_ev_crc          (ev_crc),
+      .o_ev_late         (ev_late)
   );
 
   rd2d_proto u_proto (
-    .i_fab_clk         (i_fab_clk),
-    .i_fab_rst_n       (i_fab_rst_n),
-    .i_link_clk        (i_link_clk),
-    .i_link_rst_n      (i_link_rst_n),
-    .i_ll_ctrl         (ll_ctrl),
-    .i_s_axi_awvalid   (i_s_axi_awvalid),
-    .o_s_axi_awready   (o_s_axi_awready),
-    .i_s_axi_awid      (i_s_axi_awid),
-    .i_s_axi_awaddr    (i_s_axi_awaddr),
-    .i_s_axi_awlen     (i_s_axi_awlen),
-    .i_s_axi_awsize    (i_s_axi_awsize),
-    .i_s_axi_awburst   (i_s_axi_awburst),
-    .i_s_axi_awlock    (i_s_axi_awlock),
-    .i_s_axi_awcache   (i_s_axi_awcache),
-    .i_s_axi_awprot    (i_s_axi_awprot),
-    .i_s_axi_awqos     (i_s_axi_awqos),
-    .i_s_axi_awregion  (i_s_axi_awregion),
-    .i_s_axi_wvalid    (i_s_axi_wvalid),
-    .o_s_axi_wready    (o_s_axi_wready),
-    .i_s_axi_wdata     (i_s_axi_wdata),
-    .i_s_axi_wstrb     (i_s_axi_wstrb),
-    .i_s_axi_wlast     (i_s_axi_wlast),
-    .o_s_axi_bvalid    (o_s_axi_bvalid),
-    .i_s_axi_bready    (i_s_axi_bready),
-    .o_s_axi_bid       (o_s_axi_bid),
-    .o_s_axi_bresp     (o_s_axi_bresp),
-    .i_s_axi_arvalid   (i_s_axi_arvalid),
-    .o_s_axi_arready   (o_s_axi_arready),
-    .i_s_axi_arid      (i_s_axi_arid),
-    .i_s_axi_araddr    (i_s_axi_araddr),
-    .i_s_axi_arlen     (i_s_axi_arlen),
-    .i_s_axi_arsize    (i_s_axi_arsize),
-    .i_s_axi_arburst   (i_s_axi_arburst),
-    .i_s_axi_arlock    (i_s_axi_arlock),
-    .i_s_axi_arcache   (i_s_axi_arcache),
-    .i_s_axi_arprot    (i_s_axi_arprot),
-    .i_s_axi_arqos     (i_s_axi_arqos),
-    .i_s_axi_arregion  (i_s_axi_arregion),
-    .o_s_axi_rvalid    (o_s_axi_rvalid),
-    .i_s_axi_rready    (i_s_axi_rready),
-    .o_s_axi_rid       (o_s_axi_rid),
-    .o_s_axi_rdata     (o_s_axi_rdata),
-    .o_s_axi_rresp     (o_s_axi_rresp),
-    .o_s_axi_rlast     (o_s_axi_rlast),
-    .o_m_axi_awvalid   (o_m_axi_awvalid),
-    .i_m_axi_awready   (i_m_axi_awready),
-    .o_m_axi_awid      (o_m_axi_awid),
-    .o_m_axi_awaddr    (o_m_axi_awaddr),
-    .o_m_axi_awlen     (o_m_axi_awlen),
-    .o_m_axi_awsize    (o_m_axi_awsize),
-    .o_m_axi_awburst   (o_m_axi_awburst),
-    .o_m_axi_awlock    (o_m_axi_awlock),
-    .o_m_axi_awcache   (o_m_axi_awcache),
-    .o_m_axi_awprot    (o_m_axi_awprot),
-    .o_m_axi_awqos     (o_m_axi_awqos),
-    .o_m_axi_awregion  (o_m_axi_awregion),
-    .o_m_axi_wvalid    (o_m_axi_wvalid),
-    .i_m_axi_wready    (i_m_axi_wready),
-    .o_m_axi_wdata     (o_m_axi_wdata),
-    .o_m_axi_wstrb     (o_m_axi_wstrb),
-    .o_m_axi_wlast     (o_m_axi_wlast),
-    .i_m_axi_bvalid    (i_m_axi_bvalid),
-    .o_m_axi_bready    (o_m_axi_bready),
-    .i_m_axi_bid       (i_m_axi_bid),
-    .i_m_axi_bresp     (i_m_axi_bresp),
-    .o_m_axi_arvalid   (o_m_axi_arvalid),
-    .i_m_axi_arready   (i_m_axi_arready),
-    .o_m_axi_arid      (o_m_axi_arid),
-    .o_m_axi_araddr    (o_m_axi_araddr),
-    .o_m_axi_arlen     (o_m_axi_arlen),
-    .o_m_axi_arsize    (o_m_axi_arsize),
-    .o_m_axi_arburst   (o_m_axi_arburst),
-    .o_m_axi_arlock    (o_m_axi_arlock),
-    .o_m_axi_arcache   (o_m_axi_arcache),
-    .o_m_axi_arprot    (o_m_axi_arprot),
-    .o_m_axi_arqos     (o_m_axi_arqos),
-    .o_m_axi_arregion  (o_m_axi_arregion),
-    .i_m_axi_rvalid    (i_m_axi_rvalid),
-    .o_m_axi_rready    (o_m_axi_rready),
-    .i_m_axi_rid       (i_m_axi_rid),
-    .i_m_axi_rdata     (i_m_axi_rdata),
-    .i_m_axi_rresp     (i_m_axi_rresp),
-    .i_m_axi_rlast     (i_m_axi_rlast),
-    .i_s_axis_tvalid   (i_s_axis_tvalid),
-    .o_s_axis_tready   (o_s_axis_tready),
-    .i_s_axis_tdata    (i_s_axis_tdata),
-    .i_s_axis_tlast    (i_s_axis_tlast),
-    .i_s_axis_tdest    (i_s_axis_tdest),
-    .i_s_axis_tuser    (i_s_axis_tuser),
-    .o_m_axis_tvalid   (o_m_axis_tvalid),
-    .i_m_axis_tready   (i_m_axis_tready),
-    .o_m_axis_tdata    (o_m_axis_tdata),
-    .o_m_axis_tlast    (o_m_axis_tlast),
-    .o_m_axis_tdest    (o_m_axis_tdest),
-    .o_m_axis_tuser    (o_m_axis_tuser),
-    .o_txq_aw_valid    (txq_aw_valid),
-    .o_txq_aw          (txq_aw),
-    .i_txq_aw_pop      (txq_aw_pop),
-    .o_txq_w_valid     (txq_w_valid),
-    .o_txq_w           (txq_w),
-    .i_txq_w_pop       (txq_w_pop),
-    .o_txq_b_valid     (txq_b_valid),
-    .o_txq_b           (txq_b),
-    .i_txq_b_pop       (txq_b_pop),
-    .o_txq_ar_valid    (txq_ar_valid),
-    .o_txq_ar          (txq_ar),
-    .i_txq_ar_pop      (txq_ar_pop),
-    .o_txq_r_valid     (txq_r_valid),
-    .o_txq_r           (txq_r),
-    .i_txq_r_pop       (txq_r_pop),
-    .o_txq_s_valid     (txq_s_valid),
-    .o_txq_s           (txq_s),
-    .i_txq_s_pop       (txq_s_pop),
-    .i_rxb_aw_we       (rxb_aw_we),
-    .i_rxb_aw_addr     (rxb_aw_addr),
-    .i_rxb_aw_data     (rxb_aw_data),
-    .i_rxb_w_we        (rxb_w_we),
-    .i_rxb_w_addr      (rxb_w_addr),
-    .i_rxb_w_data      (rxb_w_data),
-    .i_rxb_b_we        (rxb_b_we),
-    .i_rxb_b_addr      (rxb_b_addr),
-    .i_rxb_b_data      (rxb_b_data),
-    .i_rxb_ar_we       (rxb_ar_we),
-    .i_rxb_ar_addr     (rxb_ar_addr),
-    .i_rxb_ar_data     (rxb_ar_data),
-    .i_rxb_r_we        (rxb_r_we),
-    .i_rxb_r_addr      (rxb_r_addr),
-    .i_rxb_r_data      (rxb_r_data),
-    .i_rxb_s_we        (rxb_s_we),
-    .i_rxb_s_addr      (rxb_s_addr),
-    .i_rxb_s_data      (rxb_s_data),
-    .i_rxb_commit      (rxb_commit),
-    .o_rxb_rdptr       (rxb_rdptr),
-    .o_cnt_stream_drop (cnt_stream_drop)
+      .i_fab_clk        (i_fab_clk),
+      .i_fab_rst_n      (i_fab_rst_n),
+      .i_link_clk       (i_link_clk),
+      .i_link_rst_n     (i_link_rst_n),
+      .i_ll_ctrl        (ll_ctrl),
+      .i_s_axi_awvalid  (i_s_axi_awvalid),
+      .o_s_axi_awready  (o_s_axi_awready),
+      .i_s_axi_awid     (i_s_axi_awid),
+      .i_s_axi_awaddr   (i_s_axi_awaddr),
+      .i_s_axi_awlen    (i_s_axi_awlen),
+      .i_s_axi_awsize   (i_s_axi_awsize),
+      .i_s_axi_awburst  (i_s_axi_awburst),
+      .i_s_axi_awlock   (i_s_axi_awlock),
+      .i_s_axi_awcache  (i_s_axi_awcache),
+      .i_s_axi_awprot   (i_s_axi_awprot),
+      .i_s_axi_awqos    (i_s_axi_awqos),
+      .i_s_axi_awregion (i_s_axi_awregion),
+      .i_s_axi_wvalid   (i_s_axi_wvalid),
+      .o_s_axi_wready   (o_s_axi_wready),
+      .i_s_axi_wdata    (i_s_axi_wdata),
+      .i_s_axi_wstrb    (i_s_axi_wstrb),
+      .i_s_axi_wlast    (i_s_axi_wlast),
+      .o_s_axi_bvalid   (o_s_axi_bvalid),
+      .i_s_axi_bready   (i_s_axi_bready),
+      .o_s_axi_bid      (o_s_axi_bid),
+      .o_s_axi_bresp    (o_s_axi_bresp),
+      .i_s_axi_arvalid  (i_s_axi_arvalid),
+      .o_s_axi_arready  (o_s_axi_arready),
+      .i_s_axi_arid     (i_s_axi_arid),
+      .i_s_axi_araddr   (i_s_axi_araddr),
+      .i_s_axi_arlen    (i_s_axi_arlen),
+      .i_s_axi_arsize   (i_s_axi_arsize),
+      .i_s_axi_arburst  (i_s_axi_arburst),
+      .i_s_axi_arlock   (i_s_axi_arlock),
+      .i_s_axi_arcache  (i_s_axi_arcache),
+      .i_s_axi_arprot   (i_s_axi_arprot),
+      .i_s_axi_arqos    (i_s_axi_arqos),
+      .i_s_axi_arregion (i_s_axi_arregion),
+      .o_s_axi_rvalid   (o_s_axi_rvalid),
+      .i_s_axi_rready   (i_s_axi_rready),
+      .o_s_axi_rid      (o_s_axi_rid),
+      .o_s_axi_rdata    (o_s_axi_rdata),
+      .o_s_axi_rresp    (o_s_axi_rresp),
+      .o_s_axi_rlast    (o_s_axi_rlast),
+      .o_m_axi_awvalid  (o_m_axi_awvalid),
+      .i_m_axi_awready  (i_m_axi_awready),
+      .o_m_axi_awid     (o_m_axi_awid),
+      .o_m_axi_awaddr   (o_m_axi_awaddr),
+      .o_m_axi_awlen    (o_m_axi_awlen),
+      .o_m_axi_awsize   (o_m_axi_awsize),
+      .o_m_axi_awburst  (o_m_axi_awburst),
+      .o_m_axi_awlock   (o_m_axi_awlock),
+      .o_m_axi_awcache  (o_m_axi_awcache),
+      .o_m_axi_awprot   (o_m_axi_awprot),
+      .o_m_axi_awqos    (o_m_axi_awqos),
+      .o_m_axi_awregion (o_m_axi_awregion),
+      .o_m_axi_wvalid   (o_m_axi_wvalid),
+      .i_m_axi_wready   (i_m_axi_wready),
+      .o_m_axi_wdata    (o_m_axi_wdata),
+      .o_m_axi_wstrb    (o_m_axi_wstrb),
+      .o_m_axi_wlast    (o_m_axi_wlast),
+      .i_m_axi_bvalid   (i_m_axi_bvalid),
+      .o_m_axi_bready   (o_m_axi_bready),
+      .i_m_axi_bid      (i_m_axi_bid),
+      .i_m_axi_bresp    (i_m_axi_bresp),
+      .o_m_axi_arvalid  (o_m_axi_arvalid),
+      .i_m_axi_arready  (i_m_axi_arready),
+      .o_m_axi_arid     (o_m_axi_arid),
+      .o_m_axi_araddr   (o_m_axi_araddr),
+      .o_m_axi_arlen    (o_m_axi_arlen),
+      .o_m_axi_arsize   (o_m_axi_arsize),
+      .o_m_axi_arburst  (o_m_axi_arburst),
+      .o_m_axi_arlock   (o_m_axi_arlock),
+      .o_m_axi_arcache  (o_m_axi_arcache),
+      .o_m_axi_arprot   (o_m_axi_arprot),
+      .o_m_axi_arqos    (o_m_axi_arqos),
+      .o_m_axi_arregion (o_m_axi_arregion),
+      .i_m_axi_rvalid   (i_m_axi_rvalid),
+      .o_m_axi_rready   (o_m_axi_rready),
+      .i_m_axi_rid      (i_m_axi_rid),
+      .i_m_axi_rdata    (i_m_axi_rdata),
+      .i_m_axi_rresp    (i_m_axi_rresp),
+      .i_m_axi_rlast    (i_m_axi_rlast),
+      .i_s_axis_tvalid  (i_s_axis_tvalid),
+      .o_s_axis_tready  (o_s_axis_tready),
+      .i_s_axis_tdata   (i_s_axis_tdata),
+      .i_s_axis_tlast   (i_s_axis_tlast),
+      .i_s_axis_tdest   (i_s_axis_tdest),
+      .i_s_axis_tuser   (i_s_axis_tuser),
+      .o_m_axis_tvalid  (o_m_axis_tvalid),
+      .i_m_axis_tready  (i_m_axis_tready),
+      .o_m_axis_tdata   (o_m_axis_tdata),
+      .o_m_axis_tlast   (o_m_axis_tlast),
+      .o_m_axis_tdest   (o_m_axis_tdest),
+      .o_m_axis_tuser   (o_m_axis_tuser),
+      .o_txq_aw_valid   (txq_aw_valid),
+      .o_txq_aw         (txq_aw),
+      .i_txq_aw_pop     (txq_aw_pop),
+      .o_txq_w_valid    (txq_w_valid),
+      .o_txq_w          (txq_w),
+      .i_txq_w_pop      (txq_w_pop),
+      .o_txq_b_valid    (txq_b_valid),
+      .o_txq_b          (txq_b),
+      .i_txq_b_pop      (txq_b_pop),
+      .o_txq_ar_valid   (txq_ar_valid),
+      .o_txq_ar         (txq_ar),
+      .i_txq_ar_pop     (txq_ar_pop),
+      .o_txq_r_valid    (txq_r_valid),
+      .o_txq_r          (txq_r),
+      .i_txq_r_pop      (txq_r_pop),
+      .o_txq_s_valid    (txq_s_valid),
+      .o_txq_s          (txq_s),
+      .i_txq_s_pop      (txq_s_pop),
+      .i_rxb_aw_we      (rxb_aw_we),
+      .i_rxb_aw_addr    (rxb_aw_addr),
+      .i_rxb_aw_data    (rxb_aw_data),
+      .i_rxb_w_we       (rxb_w_we),
+      .i_rxb_w_addr     (rxb_w_addr),
+      .i_rxb_w_data     (rxb_w_data),
+      .i_rxb_b_we       (rxb_b_we),
+      .i_rxb_b_addr     (rxb_b_addr),
+      .i_rxb_b_data     (rxb_b_data),
+      .i_rxb_ar_we      (rxb_ar_we),
+      .i_rxb_ar_addr    (rxb_ar_addr),
+      .i_rxb_ar_data    (rxb_ar_data),
+      .i_rxb_r_we       (rxb_r_we),
+      .i_rxb_r_addr     (rxb_r_addr),
+      .i_rxb_r_data     (rxb_r_data),
+      .i_rxb_s_we       (rxb_s_we),
+      .i_rxb_s_addr     (rxb_s_addr),
+      .i_rxb_s_data     (rxb_s_data),
+      .i_rxb_commit     (rxb_commit),
+      .o_rxb_rdptr      (rxb_rdptr),
+      .o_cnt_stream_drop(cnt_stream_drop)
   );
 
 endmodule

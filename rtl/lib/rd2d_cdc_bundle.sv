@@ -1,15 +1,15 @@
 module rd2d_cdc_bundle #(
-  parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32
 ) (
-  input  logic             i_src_clk,
-  input  logic             i_src_rst_n,
-  input  logic             i_src_valid,
-  output logic             o_src_ready,
-  input  logic [WIDTH-1:0] i_src_data,
-  input  logic             i_dst_clk,
-  input  logic             i_dst_rst_n,
-  output logic             o_dst_valid,
-  output logic [WIDTH-1:0] o_dst_data
+    input  logic             i_src_clk,
+    input  logic             i_src_rst_n,
+    input  logic             i_src_valid,
+    output logic             o_src_ready,
+    input  logic [WIDTH-1:0] i_src_data,
+    input  logic             i_dst_clk,
+    input  logic             i_dst_rst_n,
+    output logic             o_dst_valid,
+    output logic [WIDTH-1:0] o_dst_data
 );
 
   // four-phase handshake; the data register is stable while req is high
@@ -41,22 +41,22 @@ module rd2d_cdc_bundle #(
   end
 
   rd2d_sync #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_ack_sync (
-    .i_clk  (i_src_clk),
-    .i_rst_n(i_src_rst_n),
-    .i_d    (dst_ack_r),
-    .o_q    (src_ack_sync)
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_d    (dst_ack_r),
+      .o_q    (src_ack_sync)
   );
 
   // destination side
   rd2d_sync #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_req_sync (
-    .i_clk  (i_dst_clk),
-    .i_rst_n(i_dst_rst_n),
-    .i_d    (src_req_r),
-    .o_q    (dst_req_sync)
+      .i_clk  (i_dst_clk),
+      .i_rst_n(i_dst_rst_n),
+      .i_d    (src_req_r),
+      .o_q    (dst_req_sync)
   );
 
   always_ff @(posedge i_dst_clk) begin
@@ -81,9 +81,12 @@ module rd2d_cdc_bundle #(
   // assertions
 `ifndef SYNTHESIS
   property p_src_data_stable;
-    @(posedge i_src_clk) disable iff (!i_src_rst_n) src_req_r && !src_ack_sync |=> $stable(src_data_r);
+    @(posedge i_src_clk) disable iff (!i_src_rst_n) src_req_r && !src_ack_sync |=> $stable(
+        src_data_r
+    );
   endproperty
-  a_src_data_stable : assert property (p_src_data_stable);
+  a_src_data_stable :
+  assert property (p_src_data_stable);
 `endif
 
 endmodule

@@ -1,12 +1,12 @@
 module rd2d_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned STAGES = 2,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned STAGES = 2,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
 );
 
   // each bit is synchronized on its own; a bus must change one bit at a time
