@@ -7,7 +7,7 @@ BUILD := build
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean
 
 all: lint test elab
 
@@ -31,6 +31,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(ELAB_TOOL) >/dev/null || { echo "synthesis tool not found"; exit 1; }
 	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
+
+# deliberate test bugs, applied to copies of rtl/
+mutants:
+	python3 dv/mutants/run.py
 
 # protocol models, outside continuous integration
 MODELS := $(wildcard model/*.m)

@@ -15,7 +15,7 @@ import sys
 import time
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
+ROOT = Path(os.environ.get("RD2D_ROOT", Path(__file__).resolve().parent.parent)).resolve()
 
 
 def known_issues():

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from the unit RTL and append them to dv/mutants/mutants.tsv.
+
+Lines are drawn with shuf from a fixed random source, half from control
+logic (conditions, state and handshake updates) and half from data-path
+assignments. Each drawn line gets the first operator from OPERATORS that
+changes it. Rows already in the table are kept; later draws only add rows.
+"""
+import argparse
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# fixed list of one-line faults, tried in order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"(?<=[^+])\+(?=[^+:])", "-"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\bif \(!", "if ("),
+    (r"\bif \((?!!)", "if (!"),
+    (r"(?<=\S) \^ ", " | "),
+    (r"(?<=\S) & ", " | "),
+    (r"(?<=\S) \| ", " & "),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|_r\b|valid|ready|accept|drop|commit|credit|ack|nak|done|start)")
+
+
+def candidates(unit_files):
+    control, data = [], []
+    for path in unit_files:
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            stripped = code.strip()
+            if not stripped or stripped.startswith(("`", "assert", "a_", "property", "input", "output",
+                                                    "logic", "localparam", "parameter", "module",
+                                                    "import", "typedef", "end")):
+                continue
+            if "$" in code or not any(re.search(op, code) for op, _ in OPERATORS):
+                continue
+            entry = f"{path.relative_to(ROOT)}:{number}"
+            (control if CONTROL.search(code) else data).append(entry)
+    return control, data
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 7919 + k * 104729) % 251 for k in range(1 << 16)))
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(lines), capture_output=True, text=True, check=True)
+    return out.stdout.split()
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        changed, hits = re.subn(pattern, replacement, code, count=1)
+        if hits and changed != code:
+            return changed + sep + comment
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--tests", required=True,
+                        help="file with one 'unit test-name' pair per line")
+    args = parser.parse_args()
+
+    unit_test = dict(line.split() for line in Path(args.tests).read_text().splitlines() if line.strip())
+    files = sorted(p for p in (ROOT / "rtl").glob("rd2d_*.sv")
+                   if any(p.stem == u or p.stem.startswith(u + "_") for u in unit_test))
+    control, data = candidates(files)
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
+    taken = {(r["file"], r["line"]) for r in rows}
+    picks = [("control", e) for e in shuf(control, args.count // 2, args.seed)]
+    picks += [("data", e) for e in shuf(data, args.count - args.count // 2, args.seed + 1)]
+    next_id = len(rows) + 1
+    for kind, entry in picks:
+        file, line = entry.rsplit(":", 1)
+        if (file, line) in taken:
+            continue
+        old = (ROOT / file).read_text().splitlines()[int(line) - 1]
+        new = mutate(old)
+        if new is None:
+            continue
+        unit = next(u for u in unit_test if Path(file).stem == u or Path(file).stem.startswith(u + "_"))
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": line, "kind": kind,
+                     "old": old.strip(), "new": new.strip(), "test": unit_test[unit]})
+        next_id += 1
+    with TABLE.open("w", newline="") as out:
+        writer = csv.DictWriter(out, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
