@@ -10,3 +10,6 @@ export SIM_TOOL        = $(SIM_BIN)
 
 ELAB_RUN = $(SYNTH_BIN) lint --top rd2d_top --rules chip --no-latches -f rtl/rd2d.f
 ELAB_TOOL = $(SYNTH_BIN)
+
+# compile only, used to tell a mutant that does not build from one that is caught
+export SIM_COMPILE = $(SIM_BIN) sim -f {filelist} --top {top} --lint-only
