@@ -1,0 +1,1 @@
+rtl/lib/asap7/fakeram7_64x256.sv

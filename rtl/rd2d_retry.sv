@@ -1,49 +1,386 @@
 module rd2d_retry
   import rd2d_pkg::*;
-(
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_flit_en,
-  input  logic [15:0]                 i_replay_timer,
-  input  logic [3:0]                  i_timer_retrain,
-  input  ll_ctrl_t                    i_ll_ctrl,
-  input  logic                        i_pack_valid,
-  input  logic [SLOTS-1:0][TAG_W-1:0] i_pack_tags,
-  input  flit_body_t                  i_pack_slots,
-  output logic                        o_pack_ready,
-  output flit_kind_e                  o_body_kind,
-  output logic [SEQ_W-1:0]            o_body_seq,
-  output logic [SLOTS-1:0][TAG_W-1:0] o_body_tags,
-  output flit_body_t                  o_body_slots,
-  output logic [SEQ_W-1:0]            o_hdr_ack,
-  output logic                        o_hdr_nak,
-  input  logic                        i_chk_valid,
-  input  logic                        i_chk_crc_ok,
-  input  flit_kind_e                  i_chk_kind,
-  input  logic [SEQ_W-1:0]            i_chk_seq,
-  input  logic [SEQ_W-1:0]            i_chk_ack,
-  input  logic                        i_chk_nak,
-  input  logic                        i_chk_drop,
-  output logic                        o_chk_accept,
-  output logic [SEQ_W-1:0]            o_exp_seq,
-  output logic                        o_retrain_req,
-  output logic                        o_empty,
-  output logic                        o_ev_replay,
-  output logic                        o_ev_timer
+#(
+    parameter int unsigned DEPTH = REPLAY_DEPTH,
+    parameter int unsigned SEQ_BITS = SEQ_W
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_flit_en,
+    input  logic       [     15:0]            i_replay_timer,
+    input  logic       [      3:0]            i_timer_retrain,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // failed needs no action here because active is low in that state
+    input  ll_ctrl_t                          i_ll_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              i_pack_valid,
+    input  logic       [SLOTS-1:0][TAG_W-1:0] i_pack_tags,
+    input  flit_body_t                        i_pack_slots,
+    output logic                              o_pack_ready,
+    output flit_kind_e                        o_body_kind,
+    output logic       [SEQ_W-1:0]            o_body_seq,
+    output logic       [SLOTS-1:0][TAG_W-1:0] o_body_tags,
+    output flit_body_t                        o_body_slots,
+    output logic       [SEQ_W-1:0]            o_hdr_ack,
+    output logic                              o_hdr_nak,
+    input  logic                              i_chk_valid,
+    input  logic                              i_chk_crc_ok,
+    input  flit_kind_e                        i_chk_kind,
+    input  logic       [SEQ_W-1:0]            i_chk_seq,
+    input  logic       [SEQ_W-1:0]            i_chk_ack,
+    input  logic                              i_chk_nak,
+    input  logic                              i_chk_drop,
+    output logic                              o_chk_accept,
+    output logic       [SEQ_W-1:0]            o_exp_seq,
+    output logic                              o_retrain_req,
+    output logic                              o_empty,
+    output logic                              o_ev_replay,
+    output logic                              o_ev_timer
 );
 
-  assign o_pack_ready = '0;
-  assign o_body_kind = KIND_IDLE;
-  assign o_body_seq = '0;
-  assign o_body_tags = '0;
-  assign o_body_slots = '0;
-  assign o_hdr_ack = '0;
-  assign o_hdr_nak = '0;
-  assign o_chk_accept = '0;
-  assign o_exp_seq = '0;
-  assign o_retrain_req = '0;
-  assign o_empty = '0;
-  assign o_ev_replay = '0;
-  assign o_ev_timer = '0;
+  localparam int unsigned BUF_ADDR_W = $clog2(DEPTH);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned TAGS_W = SLOTS * TAG_W;
+  localparam int unsigned ENTRY_W = TAGS_W + BODY_W;
+  localparam int unsigned TIMER_W = 16;
+  localparam int unsigned EXPIRY_W = 4;
+  localparam logic [SEQ_BITS-1:0] SEQ_LAST = '1;
+  localparam logic [SEQ_BITS-1:0] DUP_FIRST = SEQ_BITS'((2 ** SEQ_BITS) - DEPTH);
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef logic [CNT_W-1:0] count_t;
+
+  // link state
+  logic live;
+  logic resume;
+  logic link_reset;
+
+  assign link_reset = i_ll_ctrl.link_reset;
+  assign live = i_ll_ctrl.active && !link_reset;
+  assign resume = i_ll_ctrl.resume && !link_reset;
+
+  // ack stage
+  logic ack_valid_r;
+  seq_t ack_seq_r;
+  logic ack_nak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset) begin
+      ack_valid_r <= 1'b0;
+    end else begin
+      ack_valid_r <= i_chk_valid && i_chk_crc_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_seq_r <= i_chk_ack[SEQ_BITS-1:0];
+    ack_nak_r <= i_chk_nak;
+  end
+
+  // send side state
+  seq_t   next_seq_r;
+  seq_t   next_seq_nxt;
+  seq_t   acked_r;
+  seq_t   acked_nxt;
+  count_t count_r;
+  count_t count_nxt;
+  logic   replay_r;
+  logic   replay_nxt;
+  seq_t   replay_ptr_r;
+  seq_t   replay_ptr_nxt;
+  logic   pack_ready_r;
+  logic   pack_ready_nxt;
+
+  logic   pack_fire;
+  logic   replay_read;
+  seq_t   ack_step;
+  logic   ack_take;
+  logic   ack_progress;
+  logic   nak_take;
+  seq_t   ptr_adv;
+  seq_t   ptr_offset;
+  logic   overtaken;
+  logic   expiry;
+  logic   replay_start;
+
+  assign pack_fire = i_flit_en && i_pack_valid && pack_ready_r;
+  assign replay_read = i_flit_en && live && replay_r;
+
+  assign ack_step = ack_seq_r - acked_r;
+  assign ack_take = ack_valid_r && (ack_step <= seq_t'(count_r));
+  assign ack_progress = ack_take && (ack_step != '0);
+  assign nak_take = ack_take && ack_nak_r;
+
+  // a replay pointer overtaken by the ack skips to the first unacked entry
+  assign ptr_adv = replay_read ? replay_ptr_r + 1'b1 : replay_ptr_r;
+  assign ptr_offset = ptr_adv - acked_r;
+  assign overtaken = ack_take && replay_r && (ptr_offset <= ack_step);
+
+  assign replay_start = resume || (live && (nak_take || expiry));
+
+  always_comb begin
+    next_seq_nxt = next_seq_r + seq_t'(pack_fire);
+    acked_nxt = ack_take ? ack_seq_r : acked_r;
+    count_nxt = count_r + count_t'(pack_fire) - (ack_take ? CNT_W'(ack_step) : '0);
+
+    replay_ptr_nxt = ptr_adv;
+    if (replay_start || overtaken) begin
+      replay_ptr_nxt = acked_nxt + 1'b1;
+    end
+
+    replay_nxt = (replay_r || replay_start) && (replay_ptr_nxt != next_seq_nxt);
+    if (!(live || resume)) begin
+      replay_nxt = 1'b0;
+    end
+
+    pack_ready_nxt = live && !replay_nxt && (count_nxt < count_t'(DEPTH));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset) begin
+      next_seq_r <= '0;
+      acked_r <= SEQ_LAST;
+      count_r <= '0;
+      replay_r <= 1'b0;
+      replay_ptr_r <= '0;
+      pack_ready_r <= 1'b0;
+    end else begin
+      next_seq_r <= next_seq_nxt;
+      acked_r <= acked_nxt;
+      count_r <= count_nxt;
+      replay_r <= replay_nxt;
+      replay_ptr_r <= replay_ptr_nxt;
+      pack_ready_r <= pack_ready_nxt;
+    end
+  end
+
+  assign o_pack_ready = pack_ready_r;
+  assign o_empty = count_r == '0;
+
+  // replay timer, counting down
+  logic [TIMER_W-1:0] timer_r;
+  logic [EXPIRY_W-1:0] expiry_count_r;
+  logic [EXPIRY_W-1:0] expiry_count_nxt;
+  logic timer_run;
+  logic timer_restart;
+  logic retrain_req_r;
+
+  assign timer_run = live && (count_r != '0) && (i_replay_timer != '0);
+  assign expiry = timer_run && (timer_r <= TIMER_W'(1));
+  assign timer_restart = !timer_run || ack_progress || replay_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timer_r <= '0;
+    end else if (timer_restart) begin
+      timer_r <= i_replay_timer;
+    end else begin
+      timer_r <= timer_r - 1'b1;
+    end
+  end
+
+  always_comb begin
+    expiry_count_nxt = expiry_count_r;
+    if (resume || ack_progress) begin
+      expiry_count_nxt = '0;
+    end else if (expiry && (expiry_count_r != '1)) begin
+      expiry_count_nxt = expiry_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset) begin
+      expiry_count_r <= '0;
+      retrain_req_r  <= 1'b0;
+    end else begin
+      expiry_count_r <= expiry_count_nxt;
+      retrain_req_r  <= live && (i_timer_retrain != '0) && (expiry_count_nxt >= i_timer_retrain);
+    end
+  end
+
+  assign o_retrain_req = retrain_req_r;
+
+  // events
+  logic ev_replay_r;
+  logic ev_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_replay_r <= 1'b0;
+      ev_timer_r  <= 1'b0;
+    end else begin
+      ev_replay_r <= replay_start && replay_nxt;
+      ev_timer_r  <= expiry;
+    end
+  end
+
+  assign o_ev_replay = ev_replay_r;
+  assign o_ev_timer  = ev_timer_r;
+
+  // replay buffer
+  logic ram_en;
+  logic [BUF_ADDR_W-1:0] ram_addr;
+  logic [ENTRY_W-1:0] ram_wdata;
+  logic [ENTRY_W-1:0] ram_rdata;
+
+  assign ram_en = pack_fire || replay_read;
+  assign ram_addr = replay_read ? replay_ptr_r[BUF_ADDR_W-1:0] : next_seq_r[BUF_ADDR_W-1:0];
+  assign ram_wdata = {i_pack_tags, i_pack_slots};
+
+  rd2d_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (pack_fire),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // body stage
+  flit_kind_e body_kind_r;
+  seq_t body_seq_r;
+  logic body_from_ram_r;
+  logic [SLOTS-1:0][TAG_W-1:0] body_tags_r;
+  flit_body_t body_slots_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset) begin
+      body_kind_r <= KIND_IDLE;
+      body_from_ram_r <= 1'b0;
+    end else if (i_flit_en) begin
+      body_from_ram_r <= replay_read;
+      if (replay_read) begin
+        body_kind_r <= KIND_REPLAY;
+      end else if (pack_fire) begin
+        body_kind_r <= KIND_DATA;
+      end else begin
+        body_kind_r <= KIND_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_flit_en) begin
+      body_seq_r <= replay_read ? replay_ptr_r : next_seq_r;
+      if (pack_fire) begin
+        body_tags_r  <= i_pack_tags;
+        body_slots_r <= i_pack_slots;
+      end
+    end
+  end
+
+  assign o_body_kind  = body_kind_r;
+  assign o_body_seq   = SEQ_W'(body_seq_r);
+  assign o_body_tags  = body_from_ram_r ? ram_rdata[ENTRY_W-1-:TAGS_W] : body_tags_r;
+  assign o_body_slots = body_from_ram_r ? ram_rdata[BODY_W-1:0] : body_slots_r;
+
+  // receive check
+  seq_t exp_r;
+  seq_t hdr_ack_r;
+  logic nak_sent_r;
+  logic nak_req_r;
+  seq_t chk_ahead;
+  logic chk_is_flit;
+  logic chk_dup;
+  logic accept;
+  logic nak_cause;
+  logic nak_event;
+
+  assign chk_ahead = i_chk_seq[SEQ_BITS-1:0] - exp_r;
+  assign chk_is_flit = (i_chk_kind == KIND_DATA) || (i_chk_kind == KIND_REPLAY);
+  assign chk_dup = chk_ahead >= DUP_FIRST;
+
+  assign accept = i_chk_valid && i_chk_crc_ok && !i_chk_drop && chk_is_flit &&
+      (chk_ahead == '0) && !link_reset;
+  assign nak_cause = i_chk_valid && !i_chk_drop &&
+      (!i_chk_crc_ok || (chk_is_flit && (chk_ahead != '0) && !chk_dup));
+  assign nak_event = nak_cause && !nak_sent_r && !link_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset) begin
+      exp_r <= '0;
+      hdr_ack_r <= SEQ_LAST;
+    end else if (accept) begin
+      exp_r <= exp_r + 1'b1;
+      hdr_ack_r <= exp_r;
+    end
+  end
+
+  // one nak per loss, held until a flit carries it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_reset || resume) begin
+      nak_sent_r <= 1'b0;
+      nak_req_r  <= 1'b0;
+    end else begin
+      if (accept) begin
+        nak_sent_r <= 1'b0;
+      end else if (nak_event) begin
+        nak_sent_r <= 1'b1;
+      end
+      nak_req_r <= nak_event || (nak_req_r && !i_flit_en);
+    end
+  end
+
+  assign o_chk_accept = accept;
+  assign o_exp_seq = SEQ_W'(exp_r);
+  assign o_hdr_ack = SEQ_W'(hdr_ack_r);
+  assign o_hdr_nak = nak_req_r;
+
+`ifndef SYNTHESIS
+  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH < 2) begin : g_depth_check
+    $error("rd2d_retry: DEPTH %0d must be a power of two", DEPTH);
+  end
+  if (2 * DEPTH > 2 ** SEQ_BITS || SEQ_BITS > SEQ_W) begin : g_seq_check
+    $error("rd2d_retry: DEPTH %0d needs at most half of %0d sequence bits", DEPTH, SEQ_BITS);
+  end
+
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_window_depth :
+  assert property (count_r <= count_t'(DEPTH));
+
+  a_window_count :
+  assert property (CNT_W'(seq_t'(next_seq_r - acked_r - 1'b1)) == count_r);
+
+  a_pack_needs_ready :
+  assert property (pack_fire |-> count_r < count_t'(DEPTH) && !replay_r);
+
+  a_ready_only_live :
+  assert property (pack_ready_r |-> $past(live));
+
+  a_one_port :
+  assert property (!(pack_fire && replay_read));
+
+  a_replay_inside_window :
+  assert property (replay_r |-> (seq_t'(replay_ptr_r - acked_r) >= seq_t'(1)) &&
+      (CNT_W'(seq_t'(replay_ptr_r - acked_r)) <= count_r));
+
+  a_free_after_ack :
+  assert property (!$past(
+      link_reset
+  ) && acked_r != $past(
+      acked_r
+  ) |-> $past(
+      i_chk_valid && i_chk_crc_ok, 2
+  ) && acked_r == $past(
+      i_chk_ack[SEQ_BITS-1:0], 2
+  ));
+
+  a_ack_inside_window :
+  assert property (ack_valid_r && !link_reset |-> ack_take);
+
+  a_nak_one_shot :
+  assert property (nak_event |-> !nak_sent_r);
+
+  a_nak_one_flit :
+  assert property (o_hdr_nak && i_flit_en |=> !o_hdr_nak || $past(nak_event));
+
+  a_accept_once :
+  assert property (o_chk_accept |-> !i_chk_drop && i_chk_crc_ok &&
+      i_chk_seq[SEQ_BITS-1:0] == exp_r);
+`endif
 
 endmodule
