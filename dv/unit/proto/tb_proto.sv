@@ -1,0 +1,1002 @@
+`timescale 1ns / 1ps
+module tb_proto;
+  import rd2d_pkg::*;
+
+  // transaction record shared by both ends of the loopback
+  class txn_t;
+    int unsigned serial;
+    bit write;
+    logic [ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    int unsigned len;
+    bit reset_flag;
+    int unsigned delivered;
+    bit got_err;
+    int unsigned mgr_beats;
+    bit mgr_fill;
+    bit w_done;
+  endclass
+
+  typedef struct {
+    int unsigned pkt;
+    int unsigned idx;
+    bit last;
+    logic [TDEST_W-1:0] dest;
+    logic [TUSER_W-1:0] user;
+    bit maybe_lost;
+  } sbeat_t;
+
+  localparam int unsigned IDS_USED = 4;
+
+  // clocks and resets
+  realtime fab_period = 1.875ns;
+  realtime link_period = 2.0ns;
+  logic fab_clk = 1'b0;
+  logic link_clk = 1'b0;
+  logic fab_rst_n = 1'b0;
+  logic link_rst_n = 1'b0;
+  ll_ctrl_t ll_ctrl;
+
+  always #(fab_period / 2) fab_clk = !fab_clk;
+  always #(link_period / 2) link_clk = !link_clk;
+
+  // dut ports
+  logic s_awvalid, s_awready, s_wvalid, s_wready, s_wlast, s_bvalid, s_bready;
+  logic s_arvalid, s_arready, s_rvalid, s_rready, s_rlast;
+  logic [ID_W-1:0] s_awid, s_arid, s_bid, s_rid;
+  logic [ADDR_W-1:0] s_awaddr, s_araddr;
+  logic [LEN_W-1:0] s_awlen, s_arlen;
+  logic [DATA_W-1:0] s_wdata, s_rdata;
+  logic [STRB_W-1:0] s_wstrb;
+  logic [1:0] s_bresp, s_rresp;
+  logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
+  logic m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
+  logic [ID_W-1:0] m_awid, m_arid, m_bid, m_rid;
+  logic [ADDR_W-1:0] m_awaddr, m_araddr;
+  logic [LEN_W-1:0] m_awlen, m_arlen;
+  logic [DATA_W-1:0] m_wdata, m_rdata;
+  logic [STRB_W-1:0] m_wstrb;
+  logic [1:0] m_bresp, m_rresp;
+  logic ti_valid, ti_ready, ti_last, to_valid, to_ready, to_last;
+  logic [DATA_W-1:0] ti_data, to_data;
+  logic [TDEST_W-1:0] ti_dest, to_dest;
+  logic [TUSER_W-1:0] ti_user, to_user;
+  logic [MSG_PER_FLIT-1:0]
+      txq_aw_valid, txq_w_valid, txq_b_valid, txq_ar_valid, txq_r_valid, txq_s_valid;
+  ax_req_t [MSG_PER_FLIT-1:0] txq_aw, txq_ar;
+  w_beat_t [MSG_PER_FLIT-1:0] txq_w;
+  b_rsp_t [MSG_PER_FLIT-1:0] txq_b;
+  r_beat_t [MSG_PER_FLIT-1:0] txq_r;
+  s_beat_t [MSG_PER_FLIT-1:0] txq_s;
+  logic [NUM_CH-1:0][1:0] txq_pop;
+  logic [MSG_PER_FLIT-1:0] rxb_aw_we, rxb_w_we, rxb_ar_we, rxb_r_we, rxb_s_we;
+  logic [B_PER_SLOT-1:0] rxb_b_we;
+  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]
+      rxb_aw_addr, rxb_w_addr, rxb_ar_addr, rxb_r_addr, rxb_s_addr;
+  logic [B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
+  ax_req_t [MSG_PER_FLIT-1:0] rxb_aw_data, rxb_ar_data;
+  w_beat_t [MSG_PER_FLIT-1:0] rxb_w_data;
+  b_rsp_t [B_PER_SLOT-1:0] rxb_b_data;
+  r_beat_t [MSG_PER_FLIT-1:0] rxb_r_data;
+  s_beat_t [MSG_PER_FLIT-1:0] rxb_s_data;
+  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
+  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
+  logic [31:0] cnt_stream_drop;
+  logic fab_down;
+
+  rd2d_proto u_dut (
+      .i_fab_clk        (fab_clk),
+      .i_fab_rst_n      (fab_rst_n),
+      .i_link_clk       (link_clk),
+      .i_link_rst_n     (link_rst_n),
+      .i_ll_ctrl        (ll_ctrl),
+      .i_s_axi_awvalid  (s_awvalid),
+      .o_s_axi_awready  (s_awready),
+      .i_s_axi_awid     (s_awid),
+      .i_s_axi_awaddr   (s_awaddr),
+      .i_s_axi_awlen    (s_awlen),
+      .i_s_axi_awsize   (3'd7),
+      .i_s_axi_awburst  (2'd1),
+      .i_s_axi_awlock   (1'b0),
+      .i_s_axi_awcache  (4'd3),
+      .i_s_axi_awprot   (3'd2),
+      .i_s_axi_awqos    (4'd5),
+      .i_s_axi_awregion (4'd1),
+      .i_s_axi_wvalid   (s_wvalid),
+      .o_s_axi_wready   (s_wready),
+      .i_s_axi_wdata    (s_wdata),
+      .i_s_axi_wstrb    (s_wstrb),
+      .i_s_axi_wlast    (s_wlast),
+      .o_s_axi_bvalid   (s_bvalid),
+      .i_s_axi_bready   (s_bready),
+      .o_s_axi_bid      (s_bid),
+      .o_s_axi_bresp    (s_bresp),
+      .i_s_axi_arvalid  (s_arvalid),
+      .o_s_axi_arready  (s_arready),
+      .i_s_axi_arid     (s_arid),
+      .i_s_axi_araddr   (s_araddr),
+      .i_s_axi_arlen    (s_arlen),
+      .i_s_axi_arsize   (3'd7),
+      .i_s_axi_arburst  (2'd1),
+      .i_s_axi_arlock   (1'b0),
+      .i_s_axi_arcache  (4'd3),
+      .i_s_axi_arprot   (3'd2),
+      .i_s_axi_arqos    (4'd6),
+      .i_s_axi_arregion (4'd2),
+      .o_s_axi_rvalid   (s_rvalid),
+      .i_s_axi_rready   (s_rready),
+      .o_s_axi_rid      (s_rid),
+      .o_s_axi_rdata    (s_rdata),
+      .o_s_axi_rresp    (s_rresp),
+      .o_s_axi_rlast    (s_rlast),
+      .o_m_axi_awvalid  (m_awvalid),
+      .i_m_axi_awready  (m_awready),
+      .o_m_axi_awid     (m_awid),
+      .o_m_axi_awaddr   (m_awaddr),
+      .o_m_axi_awlen    (m_awlen),
+      .o_m_axi_awsize   (),
+      .o_m_axi_awburst  (),
+      .o_m_axi_awlock   (),
+      .o_m_axi_awcache  (),
+      .o_m_axi_awprot   (),
+      .o_m_axi_awqos    (),
+      .o_m_axi_awregion (),
+      .o_m_axi_wvalid   (m_wvalid),
+      .i_m_axi_wready   (m_wready),
+      .o_m_axi_wdata    (m_wdata),
+      .o_m_axi_wstrb    (m_wstrb),
+      .o_m_axi_wlast    (m_wlast),
+      .i_m_axi_bvalid   (m_bvalid),
+      .o_m_axi_bready   (m_bready),
+      .i_m_axi_bid      (m_bid),
+      .i_m_axi_bresp    (m_bresp),
+      .o_m_axi_arvalid  (m_arvalid),
+      .i_m_axi_arready  (m_arready),
+      .o_m_axi_arid     (m_arid),
+      .o_m_axi_araddr   (m_araddr),
+      .o_m_axi_arlen    (m_arlen),
+      .o_m_axi_arsize   (),
+      .o_m_axi_arburst  (),
+      .o_m_axi_arlock   (),
+      .o_m_axi_arcache  (),
+      .o_m_axi_arprot   (),
+      .o_m_axi_arqos    (),
+      .o_m_axi_arregion (),
+      .i_m_axi_rvalid   (m_rvalid),
+      .o_m_axi_rready   (m_rready),
+      .i_m_axi_rid      (m_rid),
+      .i_m_axi_rdata    (m_rdata),
+      .i_m_axi_rresp    (m_rresp),
+      .i_m_axi_rlast    (m_rlast),
+      .i_s_axis_tvalid  (ti_valid),
+      .o_s_axis_tready  (ti_ready),
+      .i_s_axis_tdata   (ti_data),
+      .i_s_axis_tlast   (ti_last),
+      .i_s_axis_tdest   (ti_dest),
+      .i_s_axis_tuser   (ti_user),
+      .o_m_axis_tvalid  (to_valid),
+      .i_m_axis_tready  (to_ready),
+      .o_m_axis_tdata   (to_data),
+      .o_m_axis_tlast   (to_last),
+      .o_m_axis_tdest   (to_dest),
+      .o_m_axis_tuser   (to_user),
+      .o_txq_aw_valid   (txq_aw_valid),
+      .o_txq_aw         (txq_aw),
+      .i_txq_aw_pop     (txq_pop[CH_AW]),
+      .o_txq_w_valid    (txq_w_valid),
+      .o_txq_w          (txq_w),
+      .i_txq_w_pop      (txq_pop[CH_W]),
+      .o_txq_b_valid    (txq_b_valid),
+      .o_txq_b          (txq_b),
+      .i_txq_b_pop      (txq_pop[CH_B]),
+      .o_txq_ar_valid   (txq_ar_valid),
+      .o_txq_ar         (txq_ar),
+      .i_txq_ar_pop     (txq_pop[CH_AR]),
+      .o_txq_r_valid    (txq_r_valid),
+      .o_txq_r          (txq_r),
+      .i_txq_r_pop      (txq_pop[CH_R]),
+      .o_txq_s_valid    (txq_s_valid),
+      .o_txq_s          (txq_s),
+      .i_txq_s_pop      (txq_pop[CH_S]),
+      .i_rxb_aw_we      (rxb_aw_we),
+      .i_rxb_aw_addr    (rxb_aw_addr),
+      .i_rxb_aw_data    (rxb_aw_data),
+      .i_rxb_w_we       (rxb_w_we),
+      .i_rxb_w_addr     (rxb_w_addr),
+      .i_rxb_w_data     (rxb_w_data),
+      .i_rxb_b_we       (rxb_b_we),
+      .i_rxb_b_addr     (rxb_b_addr),
+      .i_rxb_b_data     (rxb_b_data),
+      .i_rxb_ar_we      (rxb_ar_we),
+      .i_rxb_ar_addr    (rxb_ar_addr),
+      .i_rxb_ar_data    (rxb_ar_data),
+      .i_rxb_r_we       (rxb_r_we),
+      .i_rxb_r_addr     (rxb_r_addr),
+      .i_rxb_r_data     (rxb_r_data),
+      .i_rxb_s_we       (rxb_s_we),
+      .i_rxb_s_addr     (rxb_s_addr),
+      .i_rxb_s_data     (rxb_s_data),
+      .i_rxb_commit     (rxb_commit),
+      .o_rxb_rdptr      (rxb_rdptr),
+      .o_cnt_stream_drop(cnt_stream_drop),
+      .o_fab_down       (fab_down)
+  );
+
+  // payload functions
+  function automatic logic [DATA_W-1:0] wdata_of(txn_t t, int unsigned k);
+    return {32{t.serial[15:0] ^ 16'(k), 8'(k), 8'h5A}};
+  endfunction
+
+  function automatic logic [STRB_W-1:0] wstrb_of(txn_t t, int unsigned k);
+    return {16{8'(t.serial) ^ 8'(k * 3) | 8'h01}};
+  endfunction
+
+  function automatic logic [DATA_W-1:0] rdata_of(txn_t t, int unsigned k);
+    return {32{t.addr[31:0] ^ 32'(k * 32'h0101_0001)}};
+  endfunction
+
+  function automatic logic [1:0] resp_of(txn_t t);
+    return (t.serial % 5 == 0) ? RESP_EXOKAY : RESP_OKAY;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] sdata_of(int unsigned pkt, int unsigned idx);
+    return {30{pkt[15:0] ^ 16'hC3A5, 16'(idx)}} | DATA_W'({pkt, idx});
+  endfunction
+
+  // test state
+  int unsigned errors = 0;
+  int unsigned serial = 1;
+  bit issue_writes = 1'b1;
+  bit issue_reads = 1'b1;
+  bit issue_stream = 1'b1;
+  bit long_bursts = 1'b0;
+  int unsigned ready_pct = 70;
+  bit event_window = 1'b0;
+  bit event_saw_down = 1'b0;
+  bit in_failed = 1'b0;
+  txn_t wr_exp[IDS_USED][$];
+  txn_t rd_exp[IDS_USED][$];
+  txn_t mgr_aw_exp[$];
+  txn_t mgr_ar_exp[$];
+  txn_t w_send[$];
+  txn_t slv_w[$];
+  txn_t slv_b[$];
+  txn_t slv_r[$];
+  sbeat_t s_exp[$];
+  int unsigned wr_done = 0;
+  int unsigned rd_done = 0;
+  int unsigned wr_err = 0;
+  int unsigned rd_err = 0;
+  int unsigned s_beats_rx = 0;
+  int unsigned s_closed = 0;
+  int unsigned fills = 0;
+  int unsigned fab_cycles = 0;
+  int unsigned first_after_fab = 0;
+  int unsigned first_after_link = 0;
+  bit force_link_reset = 1'b0;
+  int unsigned open_bursts = 0;
+  int unsigned partial_reads = 0;
+  int unsigned max_commit_step = 0;
+  int unsigned mgr_w_beats = 0;
+  int unsigned sub_r_beats = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(0, 99) < pct;
+  endfunction
+
+  function automatic bit new_txn_flag();
+    return event_window || in_failed;
+  endfunction
+
+  task automatic mark_event();
+    if (slv_w.size() != 0 && slv_w[0].mgr_beats != 0) open_bursts++;
+    for (int i = 0; i < IDS_USED; i++) begin
+      if (rd_exp[i].size() != 0 && rd_exp[i][0].delivered != 0) partial_reads++;
+      for (int j = 0; j < wr_exp[i].size(); j++) wr_exp[i][j].reset_flag = 1'b1;
+      for (int j = 0; j < rd_exp[i].size(); j++) rd_exp[i][j].reset_flag = 1'b1;
+    end
+    foreach (mgr_aw_exp[j]) mgr_aw_exp[j].reset_flag = 1'b1;
+    foreach (mgr_ar_exp[j]) mgr_ar_exp[j].reset_flag = 1'b1;
+    foreach (s_exp[j]) s_exp[j].maybe_lost = 1'b1;
+    event_window   = 1'b1;
+    event_saw_down = 1'b0;
+  endtask
+
+  always @(posedge fab_clk) begin
+    fab_cycles++;
+    if (event_window) begin
+      if (!u_dut.fab_up) event_saw_down = 1'b1;
+      else if (event_saw_down && !in_failed) event_window = 1'b0;
+    end
+  end
+
+  // subordinate port agent
+  int unsigned w_beat = 0;
+  txn_t aw_cur;
+
+  always @(negedge fab_clk) begin
+    #0.1ns;
+    if (!fab_rst_n) begin
+      s_awvalid = 1'b0;
+      s_wvalid  = 1'b0;
+      s_arvalid = 1'b0;
+      s_bready  = 1'b0;
+      s_rready  = 1'b0;
+    end else begin
+      if (!s_awvalid && issue_writes && chance(long_bursts ? 100 : 30)) begin
+        automatic txn_t t = new();
+        t.serial = serial++;
+        t.write = 1'b1;
+        t.id = ID_W'($urandom_range(0, IDS_USED - 1));
+        t.addr = {32'(t.serial), 32'h0};
+        t.len = long_bursts ? 15 : (chance(20) ? $urandom_range(8, 15) : $urandom_range(0, 3));
+        s_awvalid = 1'b1;
+        s_awid = t.id;
+        s_awaddr = t.addr;
+        s_awlen = LEN_W'(t.len);
+        w_send.push_back(t);
+        aw_cur = t;
+      end
+      if (w_send.size() != 0 && (s_wvalid || chance(long_bursts ? 100 : 80))) begin
+        s_wvalid = 1'b1;
+        s_wdata  = wdata_of(w_send[0], w_beat);
+        s_wstrb  = wstrb_of(w_send[0], w_beat);
+        s_wlast  = w_beat == w_send[0].len;
+      end else begin
+        s_wvalid = 1'b0;
+      end
+      if (!s_arvalid && issue_reads && chance(long_bursts ? 100 : 25)) begin
+        s_arvalid = 1'b1;
+        s_arid = ID_W'($urandom_range(0, IDS_USED - 1));
+        s_araddr = {32'(serial), 32'h8000_0000};
+        s_arlen =
+            LEN_W'(long_bursts ? 15 : (chance(20) ? $urandom_range(8, 15) : $urandom_range(0, 3)));
+        serial++;
+      end
+      s_bready = chance(ready_pct);
+      s_rready = chance(ready_pct);
+    end
+  end
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n) begin
+      if (first_after_fab == 1 && (s_awready || s_wready || s_arready || ti_ready || s_bvalid ||
+                                   s_rvalid || to_valid || m_awvalid || m_wvalid || m_arvalid))
+        fail("a fabric port is open in the first cycle after the fabric reset");
+      if (s_awvalid && s_awready) begin
+        automatic txn_t t = aw_cur;
+        t.reset_flag = new_txn_flag();
+        wr_exp[t.id].push_back(t);
+        mgr_aw_exp.push_back(t);
+        s_awvalid <= 1'b0;
+      end
+      if (s_wvalid && s_wready) begin
+        if (w_beat == w_send[0].len) begin
+          w_send[0].w_done = 1'b1;
+          void'(w_send.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (s_bvalid && s_bready) check_b();
+      if (s_arvalid && s_arready) begin
+        automatic txn_t t = new();
+        t.serial = s_araddr[63:32];
+        t.id = s_arid;
+        t.addr = s_araddr;
+        t.len = s_arlen;
+        t.reset_flag = new_txn_flag();
+        rd_exp[t.id].push_back(t);
+        mgr_ar_exp.push_back(t);
+        s_arvalid <= 1'b0;
+      end
+      if (s_rvalid && s_rready) check_r();
+    end
+  end
+
+  task automatic check_b();
+    txn_t t;
+    if (s_bid >= IDS_USED || wr_exp[s_bid].size() == 0) begin
+      fail($sformatf("write response for id %0d with nothing outstanding", s_bid));
+      return;
+    end
+    t = wr_exp[s_bid].pop_front();
+    if (!t.w_done) fail($sformatf("write %0d answered before its data was taken", t.serial));
+    if (s_bresp == RESP_SLVERR) begin
+      if (!t.reset_flag) fail($sformatf("write %0d got SLVERR without a link loss", t.serial));
+      wr_err++;
+    end else if (s_bresp != resp_of(t)) begin
+      fail($sformatf("write %0d response %0d", t.serial, s_bresp));
+    end
+    wr_done++;
+  endtask
+
+  task automatic check_r();
+    txn_t t;
+    if (s_rid >= IDS_USED || rd_exp[s_rid].size() == 0) begin
+      fail($sformatf("read beat for id %0d with nothing outstanding", s_rid));
+      return;
+    end
+    t = rd_exp[s_rid][0];
+    if (s_rresp == RESP_SLVERR) begin
+      if (!t.reset_flag) fail($sformatf("read %0d got SLVERR without a link loss", t.serial));
+      if (s_rdata != '0) fail($sformatf("read %0d error beat carries data", t.serial));
+      if (!t.got_err) rd_err++;
+      t.got_err = 1'b1;
+    end else begin
+      if (t.got_err) fail($sformatf("read %0d real beat after an error beat", t.serial));
+      if (s_rdata != rdata_of(t, t.delivered) || s_rresp != resp_of(t))
+        fail($sformatf("read %0d beat %0d data or response wrong", t.serial, t.delivered));
+    end
+    if (s_rlast != (t.delivered == t.len))
+      fail($sformatf("read %0d rlast wrong at beat %0d of %0d", t.serial, t.delivered, t.len));
+    t.delivered++;
+    if (s_rlast) begin
+      void'(rd_exp[s_rid].pop_front());
+      rd_done++;
+    end
+  endtask
+
+  // manager port target, answering in order
+  int unsigned b_delay = 0;
+  int unsigned r_beat = 0;
+
+  always @(negedge fab_clk) begin
+    #0.1ns;
+    if (!fab_rst_n) begin
+      m_awready = 1'b0;
+      m_wready  = 1'b0;
+      m_arready = 1'b0;
+      m_bvalid  = 1'b0;
+      m_rvalid  = 1'b0;
+    end else begin
+      m_awready = long_bursts || chance(ready_pct);
+      m_wready  = long_bursts || chance(ready_pct);
+      m_arready = long_bursts || chance(ready_pct);
+      if (!m_bvalid && slv_b.size() != 0 && chance(50)) begin
+        m_bvalid = 1'b1;
+        m_bid = slv_b[0].id;
+        m_bresp = resp_of(slv_b[0]);
+      end
+      if (slv_r.size() != 0 && (m_rvalid || long_bursts || chance(80))) begin
+        m_rvalid = 1'b1;
+        m_rid = slv_r[0].id;
+        m_rdata = rdata_of(slv_r[0], r_beat);
+        m_rresp = resp_of(slv_r[0]);
+        m_rlast = r_beat == slv_r[0].len;
+      end else begin
+        m_rvalid = 1'b0;
+      end
+    end
+  end
+
+  function automatic txn_t match_request(ref txn_t queue[$], input logic [ADDR_W-1:0] addr,
+                                         input logic [ID_W-1:0] id, input int unsigned len);
+    while (queue.size() != 0 && queue[0].addr != addr) begin
+      if (!queue[0].reset_flag) begin
+        fail($sformatf("request %0d lost on the link", queue[0].serial));
+      end
+      void'(queue.pop_front());
+    end
+    if (queue.size() == 0) begin
+      fail($sformatf("unexpected request at address %h", addr));
+      return null;
+    end
+    if (queue[0].id != id || queue[0].len != len)
+      fail($sformatf("request %0d changed", queue[0].serial));
+    return queue.pop_front();
+  endfunction
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n) begin
+      if (m_awvalid && m_awready) begin
+        automatic txn_t t = match_request(mgr_aw_exp, m_awaddr, m_awid, m_awlen);
+        if (t == null) begin
+          t = new();
+          t.len = m_awlen;
+        end
+        t.mgr_beats = 0;
+        slv_w.push_back(t);
+      end
+      if (m_wvalid && m_wready) begin
+        if (slv_w.size() == 0) begin
+          fail("write data ahead of its address");
+        end else begin
+          automatic txn_t t = slv_w[0];
+          if (m_wstrb == '0 && m_wdata == '0) begin
+            if (!t.reset_flag) fail($sformatf("write %0d filled without a link loss", t.serial));
+            t.mgr_fill = 1'b1;
+            fills++;
+          end else begin
+            if (t.mgr_fill) fail($sformatf("write %0d data after fill beats", t.serial));
+            if (m_wdata != wdata_of(t, t.mgr_beats) || m_wstrb != wstrb_of(t, t.mgr_beats))
+              fail($sformatf("write %0d beat %0d wrong at the manager port", t.serial, t.mgr_beats
+                   ));
+          end
+          if (m_wlast != (t.mgr_beats == t.len)) fail($sformatf("write %0d wlast wrong", t.serial));
+          t.mgr_beats++;
+          if (m_wlast) begin
+            void'(slv_w.pop_front());
+            slv_b.push_back(t);
+          end
+        end
+      end
+      if (m_bvalid && m_bready) begin
+        void'(slv_b.pop_front());
+        m_bvalid <= 1'b0;
+      end
+      if (m_arvalid && m_arready) begin
+        automatic txn_t t = match_request(mgr_ar_exp, m_araddr, m_arid, m_arlen);
+        if (t != null) slv_r.push_back(t);
+      end
+      if (m_rvalid && m_rready) begin
+        if (m_rlast) begin
+          void'(slv_r.pop_front());
+          r_beat = 0;
+        end else begin
+          r_beat++;
+        end
+      end
+    end
+  end
+
+  // stream source and sink
+  int unsigned s_pkt = 0;
+  int unsigned s_idx = 0;
+  int unsigned s_len = 0;
+  bit to_open = 1'b0;
+  sbeat_t to_prev;
+
+  always @(negedge fab_clk) begin
+    #0.1ns;
+    if (!fab_rst_n) begin
+      ti_valid = 1'b0;
+      to_ready = 1'b0;
+    end else begin
+      if (!ti_valid && issue_stream && chance(long_bursts ? 100 : 40)) begin
+        if (s_idx == 0) s_len = long_bursts ? 16 : $urandom_range(1, 6);
+        ti_valid = 1'b1;
+        ti_data  = sdata_of(s_pkt, s_idx);
+        ti_last  = s_idx == s_len - 1;
+        ti_dest  = TDEST_W'(s_pkt * 7);
+        ti_user  = TUSER_W'(s_pkt * 13 + s_idx);
+      end
+      to_ready = long_bursts || chance(ready_pct);
+    end
+  end
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n) begin
+      if (ti_valid && ti_ready) begin
+        s_exp.push_back('{pkt: s_pkt, idx: s_idx, last: ti_last, dest: ti_dest, user: ti_user,
+                        maybe_lost: new_txn_flag()});
+        if (ti_last) begin
+          s_pkt++;
+          s_idx = 0;
+        end else begin
+          s_idx++;
+        end
+        ti_valid <= 1'b0;
+      end
+      if (to_valid && to_ready) check_stream();
+    end
+  end
+
+  task automatic check_stream();
+    bit closure;
+    closure = to_open && to_last && to_data == '0 && to_dest == to_prev.dest;
+    if (closure) begin
+      while (s_exp.size() != 0 && s_exp[0].pkt == to_prev.pkt) begin
+        if (!s_exp[0].maybe_lost)
+          fail($sformatf("stream packet %0d closed without a link loss", to_prev.pkt));
+        void'(s_exp.pop_front());
+      end
+      s_closed++;
+      to_open = 1'b0;
+      return;
+    end
+    while (s_exp.size() != 0 && s_exp[0].maybe_lost && !(to_data == sdata_of(
+        s_exp[0].pkt, s_exp[0].idx
+    ))) begin
+      void'(s_exp.pop_front());
+    end
+    if (s_exp.size() == 0 || to_data != sdata_of(s_exp[0].pkt, s_exp[0].idx)) begin
+      fail("stream beat out of order or unknown");
+      return;
+    end
+    if (to_last != s_exp[0].last || to_dest != s_exp[0].dest || to_user != s_exp[0].user)
+      fail($sformatf("stream packet %0d beat %0d sideband wrong", s_exp[0].pkt, s_exp[0].idx));
+    if (to_open && s_exp[0].pkt != to_prev.pkt) fail("stream packets interleaved");
+    if (!to_open && s_exp[0].idx != 0) fail("stream packet received without its head");
+    to_prev = s_exp.pop_front();
+    to_open = !to_last;
+    s_beats_rx++;
+  endtask
+
+  // link model in loopback
+  typedef logic [$bits(w_beat_t)-1:0] entry_t;
+
+  int unsigned depth[NUM_CH] = '{
+      RXB_DEPTH_AW,
+      RXB_DEPTH_W,
+      RXB_DEPTH_B,
+      RXB_DEPTH_AR,
+      RXB_DEPTH_R,
+      RXB_DEPTH_S
+  };
+  entry_t flight[NUM_CH][$];
+  int unsigned flight_due[NUM_CH][$];
+  int unsigned commit_due[NUM_CH][$];
+  logic [RXB_PTR_W-1:0] wpos[NUM_CH];
+  int unsigned link_cycles = 0;
+  int unsigned link_quiet = 0;
+  int unsigned link_fast = 0;
+  logic [NUM_CH-1:0][1:0] write_count;
+
+  function automatic bit link_running();
+    return link_rst_n && !ll_ctrl.link_reset && !ll_ctrl.failed && link_quiet == 0;
+  endfunction
+
+  function automatic int unsigned credit(int ch);
+    return depth[ch] - 32'(RXB_PTR_W'(wpos[ch] - rxb_rdptr[ch])) - flight[ch].size();
+  endfunction
+
+  function automatic logic [MSG_PER_FLIT-1:0] txq_valid(int ch);
+    case (ch)
+      CH_AW: return txq_aw_valid;
+      CH_W: return txq_w_valid;
+      CH_B: return txq_b_valid;
+      CH_AR: return txq_ar_valid;
+      CH_R: return txq_r_valid;
+      default: return txq_s_valid;
+    endcase
+  endfunction
+
+  function automatic entry_t txq_entry(int ch, int k);
+    case (ch)
+      CH_AW: return entry_t'({txq_aw[k]});
+      CH_W: return entry_t'({txq_w[k]});
+      CH_B: return entry_t'({txq_b[k]});
+      CH_AR: return entry_t'({txq_ar[k]});
+      CH_R: return entry_t'({txq_r[k]});
+      default: return entry_t'({txq_s[k]});
+    endcase
+  endfunction
+
+  always @(negedge link_clk) begin
+    #0.1ns;
+    txq_pop = '0;
+    rxb_aw_we = '0;
+    rxb_w_we = '0;
+    rxb_b_we = '0;
+    rxb_ar_we = '0;
+    rxb_r_we = '0;
+    rxb_s_we = '0;
+    write_count = '0;
+    if (link_running()) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        int unsigned want;
+        logic [MSG_PER_FLIT-1:0] valid;
+        valid = txq_valid(ch);
+        want  = chance(link_fast ? 100 : 60) ? 2 : $urandom_range(0, 1);
+        if (want > 32'(valid[0]) + 32'(valid[1])) want = 32'(valid[0]) + 32'(valid[1]);
+        if (want > credit(ch)) want = credit(ch);
+        txq_pop[ch] = 2'(want);
+        for (int k = 0; k < 2; k++) begin
+          if (32'(write_count[ch]) == k && flight[ch].size() > k && flight_due[ch][k] <= link_cycles) begin
+            write_count[ch] = 2'(k + 1);
+          end
+        end
+        for (int k = 0; k < 32'(write_count[ch]); k++) drive_write(ch, k, flight[ch][k]);
+        // a speculative write that a later flit overwrites before it is committed
+        if (write_count[ch] < 2 && chance(
+                10
+            ) && 32'(RXB_PTR_W'(wpos[ch] + RXB_PTR_W'(write_count[ch]) - rxb_rdptr[ch])) <
+                depth[ch]) begin
+          drive_write(ch, 32'(write_count[ch]), {$urandom, $urandom, $urandom});
+        end
+      end
+    end
+  end
+
+  task automatic drive_write(int ch, int k, entry_t value);
+    logic [RXB_PTR_W-2:0] entry;
+    entry = (RXB_PTR_W - 1)'(32'(RXB_PTR_W'(wpos[ch] + RXB_PTR_W'(k))) % depth[ch]);
+    case (ch)
+      CH_AW: begin
+        rxb_aw_we[k]   = 1'b1;
+        rxb_aw_addr[k] = entry;
+        rxb_aw_data[k] = value[AX_REQ_W-1:0];
+      end
+      CH_W: begin
+        rxb_w_we[k]   = 1'b1;
+        rxb_w_addr[k] = entry;
+        rxb_w_data[k] = value[$bits(w_beat_t)-1:0];
+      end
+      CH_B: begin
+        rxb_b_we[k]   = 1'b1;
+        rxb_b_addr[k] = entry;
+        rxb_b_data[k] = value[$bits(b_rsp_t)-1:0];
+      end
+      CH_AR: begin
+        rxb_ar_we[k]   = 1'b1;
+        rxb_ar_addr[k] = entry;
+        rxb_ar_data[k] = value[AX_REQ_W-1:0];
+      end
+      CH_R: begin
+        rxb_r_we[k]   = 1'b1;
+        rxb_r_addr[k] = entry;
+        rxb_r_data[k] = value[$bits(r_beat_t)-1:0];
+      end
+      default: begin
+        rxb_s_we[k]   = 1'b1;
+        rxb_s_addr[k] = entry;
+        rxb_s_data[k] = value[$bits(s_beat_t)-1:0];
+      end
+    endcase
+  endtask
+
+  always @(posedge link_clk) begin
+    int unsigned due;
+    int unsigned commits;
+    link_cycles++;
+    if (link_quiet != 0) link_quiet--;
+    if (first_after_link == 1 && link_rst_n && (txq_aw_valid || txq_w_valid || txq_b_valid ||
+                                                txq_ar_valid || txq_r_valid || txq_s_valid))
+      fail("a send queue is valid in the first cycle after the link reset");
+    if (first_after_link != 0 && link_rst_n) first_after_link--;
+    if (!link_rst_n || ll_ctrl.link_reset) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        flight[ch].delete();
+        flight_due[ch].delete();
+        commit_due[ch].delete();
+        wpos[ch] = '0;
+        rxb_commit[ch] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int k = 0; k < 32'(write_count[ch]); k++) begin
+          void'(flight[ch].pop_front());
+          void'(flight_due[ch].pop_front());
+          // now and then a commit is held back, so that several entries commit at once
+          due = link_cycles + (link_fast ? 0 : (chance(3) ? 16 : $urandom_range(0, 3)));
+          if (commit_due[ch].size() != 0 && commit_due[ch][commit_due[ch].size()-1] > due)
+            due = commit_due[ch][commit_due[ch].size()-1];
+          commit_due[ch].push_back(due);
+        end
+        wpos[ch] = wpos[ch] + RXB_PTR_W'(write_count[ch]);
+        for (int k = 0; k < 32'(txq_pop[ch]); k++) begin
+          flight[ch].push_back(txq_entry(ch, k));
+          due = link_cycles + (link_fast ? 1 : $urandom_range(1, 8));
+          if (flight_due[ch].size() != 0 && flight_due[ch][flight_due[ch].size()-1] > due)
+            due = flight_due[ch][flight_due[ch].size()-1];
+          flight_due[ch].push_back(due);
+        end
+        commits = 0;
+        while (commit_due[ch].size() != 0 && commit_due[ch][0] <= link_cycles) begin
+          void'(commit_due[ch].pop_front());
+          commits++;
+        end
+        rxb_commit[ch] <= rxb_commit[ch] + RXB_PTR_W'(commits);
+        if (commits > max_commit_step) max_commit_step = commits;
+      end
+    end
+  end
+
+  // the link layer answers a lost fabric with a link reset
+  always @(posedge link_clk) begin
+    if (fab_down && !ll_ctrl.link_reset) begin
+      ll_ctrl.link_reset <= 1'b1;
+      link_quiet <= 80;
+    end else if (ll_ctrl.link_reset && link_quiet < 40 && !force_link_reset) begin
+      ll_ctrl.link_reset <= 1'b0;
+    end
+  end
+
+  // phases
+  task automatic run_fab(int unsigned cycles);
+    repeat (cycles) @(posedge fab_clk);
+  endtask
+
+  task automatic link_reset_event(int unsigned cycles);
+    @(posedge link_clk);
+    mark_event();
+    force_link_reset = 1'b1;
+    ll_ctrl.link_reset <= 1'b1;
+    repeat (cycles) @(posedge link_clk);
+    force_link_reset = 1'b0;
+    ll_ctrl.link_reset <= 1'b0;
+    link_quiet = 40;
+  endtask
+
+  int unsigned measure_start;
+  int unsigned measure_cycles;
+
+  task automatic saturate(string name, bit writes, bit reads, bit stream,
+                          output int unsigned beats);
+    int unsigned w0, r0, s0, fab0;
+    issue_writes = writes;
+    issue_reads = reads;
+    issue_stream = stream;
+    long_bursts = 1'b1;
+    ready_pct = 100;
+    link_fast = 1;
+    run_fab(400);
+    w0   = mgr_w_beats;
+    r0   = sub_r_beats;
+    s0   = s_beats_rx;
+    fab0 = fab_cycles;
+    run_fab(3000);
+    beats = (mgr_w_beats - w0) + (sub_r_beats - r0) + (s_beats_rx - s0);
+    $display("tb_proto: saturated %s %0d beats in %0d fabric cycles", name, beats,
+             fab_cycles - fab0);
+    if (beats * 100 < (fab_cycles - fab0) * 90)
+      fail($sformatf("saturated %s below 0.9 beats per clock", name));
+  endtask
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n && m_wvalid && m_wready) mgr_w_beats++;
+    if (fab_rst_n && s_rvalid && s_rready) sub_r_beats++;
+  end
+
+  task automatic clear_fabric_model();
+    for (int i = 0; i < IDS_USED; i++) begin
+      wr_exp[i].delete();
+      rd_exp[i].delete();
+    end
+    mgr_aw_exp.delete();
+    mgr_ar_exp.delete();
+    w_send.delete();
+    slv_w.delete();
+    slv_b.delete();
+    slv_r.delete();
+    s_exp.delete();
+    w_beat  = 0;
+    r_beat  = 0;
+    s_idx   = 0;
+    to_open = 1'b0;
+    s_pkt += 100;
+  endtask
+
+  task automatic drain(int unsigned cycles);
+    issue_writes = 1'b0;
+    issue_reads = 1'b0;
+    issue_stream = 1'b0;
+    long_bursts = 1'b0;
+    ready_pct = 70;
+    link_fast = 0;
+    run_fab(cycles);
+    for (int i = 0; i < IDS_USED; i++) begin
+      if (wr_exp[i].size() != 0)
+        fail($sformatf("%0d writes of id %0d never answered", wr_exp[i].size(), i));
+      if (rd_exp[i].size() != 0)
+        fail($sformatf("%0d reads of id %0d never answered", rd_exp[i].size(), i));
+    end
+    foreach (s_exp[j])
+      if (!s_exp[j].maybe_lost)
+        fail($sformatf("stream packet %0d beat %0d lost", s_exp[j].pkt, s_exp[j].idx));
+    s_exp.delete();
+  endtask
+
+  initial begin
+    int unsigned beats;
+    ll_ctrl = '{link_reset: 1'b1, failed: 1'b0, active: 1'b0, resume: 1'b0};
+    txq_pop = '0;
+    rxb_commit = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) wpos[ch] = '0;
+    if ($test$plusargs("slow_link")) link_period = 3.75ns;
+    repeat (4) @(posedge fab_clk);
+    fab_rst_n = 1'b1;
+    repeat (3) @(posedge link_clk);
+    link_rst_n = 1'b1;
+    repeat (40) @(posedge link_clk);
+    ll_ctrl.link_reset <= 1'b0;
+    ll_ctrl.active <= 1'b1;
+
+    // mixed traffic with backpressure
+    run_fab(6000);
+
+    // link reset with bursts open in both ports
+    issue_writes = 1'b1;
+    long_bursts  = 1'b0;
+    run_fab(50);
+    link_reset_event(60);
+    run_fab(4000);
+
+    // link domain reset alone
+    @(negedge link_clk);
+    mark_event();
+    link_rst_n = 1'b0;
+    ll_ctrl.link_reset <= 1'b1;
+    force_link_reset = 1'b1;
+    repeat ($urandom_range(3, 20)) @(negedge link_clk);
+    link_rst_n = 1'b1;
+    first_after_link = 1;
+    repeat (50) @(posedge link_clk);
+    force_link_reset = 1'b0;
+    ll_ctrl.link_reset <= 1'b0;
+    link_quiet = 40;
+    run_fab(4000);
+
+    // fabric domain reset alone
+    @(negedge fab_clk);
+    fab_rst_n = 1'b0;
+    mark_event();
+    repeat ($urandom_range(1, 12)) @(negedge fab_clk);
+    clear_fabric_model();
+    fab_rst_n = 1'b1;
+    first_after_fab = 1;
+    @(posedge fab_clk);
+    #0.2ns first_after_fab = 0;
+    run_fab(5000);
+
+    // failed, then a fresh link
+    @(posedge link_clk);
+    mark_event();
+    in_failed = 1'b1;
+    ll_ctrl.failed <= 1'b1;
+    ll_ctrl.active <= 1'b0;
+    run_fab(3000);
+    @(posedge link_clk);
+    ll_ctrl.failed <= 1'b0;
+    in_failed = 1'b0;
+    link_reset_event(60);
+    ll_ctrl.active <= 1'b1;
+    run_fab(4000);
+
+    // saturated single channels
+    drain(3000);
+    saturate("write data", 1'b1, 1'b0, 1'b0, beats);
+    drain(2000);
+    saturate("read data", 1'b0, 1'b1, 1'b0, beats);
+    drain(2000);
+    saturate("stream", 1'b0, 1'b0, 1'b1, beats);
+    drain(3000);
+
+    if (wr_done < 200 || rd_done < 200 || s_beats_rx < 200)
+      fail($sformatf(
+           "too little traffic: %0d writes, %0d reads, %0d stream beats",
+           wr_done,
+           rd_done,
+           s_beats_rx
+           ));
+    if (wr_err == 0 || rd_err == 0 || fills == 0 || s_closed == 0)
+      fail($sformatf(
+           "a link loss completion was not exercised: %0d %0d %0d %0d",
+           wr_err,
+           rd_err,
+           fills,
+           s_closed
+           ));
+    if (open_bursts == 0 || partial_reads == 0)
+      fail($sformatf(
+           "no link loss met an open burst (%0d) or a partly delivered read (%0d)",
+           open_bursts,
+           partial_reads
+           ));
+    if (cnt_stream_drop < s_closed)
+      fail($sformatf("stream drop count %0d below %0d closures", cnt_stream_drop, s_closed));
+    $display("tb_proto: link losses met %0d open bursts and %0d partly delivered reads",
+             open_bursts, partial_reads);
+    $display("tb_proto: largest commit step %0d entries", max_commit_step);
+    if (max_commit_step < 4) fail("commits never jumped by several entries");
+    $display(
+        "tb_proto: %s, %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d stream beats, %0d fills, %0d closures, %0d drops counted",
+        errors == 0 ? "PASS" : "FAIL", wr_done, wr_err, rd_done, rd_err, s_beats_rx, fills,
+        s_closed, cnt_stream_drop);
+    if (errors != 0) $fatal(1, "tb_proto: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $fatal(1, "tb_proto: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+module rd2d_async_fifo #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned BANKS = 1,
+    parameter int unsigned PORTS = BANKS,
+    parameter bit CHASE = 1'b0,
+    localparam int unsigned COUNT_W = $clog2(PORTS + 1)
+) (
+    input  logic                          i_wr_clk,
+    input  logic                          i_wr_rst_n,
+    input  logic [  PORTS-1:0]            i_wr_push,
+    input  logic [  PORTS-1:0][WIDTH-1:0] i_wr_data,
+    output logic [  PORTS-1:0]            o_wr_ready,
+    input  logic                          i_rd_clk,
+    input  logic                          i_rd_rst_n,
+    output logic [  PORTS-1:0]            o_rd_valid,
+    output logic [  PORTS-1:0][WIDTH-1:0] o_rd_data,
+    input  logic [COUNT_W-1:0]            i_rd_pop
+);
+
+  localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
+  localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
+  localparam int unsigned PTR_W = ROW_W + 1;
+
+  logic wr_up;
+  logic wr_clear;
+  logic rd_up;
+  logic rd_clear;
+  logic [COUNT_W-1:0] push_count;
+  logic wr_open;
+  logic rd_open;
+
+  rd2d_async_fifo_rst u_rst (
+      .i_a_clk  (i_wr_clk),
+      .i_a_rst_n(i_wr_rst_n),
+      .o_a_up   (wr_up),
+      .o_a_clear(wr_clear),
+      .i_b_clk  (i_rd_clk),
+      .i_b_rst_n(i_rd_rst_n),
+      .o_b_up   (rd_up),
+      .o_b_clear(rd_clear)
+  );
+
+  assign wr_open = wr_up && i_wr_rst_n;
+  assign rd_open = rd_up && i_rd_rst_n;
+
+  always_comb begin
+    push_count = '0;
+    for (int k = 0; k < PORTS; k++) begin
+      push_count = push_count + COUNT_W'(i_wr_push[k]);
+    end
+  end
+
+  if (BANKS == PORTS) begin : g_banked
+    // one ram per bank, banks by entry parity
+    logic [BANKS-1:0][PTR_W-1:0] wr_ptr_r;
+    logic [BANKS-1:0][PTR_W-1:0] wr_ptr_nxt;
+    logic [BANKS-1:0][PTR_W-1:0] wr_seen_rd;
+    logic [BANKS-1:0][PTR_W-1:0] rd_ptr_r;
+    logic [BANKS-1:0][PTR_W-1:0] rd_ptr_nxt;
+    logic [BANKS-1:0][PTR_W-1:0] rd_seen_wr;
+    logic [BANKS-1:0] bank_we;
+    logic [BANKS-1:0][WIDTH-1:0] bank_wdata;
+    logic [BANKS-1:0] bank_not_full;
+    logic [BANKS-1:0] bank_pop;
+    logic [BANKS-1:0] bank_avail;
+    logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
+    logic wr_sel_r;
+    logic rd_sel_r;
+
+    // write side
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_not_full[b] = PTR_W'(wr_ptr_r[b] - wr_seen_rd[b]) != PTR_W'(BANK_DEPTH);
+        bank_we[b] = 1'b0;
+        bank_wdata[b] = i_wr_data[0];
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        o_wr_ready[k] = wr_open;
+        for (int j = 0; j <= k; j++) begin
+          o_wr_ready[k] = o_wr_ready[k] && bank_not_full[(32'(wr_sel_r)+j)%BANKS];
+        end
+        if (i_wr_push[k]) begin
+          bank_we[(32'(wr_sel_r)+k)%BANKS] = 1'b1;
+          bank_wdata[(32'(wr_sel_r)+k)%BANKS] = i_wr_data[k];
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        wr_ptr_nxt[b] = wr_ptr_r[b] + PTR_W'(bank_we[b]);
+      end
+    end
+
+    // Pointers clear through the reset handshake so that the peer never sees them jump.
+    always_ff @(posedge i_wr_clk) begin
+      if (wr_clear) begin
+        wr_ptr_r <= '0;
+        wr_sel_r <= 1'b0;
+      end else begin
+        wr_ptr_r <= wr_ptr_nxt;
+        if (BANKS > 1 && push_count[0]) begin
+          wr_sel_r <= !wr_sel_r;
+        end
+      end
+    end
+
+    // read side
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_avail[b] = rd_seen_wr[b] != rd_ptr_r[b];
+        bank_pop[b]   = 1'b0;
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        o_rd_valid[k] = rd_open;
+        for (int j = 0; j <= k; j++) begin
+          o_rd_valid[k] = o_rd_valid[k] && bank_avail[(32'(rd_sel_r)+j)%BANKS];
+        end
+        o_rd_data[k] = bank_rdata[(32'(rd_sel_r)+k)%BANKS];
+        if (32'(i_rd_pop) > k) begin
+          bank_pop[(32'(rd_sel_r)+k)%BANKS] = 1'b1;
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        rd_ptr_nxt[b] = rd_ptr_r[b] + PTR_W'(bank_pop[b]);
+      end
+    end
+
+    always_ff @(posedge i_rd_clk) begin
+      if (rd_clear) begin
+        rd_ptr_r <= '0;
+        rd_sel_r <= 1'b0;
+      end else begin
+        rd_ptr_r <= rd_ptr_nxt;
+        if (BANKS > 1 && i_rd_pop[0]) begin
+          rd_sel_r <= !rd_sel_r;
+        end
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [ROW_W-1:0] raddr;
+
+      // The ram is read every cycle at the head after this cycle's pop, so the head is
+      // always present in the ram's output register. The pop reaches the read address.
+      assign raddr = rd_ptr_nxt[b][ROW_W-1:0];
+
+      rd2d_ram_2c #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WIDTH)
+      ) u_ram (
+          .i_wr_clk(i_wr_clk),
+          .i_we    (bank_we[b]),
+          .i_waddr (wr_ptr_r[b][ROW_W-1:0]),
+          .i_wdata (bank_wdata[b]),
+          .i_rd_clk(i_rd_clk),
+          .i_re    (1'b1),
+          .i_raddr (raddr),
+          .o_rdata (bank_rdata[b])
+      );
+
+      rd2d_async_fifo_ptr #(
+          .PTR_W(PTR_W),
+          .CHASE(CHASE)
+      ) u_wr_ptr (
+          .i_src_clk  (i_wr_clk),
+          .i_src_rst_n(i_wr_rst_n),
+          .i_src_clear(wr_clear),
+          .i_src_ptr  (wr_ptr_nxt[b]),
+          .i_dst_clk  (i_rd_clk),
+          .i_dst_rst_n(i_rd_rst_n),
+          .o_dst_ptr  (rd_seen_wr[b])
+      );
+
+      rd2d_async_fifo_ptr #(
+          .PTR_W(PTR_W),
+          .CHASE(CHASE)
+      ) u_rd_ptr (
+          .i_src_clk  (i_rd_clk),
+          .i_src_rst_n(i_rd_rst_n),
+          .i_src_clear(rd_clear),
+          .i_src_ptr  (rd_ptr_nxt[b]),
+          .i_dst_clk  (i_wr_clk),
+          .i_dst_rst_n(i_wr_rst_n),
+          .o_dst_ptr  (wr_seen_rd[b])
+      );
+    end
+  end else begin : g_flops
+    // Several entries can move per clock here, so the published pointers chase the real ones.
+    logic [DEPTH-1:0][WIDTH-1:0] mem;
+    logic [PTR_W-1:0] wr_ptr_r;
+    logic [PTR_W-1:0] wr_ptr_nxt;
+    logic [PTR_W-1:0] wr_seen_rd;
+    logic [PTR_W-1:0] wr_free;
+    logic [PTR_W-1:0] rd_ptr_r;
+    logic [PTR_W-1:0] rd_ptr_nxt;
+    logic [PTR_W-1:0] rd_seen_wr;
+    logic [PTR_W-1:0] rd_count;
+
+    assign wr_free = PTR_W'(DEPTH) - PTR_W'(wr_ptr_r - wr_seen_rd);
+    assign wr_ptr_nxt = wr_ptr_r + PTR_W'(push_count);
+
+    always_comb begin
+      for (int k = 0; k < PORTS; k++) begin
+        o_wr_ready[k] = wr_open && (32'(wr_free) > k);
+      end
+    end
+
+    always_ff @(posedge i_wr_clk) begin
+      for (int k = 0; k < PORTS; k++) begin
+        if (i_wr_push[k]) begin
+          mem[ROW_W'(wr_ptr_r+PTR_W'(k))] <= i_wr_data[k];
+        end
+      end
+    end
+
+    always_ff @(posedge i_wr_clk) begin
+      if (wr_clear) begin
+        wr_ptr_r <= '0;
+      end else begin
+        wr_ptr_r <= wr_ptr_nxt;
+      end
+    end
+
+    assign rd_count   = PTR_W'(rd_seen_wr - rd_ptr_r);
+    assign rd_ptr_nxt = rd_ptr_r + PTR_W'(i_rd_pop);
+
+    always_comb begin
+      for (int k = 0; k < PORTS; k++) begin
+        o_rd_valid[k] = rd_open && (32'(rd_count) > k);
+        o_rd_data[k]  = mem[ROW_W'(rd_ptr_r+PTR_W'(k))];
+      end
+    end
+
+    always_ff @(posedge i_rd_clk) begin
+      if (rd_clear) begin
+        rd_ptr_r <= '0;
+      end else begin
+        rd_ptr_r <= rd_ptr_nxt;
+      end
+    end
+
+    rd2d_async_fifo_ptr #(
+        .PTR_W(PTR_W),
+        .CHASE(1'b1)
+    ) u_wr_ptr (
+        .i_src_clk  (i_wr_clk),
+        .i_src_rst_n(i_wr_rst_n),
+        .i_src_clear(wr_clear),
+        .i_src_ptr  (wr_ptr_nxt),
+        .i_dst_clk  (i_rd_clk),
+        .i_dst_rst_n(i_rd_rst_n),
+        .o_dst_ptr  (rd_seen_wr)
+    );
+
+    rd2d_async_fifo_ptr #(
+        .PTR_W(PTR_W),
+        .CHASE(1'b1)
+    ) u_rd_ptr (
+        .i_src_clk  (i_rd_clk),
+        .i_src_rst_n(i_rd_rst_n),
+        .i_src_clear(rd_clear),
+        .i_src_ptr  (rd_ptr_nxt),
+        .i_dst_clk  (i_wr_clk),
+        .i_dst_rst_n(i_wr_rst_n),
+        .o_dst_ptr  (wr_seen_rd)
+    );
+
+`ifndef SYNTHESIS
+    a_rd_count_bound :
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_up |-> rd_count <= PTR_W'(DEPTH));
+    a_wr_count_bound :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_up |-> wr_free <= PTR_W'(DEPTH));
+`endif
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert ((BANKS == 1 || BANKS == 2) && (PORTS == BANKS || (BANKS == 1 && CHASE)))
+    else $fatal(1, "rd2d_async_fifo: unsupported BANKS, PORTS or CHASE");
+    assert (DEPTH % BANKS == 0 && (1 << ROW_W) == BANK_DEPTH)
+    else $fatal(1, "rd2d_async_fifo: bank depth must be a power of two");
+  end
+
+  for (genvar k = 1; k < PORTS; k++) begin : g_lane_checks
+    a_push_in_order :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) i_wr_push[k] |-> i_wr_push[k-1]);
+    a_ready_in_order :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) o_wr_ready[k] |-> o_wr_ready[k-1]);
+    a_valid_in_order :
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) o_rd_valid[k] |-> o_rd_valid[k-1]);
+  end
+
+  for (genvar k = 0; k < PORTS; k++) begin : g_port_checks
+    a_push_ready :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) i_wr_push[k] |-> o_wr_ready[k]);
+    a_pop_valid :
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      32'(i_rd_pop) > k |-> o_rd_valid[k]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,137 @@
+module rd2d_proto_stream
+  import rd2d_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_up,
+    input  logic                  i_failed,
+    input  logic                  i_s_axis_tvalid,
+    output logic                  o_s_axis_tready,
+    input  logic    [ DATA_W-1:0] i_s_axis_tdata,
+    input  logic                  i_s_axis_tlast,
+    input  logic    [TDEST_W-1:0] i_s_axis_tdest,
+    input  logic    [TUSER_W-1:0] i_s_axis_tuser,
+    output logic                  o_m_axis_tvalid,
+    input  logic                  i_m_axis_tready,
+    output logic    [ DATA_W-1:0] o_m_axis_tdata,
+    output logic                  o_m_axis_tlast,
+    output logic    [TDEST_W-1:0] o_m_axis_tdest,
+    output logic    [TUSER_W-1:0] o_m_axis_tuser,
+    output logic                  o_tx_push,
+    output s_beat_t               o_tx_beat,
+    input  logic                  i_tx_ready,
+    input  logic                  i_rx_valid,
+    input  s_beat_t               i_rx_beat,
+    output logic                  o_rx_pop,
+    output logic    [        1:0] o_drops
+);
+
+  // outbound packet cut at a link loss
+  logic out_open_r;
+  logic out_cut_r;
+  logic out_drop;
+  logic out_take;
+  logic out_dropped;
+
+  assign out_drop = out_cut_r || i_failed;
+  assign o_s_axis_tready = out_drop || (i_up && i_tx_ready);
+  assign o_tx_push = i_s_axis_tvalid && !out_drop && i_up && i_tx_ready;
+  assign o_tx_beat = '{
+          last: i_s_axis_tlast,
+          user: i_s_axis_tuser,
+          dest: i_s_axis_tdest,
+          data: i_s_axis_tdata
+      };
+  assign out_take = i_s_axis_tvalid && o_s_axis_tready;
+  assign out_dropped = out_take && out_drop && i_s_axis_tlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_open_r <= 1'b0;
+      out_cut_r  <= 1'b0;
+    end else begin
+      if (out_take) begin
+        out_open_r <= !i_s_axis_tlast;
+      end
+      if (out_take && i_s_axis_tlast) begin
+        out_cut_r <= 1'b0;
+      end else if (!i_up && out_open_r) begin
+        out_cut_r <= 1'b1;
+      end
+    end
+  end
+
+  // inbound packet sealed at a link loss
+  logic in_hold_valid;
+  s_beat_t in_hold_beat;
+  logic in_open_r;
+  logic [TDEST_W-1:0] in_dest_r;
+  logic [TUSER_W-1:0] in_user_r;
+  logic in_close_r;
+  logic in_seal;
+  logic in_take;
+  logic in_sealed;
+
+  rd2d_proto_hold #(
+      .WIDTH($bits(s_beat_t))
+  ) u_in_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rx_valid && !in_close_r),
+      .i_data (i_rx_beat),
+      .o_pop  (o_rx_pop),
+      .o_valid(in_hold_valid),
+      .o_data (in_hold_beat),
+      .i_ready(i_m_axis_tready)
+  );
+
+  assign in_seal = in_close_r && in_open_r && !in_hold_valid;
+  assign o_m_axis_tvalid = in_hold_valid || in_seal;
+  assign o_m_axis_tdata = in_hold_valid ? in_hold_beat.data : '0;
+  assign o_m_axis_tlast = in_hold_valid ? in_hold_beat.last : 1'b1;
+  assign o_m_axis_tdest = in_hold_valid ? in_hold_beat.dest : in_dest_r;
+  assign o_m_axis_tuser = in_hold_valid ? in_hold_beat.user : in_user_r;
+  assign in_take = o_m_axis_tvalid && i_m_axis_tready;
+  assign in_sealed = in_take && !in_hold_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_open_r  <= 1'b0;
+      in_close_r <= 1'b0;
+    end else begin
+      if (in_take) begin
+        in_open_r <= !o_m_axis_tlast;
+      end
+      if (!i_up) begin
+        in_close_r <= 1'b1;
+      end else if (!in_open_r && !in_hold_valid) begin
+        in_close_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_take) begin
+      in_dest_r <= o_m_axis_tdest;
+      in_user_r <= o_m_axis_tuser;
+    end
+  end
+
+  assign o_drops = {in_sealed, out_dropped};
+
+  // assertions
+`ifndef SYNTHESIS
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(
+      o_m_axis_tlast
+  ) && $stable(
+      o_m_axis_tdest
+  ) && $stable(
+      o_m_axis_tuser
+  ));
+  a_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_push |-> i_tx_ready);
+`endif
+
+endmodule

@@ -1,0 +1,359 @@
+module rd2d_proto_sub
+  import rd2d_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_up,
+    input  logic                 i_failed,
+    input  logic                 i_s_axi_awvalid,
+    output logic                 o_s_axi_awready,
+    input  logic    [  ID_W-1:0] i_s_axi_awid,
+    input  logic    [ LEN_W-1:0] i_s_axi_awlen,
+    input  logic                 i_s_axi_wvalid,
+    output logic                 o_s_axi_wready,
+    input  logic    [DATA_W-1:0] i_s_axi_wdata,
+    input  logic    [STRB_W-1:0] i_s_axi_wstrb,
+    input  logic                 i_s_axi_wlast,
+    output logic                 o_s_axi_bvalid,
+    input  logic                 i_s_axi_bready,
+    output logic    [  ID_W-1:0] o_s_axi_bid,
+    output logic    [       1:0] o_s_axi_bresp,
+    input  logic                 i_s_axi_arvalid,
+    output logic                 o_s_axi_arready,
+    input  logic    [  ID_W-1:0] i_s_axi_arid,
+    input  logic    [ LEN_W-1:0] i_s_axi_arlen,
+    output logic                 o_s_axi_rvalid,
+    input  logic                 i_s_axi_rready,
+    output logic    [  ID_W-1:0] o_s_axi_rid,
+    output logic    [DATA_W-1:0] o_s_axi_rdata,
+    output logic    [       1:0] o_s_axi_rresp,
+    output logic                 o_s_axi_rlast,
+    output logic                 o_aw_push,
+    input  logic                 i_aw_ready,
+    output logic                 o_w_push,
+    output w_beat_t              o_w_beat,
+    input  logic                 i_w_ready,
+    output logic                 o_ar_push,
+    input  logic                 i_ar_ready,
+    input  logic                 i_b_valid,
+    input  b_rsp_t               i_b_rsp,
+    output logic                 o_b_pop,
+    input  logic                 i_r_valid,
+    input  r_beat_t              i_r_beat,
+    output logic                 o_r_pop
+);
+
+  localparam int unsigned TAB_W = $clog2(MAX_OUTSTANDING);
+  localparam int unsigned TAB_PTR_W = TAB_W + 1;
+  localparam int unsigned IDS = 1 << ID_W;
+
+  typedef logic [TAB_PTR_W-1:0] tab_ptr_t;
+
+  // outstanding tables in issue order
+  logic [MAX_OUTSTANDING-1:0][ID_W-1:0] wr_id_r;
+  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] wr_len_r;
+  logic [MAX_OUTSTANDING-1:0][ID_W-1:0] rd_id_r;
+  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] rd_len_r;
+  tab_ptr_t wr_head_r;
+  tab_ptr_t wr_tail_r;
+  tab_ptr_t wr_data_r;
+  logic [LEN_W-1:0] wr_beat_r;
+  tab_ptr_t rd_head_r;
+  tab_ptr_t rd_tail_r;
+
+  // per-id answers not yet retired and beats of the open read
+  logic [IDS-1:0][TAB_PTR_W-1:0] b_pend_r;
+  logic [IDS-1:0][TAB_PTR_W-1:0] r_pend_r;
+  logic [IDS-1:0][LEN_W-1:0] r_beats_r;
+
+  logic wr_drain_r;
+  logic rd_drain_r;
+
+  // write address
+  logic wr_space;
+  logic aw_normal;
+  logic aw_failed;
+  logic aw_take;
+
+  assign wr_space = tab_ptr_t'(wr_tail_r - wr_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
+  assign aw_normal = i_up && !wr_drain_r && i_aw_ready && wr_space;
+  assign aw_failed = i_failed && wr_drain_r && wr_space;
+  assign o_s_axi_awready = aw_normal || aw_failed;
+  assign o_aw_push = i_s_axi_awvalid && aw_normal;
+  assign aw_take = i_s_axi_awvalid && o_s_axi_awready;
+
+  // write data, only for accepted addresses
+  logic w_owed;
+  logic w_normal;
+  logic w_take;
+  logic w_beat_last;
+
+  assign w_owed = wr_data_r != wr_tail_r;
+  assign w_normal = i_up && !wr_drain_r && i_w_ready && w_owed;
+  assign o_s_axi_wready = w_normal || (wr_drain_r && w_owed);
+  assign o_w_push = i_s_axi_wvalid && w_normal;
+  assign w_take = i_s_axi_wvalid && o_s_axi_wready;
+  assign w_beat_last = wr_beat_r == wr_len_r[TAB_W'(wr_data_r)];
+  assign o_w_beat = '{last: i_s_axi_wlast, strb: i_s_axi_wstrb, data: i_s_axi_wdata};
+
+  // read address
+  logic rd_space;
+  logic ar_normal;
+  logic ar_failed;
+  logic ar_take;
+
+  assign rd_space = tab_ptr_t'(rd_tail_r - rd_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
+  assign ar_normal = i_up && !rd_drain_r && i_ar_ready && rd_space;
+  assign ar_failed = i_failed && rd_drain_r && rd_space;
+  assign o_s_axi_arready = ar_normal || ar_failed;
+  assign o_ar_push = i_s_axi_arvalid && ar_normal;
+  assign ar_take = i_s_axi_arvalid && o_s_axi_arready;
+
+  // link responses, gated while draining
+  logic b_hold_valid;
+  b_rsp_t b_hold_rsp;
+  logic b_hold_ready;
+  logic r_hold_valid;
+  r_beat_t r_hold_beat;
+  logic r_hold_ready;
+
+  rd2d_proto_hold #(
+      .WIDTH($bits(b_rsp_t))
+  ) u_b_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_b_valid && !wr_drain_r),
+      .i_data (i_b_rsp),
+      .o_pop  (o_b_pop),
+      .o_valid(b_hold_valid),
+      .o_data (b_hold_rsp),
+      .i_ready(b_hold_ready)
+  );
+
+  rd2d_proto_hold #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_r_valid && !rd_drain_r),
+      .i_data (i_r_beat),
+      .o_pop  (o_r_pop),
+      .o_valid(r_hold_valid),
+      .o_data (r_hold_beat),
+      .i_ready(r_hold_ready)
+  );
+
+  // write completion
+  logic [ID_W-1:0] wr_head_id;
+  logic wr_head_answered;
+  logic wr_busy;
+  logic wr_retire_quiet;
+  logic wr_err_valid_r;
+  logic [ID_W-1:0] wr_err_id_r;
+  logic wr_err_start;
+  logic wr_err_done;
+  logic b_link_done;
+
+  assign wr_head_id = wr_id_r[TAB_W'(wr_head_r)];
+  assign wr_head_answered = b_pend_r[wr_head_id] != '0;
+  assign wr_busy = wr_head_r != wr_tail_r;
+  assign wr_retire_quiet = wr_busy && wr_head_answered && !wr_err_valid_r;
+  assign wr_err_start = wr_drain_r && wr_busy && !wr_head_answered && !wr_err_valid_r &&
+      !b_hold_valid && (wr_head_r != wr_data_r);
+
+  assign o_s_axi_bvalid = b_hold_valid || wr_err_valid_r;
+  assign o_s_axi_bid = b_hold_valid ? b_hold_rsp.id : wr_err_id_r;
+  assign o_s_axi_bresp = b_hold_valid ? b_hold_rsp.resp : RESP_SLVERR;
+  assign b_hold_ready = i_s_axi_bready;
+  assign b_link_done = b_hold_valid && i_s_axi_bready;
+  assign wr_err_done = wr_err_valid_r && !b_hold_valid && i_s_axi_bready;
+
+  // read completion
+  logic [ID_W-1:0] rd_head_id;
+  logic [LEN_W-1:0] rd_head_len;
+  logic rd_head_answered;
+  logic rd_busy;
+  logic rd_retire_quiet;
+  logic rd_err_valid_r;
+  logic [ID_W-1:0] rd_err_id_r;
+  logic [LEN_W-1:0] rd_err_left_r;
+  logic rd_err_start;
+  logic rd_err_beat;
+  logic rd_err_done;
+  logic r_link_done;
+
+  assign rd_head_id = rd_id_r[TAB_W'(rd_head_r)];
+  assign rd_head_len = rd_len_r[TAB_W'(rd_head_r)];
+  assign rd_head_answered = r_pend_r[rd_head_id] != '0;
+  assign rd_busy = rd_head_r != rd_tail_r;
+  assign rd_retire_quiet = rd_busy && rd_head_answered && !rd_err_valid_r;
+  assign rd_err_start = rd_drain_r && rd_busy && !rd_head_answered && !rd_err_valid_r &&
+      !r_hold_valid;
+
+  assign o_s_axi_rvalid = r_hold_valid || rd_err_valid_r;
+  assign o_s_axi_rid = r_hold_valid ? r_hold_beat.id : rd_err_id_r;
+  assign o_s_axi_rdata = r_hold_valid ? r_hold_beat.data : '0;
+  assign o_s_axi_rresp = r_hold_valid ? r_hold_beat.resp : RESP_SLVERR;
+  assign o_s_axi_rlast = r_hold_valid ? r_hold_beat.last : (rd_err_left_r == '0);
+  assign r_hold_ready = i_s_axi_rready;
+  assign r_link_done = r_hold_valid && i_s_axi_rready;
+  assign rd_err_beat = rd_err_valid_r && !r_hold_valid && i_s_axi_rready;
+  assign rd_err_done = rd_err_beat && (rd_err_left_r == '0);
+
+  // drain from a link loss until the table is empty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_drain_r <= 1'b0;
+      rd_drain_r <= 1'b0;
+    end else begin
+      if (!i_up) begin
+        wr_drain_r <= 1'b1;
+      end else if (!wr_busy) begin
+        wr_drain_r <= 1'b0;
+      end
+      if (!i_up) begin
+        rd_drain_r <= 1'b1;
+      end else if (!rd_busy) begin
+        rd_drain_r <= 1'b0;
+      end
+    end
+  end
+
+  // write table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_head_r <= '0;
+      wr_tail_r <= '0;
+      wr_data_r <= '0;
+      wr_beat_r <= '0;
+      wr_err_valid_r <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        wr_tail_r <= wr_tail_r + 1'b1;
+      end
+      if (w_take) begin
+        if (w_beat_last) begin
+          wr_data_r <= wr_data_r + 1'b1;
+          wr_beat_r <= '0;
+        end else begin
+          wr_beat_r <= wr_beat_r + 1'b1;
+        end
+      end
+      if (wr_retire_quiet || wr_err_done) begin
+        wr_head_r <= wr_head_r + 1'b1;
+      end
+      if (wr_err_start) begin
+        wr_err_valid_r <= 1'b1;
+      end else if (wr_err_done) begin
+        wr_err_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      wr_id_r[TAB_W'(wr_tail_r)]  <= i_s_axi_awid;
+      wr_len_r[TAB_W'(wr_tail_r)] <= i_s_axi_awlen;
+    end
+    if (wr_err_start) begin
+      wr_err_id_r <= wr_head_id;
+    end
+  end
+
+  // read table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_head_r <= '0;
+      rd_tail_r <= '0;
+      rd_err_valid_r <= 1'b0;
+      rd_err_left_r <= '0;
+    end else begin
+      if (ar_take) begin
+        rd_tail_r <= rd_tail_r + 1'b1;
+      end
+      if (rd_retire_quiet || rd_err_done) begin
+        rd_head_r <= rd_head_r + 1'b1;
+      end
+      if (rd_err_start) begin
+        rd_err_valid_r <= 1'b1;
+        rd_err_left_r  <= rd_head_len - r_beats_r[rd_head_id];
+      end else if (rd_err_done) begin
+        rd_err_valid_r <= 1'b0;
+      end else if (rd_err_beat) begin
+        rd_err_left_r <= rd_err_left_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_take) begin
+      rd_id_r[TAB_W'(rd_tail_r)]  <= i_s_axi_arid;
+      rd_len_r[TAB_W'(rd_tail_r)] <= i_s_axi_arlen;
+    end
+    if (rd_err_start) begin
+      rd_err_id_r <= rd_head_id;
+    end
+  end
+
+  // per-id counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_pend_r  <= '0;
+      r_pend_r  <= '0;
+      r_beats_r <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        b_pend_r[id] <= b_pend_r[id] +
+            tab_ptr_t'(b_link_done && (b_hold_rsp.id == ID_W'(id))) -
+            tab_ptr_t'(wr_retire_quiet && (wr_head_id == ID_W'(id)));
+        r_pend_r[id] <= r_pend_r[id] +
+            tab_ptr_t'(r_link_done && r_hold_beat.last && (r_hold_beat.id == ID_W'(id))) -
+            tab_ptr_t'(rd_retire_quiet && (rd_head_id == ID_W'(id)));
+        if (r_link_done && (r_hold_beat.id == ID_W'(id))) begin
+          r_beats_r[id] <= r_hold_beat.last ? '0 : r_beats_r[id] + 1'b1;
+        end else if (rd_err_done && (rd_err_id_r == ID_W'(id))) begin
+          r_beats_r[id] <= '0;
+        end
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axi_bvalid && !i_s_axi_bready |=> o_s_axi_bvalid && $stable(
+      o_s_axi_bid
+  ) && $stable(
+      o_s_axi_bresp
+  ));
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axi_rvalid && !i_s_axi_rready |=> o_s_axi_rvalid && $stable(
+      o_s_axi_rid
+  ) && $stable(
+      o_s_axi_rlast
+  ) && $stable(
+      o_s_axi_rresp
+  ));
+  a_wlast_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> i_s_axi_wlast == w_beat_last);
+  a_wr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tab_ptr_t'(wr_data_r - wr_head_r) <= tab_ptr_t'(wr_tail_r - wr_head_r));
+  a_wr_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tab_ptr_t'(wr_tail_r - wr_head_r) <= tab_ptr_t'(MAX_OUTSTANDING));
+  a_rd_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tab_ptr_t'(rd_tail_r - rd_head_r) <= tab_ptr_t'(MAX_OUTSTANDING));
+  a_b_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_link_done |-> wr_busy);
+  a_r_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_link_done |-> rd_busy);
+  a_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_aw_push |-> i_aw_ready) and (o_w_push |-> i_w_ready) and (o_ar_push |-> i_ar_ready));
+`endif
+
+endmodule
