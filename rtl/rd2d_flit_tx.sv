@@ -1,63 +1,249 @@
 module rd2d_flit_tx
   import rd2d_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_flit_en,
-  input  logic [7:0]                       i_weight_axi,
-  input  logic [7:0]                       i_weight_stream,
-  input  logic [7:0]                       i_b_age,
-  input  ll_ctrl_t                         i_ll_ctrl,
-  input  credit_vec_t                      i_credit_init,
-  input  logic                             i_credit_load,
-  input  logic                             i_credit_ret_valid,
-  input  chan_e                            i_credit_ret_ch,
-  input  logic [CNT_CREDIT_W-1:0]          i_credit_ret_count,
-  input  logic [NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
-  input  logic [MSG_PER_FLIT-1:0]          i_aw_valid,
-  input  ax_req_t [MSG_PER_FLIT-1:0]       i_aw,
-  output logic [1:0]                       o_aw_pop,
-  input  logic [MSG_PER_FLIT-1:0]          i_w_valid,
-  input  w_beat_t [MSG_PER_FLIT-1:0]       i_w,
-  output logic [1:0]                       o_w_pop,
-  input  logic [MSG_PER_FLIT-1:0]          i_b_valid,
-  input  b_rsp_t [MSG_PER_FLIT-1:0]        i_b,
-  output logic [1:0]                       o_b_pop,
-  input  logic [MSG_PER_FLIT-1:0]          i_ar_valid,
-  input  ax_req_t [MSG_PER_FLIT-1:0]       i_ar,
-  output logic [1:0]                       o_ar_pop,
-  input  logic [MSG_PER_FLIT-1:0]          i_r_valid,
-  input  r_beat_t [MSG_PER_FLIT-1:0]       i_r,
-  output logic [1:0]                       o_r_pop,
-  input  logic [MSG_PER_FLIT-1:0]          i_s_valid,
-  input  s_beat_t [MSG_PER_FLIT-1:0]       i_s,
-  output logic [1:0]                       o_s_pop,
-  output logic                             o_pack_valid,
-  output logic [SLOTS-1:0][TAG_W-1:0]      o_pack_tags,
-  output flit_body_t                       o_pack_slots,
-  input  logic                             i_pack_ready,
-  input  flit_kind_e                       i_body_kind,
-  input  logic [SEQ_W-1:0]                 i_body_seq,
-  input  logic [SLOTS-1:0][TAG_W-1:0]      i_body_tags,
-  input  flit_body_t                       i_body_slots,
-  input  logic [SEQ_W-1:0]                 i_hdr_ack,
-  input  logic                             i_hdr_nak,
-  input  logic [MF_W-1:0]                  i_mf_cnt,
-  input  logic                             i_marker_req,
-  output logic                             o_marker_sent,
-  output flit_t                            o_tx_flit
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_flit_en,
+    input  logic        [             7:0]                i_weight_axi,
+    input  logic        [             7:0]                i_weight_stream,
+    input  logic        [             7:0]                i_b_age,
+    input  ll_ctrl_t                                      i_ll_ctrl,
+    input  credit_vec_t                                   i_credit_init,
+    input  logic                                          i_credit_load,
+    input  logic                                          i_credit_ret_valid,
+    input  chan_e                                         i_credit_ret_ch,
+    input  logic        [CNT_CREDIT_W-1:0]                i_credit_ret_count,
+    input  logic        [      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
+    input  logic        [MSG_PER_FLIT-1:0]                i_aw_valid,
+    input  ax_req_t     [MSG_PER_FLIT-1:0]                i_aw,
+    output logic        [             1:0]                o_aw_pop,
+    input  logic        [MSG_PER_FLIT-1:0]                i_w_valid,
+    input  w_beat_t     [MSG_PER_FLIT-1:0]                i_w,
+    output logic        [             1:0]                o_w_pop,
+    input  logic        [MSG_PER_FLIT-1:0]                i_b_valid,
+    input  b_rsp_t      [MSG_PER_FLIT-1:0]                i_b,
+    output logic        [             1:0]                o_b_pop,
+    input  logic        [MSG_PER_FLIT-1:0]                i_ar_valid,
+    input  ax_req_t     [MSG_PER_FLIT-1:0]                i_ar,
+    output logic        [             1:0]                o_ar_pop,
+    input  logic        [MSG_PER_FLIT-1:0]                i_r_valid,
+    input  r_beat_t     [MSG_PER_FLIT-1:0]                i_r,
+    output logic        [             1:0]                o_r_pop,
+    input  logic        [MSG_PER_FLIT-1:0]                i_s_valid,
+    input  s_beat_t     [MSG_PER_FLIT-1:0]                i_s,
+    output logic        [             1:0]                o_s_pop,
+    output logic                                          o_pack_valid,
+    output logic        [       SLOTS-1:0][    TAG_W-1:0] o_pack_tags,
+    output flit_body_t                                    o_pack_slots,
+    input  logic                                          i_pack_ready,
+    input  flit_kind_e                                    i_body_kind,
+    input  logic        [       SEQ_W-1:0]                i_body_seq,
+    input  logic        [       SLOTS-1:0][    TAG_W-1:0] i_body_tags,
+    input  flit_body_t                                    i_body_slots,
+    input  logic        [       SEQ_W-1:0]                i_hdr_ack,
+    input  logic                                          i_hdr_nak,
+    input  logic        [        MF_W-1:0]                i_mf_cnt,
+    input  logic                                          i_marker_req,
+    output logic                                          o_marker_sent,
+    output flit_t                                         o_tx_flit
 );
 
-  assign o_aw_pop = '0;
-  assign o_w_pop = '0;
-  assign o_b_pop = '0;
-  assign o_ar_pop = '0;
-  assign o_r_pop = '0;
-  assign o_s_pop = '0;
-  assign o_pack_valid = '0;
-  assign o_pack_tags = '0;
-  assign o_pack_slots = '0;
-  assign o_marker_sent = '0;
-  assign o_tx_flit = '0;
+  logic clear;
+  logic active;
+
+  // resume only restarts the replay buffer, which sits in the retry unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_resume;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_resume = i_ll_ctrl.resume;
+  assign clear = i_ll_ctrl.link_reset;
+  assign active = i_ll_ctrl.active && !i_ll_ctrl.failed;
+
+  // credits
+  logic [CREDIT_W-1:0]                   b_credit;
+  logic [  NUM_CH-1:0][MSG_PER_FLIT-1:0] enough;
+  logic [  NUM_CH-1:0][     B_CNT_W-1:0] consume;
+
+  rd2d_flit_tx_credit u_credit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (clear),
+      .i_credit_init     (i_credit_init),
+      .i_credit_load     (i_credit_load),
+      .i_credit_ret_valid(i_credit_ret_valid),
+      .i_credit_ret_ch   (i_credit_ret_ch),
+      .i_credit_ret_count(i_credit_ret_count),
+      .i_consume         (consume),
+      .o_b_credit        (b_credit),
+      .o_enough          (enough)
+  );
+
+  // b responses
+  logic                    b_take;
+  logic   [   B_CNT_W-1:0] b_count;
+  b_rsp_t [B_PER_SLOT-1:0] b_rsp;
+  logic                    b_due;
+
+  rd2d_flit_tx_bacc u_bacc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (clear),
+      .i_b_age  (i_b_age),
+      .i_credit (b_credit),
+      .i_b_valid(i_b_valid),
+      .i_b      (i_b),
+      .o_b_pop  (o_b_pop),
+      .i_take   (b_take),
+      .o_count  (b_count),
+      .o_rsp    (b_rsp),
+      .o_due    (b_due)
+  );
+
+  // packer
+  rd2d_flit_tx_pack u_pack (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flit_en      (i_flit_en),
+      .i_clear        (clear),
+      .i_active       (active),
+      .i_weight_axi   (i_weight_axi),
+      .i_weight_stream(i_weight_stream),
+      .i_enough       (enough),
+      .o_consume      (consume),
+      .i_aw_valid     (i_aw_valid),
+      .i_aw           (i_aw),
+      .o_aw_pop       (o_aw_pop),
+      .i_w_valid      (i_w_valid),
+      .i_w            (i_w),
+      .o_w_pop        (o_w_pop),
+      .i_ar_valid     (i_ar_valid),
+      .i_ar           (i_ar),
+      .o_ar_pop       (o_ar_pop),
+      .i_r_valid      (i_r_valid),
+      .i_r            (i_r),
+      .o_r_pop        (o_r_pop),
+      .i_s_valid      (i_s_valid),
+      .i_s            (i_s),
+      .o_s_pop        (o_s_pop),
+      .i_b_count      (b_count),
+      .i_b_rsp        (b_rsp),
+      .i_b_due        (b_due),
+      .o_b_take       (b_take),
+      .o_pack_valid   (o_pack_valid),
+      .o_pack_tags    (o_pack_tags),
+      .o_pack_slots   (o_pack_slots),
+      .i_pack_ready   (i_pack_ready)
+  );
+
+  // freed counts of our own receive buffers
+  logic  [NUM_CH-1:0][CNT_CREDIT_W-1:0] freed_r;
+  logic  [NUM_CH-1:0][   RXB_PTR_W-1:0] rdptr_r;
+  chan_e                                report_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      freed_r <= '0;
+      rdptr_r <= i_rxb_rdptr;
+    end else begin
+      rdptr_r <= i_rxb_rdptr;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        freed_r[ch] <= freed_r[ch] + CNT_CREDIT_W'(RXB_PTR_W'(i_rxb_rdptr[ch] - rdptr_r[ch]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      report_ch_r <= CH_AW;
+    end else if (i_flit_en) begin
+      report_ch_r <= report_ch_r == CH_S ? CH_AW : chan_e'(report_ch_r + CHAN_W'(1));
+    end
+  end
+
+  // marker launch
+  localparam logic [MF_W-1:0] MARKER_MF_X64 = MF_W'(-3);
+  localparam logic [MF_W-1:0] MARKER_MF_X32 = MF_W'(-4);
+
+  logic            marker_req_r;
+  logic            marker_pending_r;
+  logic            flit_en_r;
+  logic            marker_now;
+  logic [MF_W-1:0] marker_mf;
+
+  // a flit merged here reaches the lanes three link cycles later at x64 and four at x32
+  assign marker_mf = flit_en_r ? MARKER_MF_X64 : MARKER_MF_X32;
+  assign marker_now = i_flit_en && marker_pending_r && i_body_kind == KIND_IDLE && i_mf_cnt == marker_mf;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marker_req_r     <= 1'b0;
+      marker_pending_r <= 1'b0;
+      flit_en_r        <= 1'b0;
+    end else begin
+      marker_req_r <= i_marker_req;
+      flit_en_r    <= i_flit_en;
+      if (marker_now) begin
+        marker_pending_r <= 1'b0;
+      end else if (i_marker_req && !marker_req_r) begin
+        marker_pending_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_marker_sent = marker_now;
+
+  // header merge
+  flit_hdr_t                   hdr;
+  logic                        carries_data;
+  logic      [CRC_COVER_W-1:0] covered;
+  logic      [CRC_COVER_W-1:0] covered_r;
+  logic      [CRC_COVER_W-1:0] covered_rr;
+  logic      [      CRC_W-1:0] crc;
+
+  assign carries_data = i_body_kind inside {KIND_DATA, KIND_REPLAY};
+
+  always_comb begin
+    hdr           = '0;
+    hdr.kind      = marker_now ? KIND_MARKER : i_body_kind;
+    hdr.seq       = carries_data ? i_body_seq : '0;
+    hdr.ack       = i_hdr_ack;
+    hdr.nak       = i_hdr_nak;
+    hdr.credit_ch = report_ch_r;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (report_ch_r == chan_e'(ch)) begin
+        hdr.credit_count = freed_r[ch];
+      end
+    end
+    hdr.tags = carries_data ? i_body_tags : '0;
+  end
+
+  assign covered = {carries_data ? i_body_slots : flit_body_t'('0), hdr};
+
+  // crc, two stages
+  rd2d_crc32 #(
+      .DATA_W(CRC_COVER_W)
+  ) u_crc (
+      .i_clk (i_clk),
+      .i_en  (i_flit_en),
+      .i_data(covered),
+      .o_crc (crc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_flit_en) begin
+      covered_r  <= covered;
+      covered_rr <= covered_r;
+    end
+  end
+
+  assign o_tx_flit = {crc, covered_rr};
+
+`ifndef SYNTHESIS
+  a_marker_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_now |=> !marker_now);
+  a_pack_inactive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear |=> !o_pack_valid);
+`endif
 
 endmodule

@@ -1,25 +1,323 @@
 module rd2d_lane_map
   import rd2d_pkg::*;
 (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  tx_mode_e                     i_tx_mode,
-  input  lane_map_t                    i_tx_map,
-  input  flit_t                        i_tx_flit,
-  output logic                         o_tx_flit_en,
-  output logic [LANES-1:0][WORD_W-1:0] o_phy_tx_data,
-  output logic [WORD_W-1:0]            o_phy_tx_track,
-  input  lane_map_t                    i_rx_map,
-  input  logic [LANES-1:0][WORD_W-1:0] i_rx_word,
-  input  logic [SLIP_W-1:0]            i_rx_phase,
-  output logic                         o_rx_flit_valid,
-  output flit_t                        o_rx_flit
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  tx_mode_e                           i_tx_mode,
+    input  lane_map_t                          i_tx_map,
+    input  flit_t                              i_tx_flit,
+    output logic                               o_tx_flit_en,
+    output logic      [ LANES-1:0][WORD_W-1:0] o_phy_tx_data,
+    output logic      [WORD_W-1:0]             o_phy_tx_track,
+    input  lane_map_t                          i_rx_map,
+    input  logic      [ LANES-1:0][WORD_W-1:0] i_rx_word,
+    input  logic      [SLIP_W-1:0]             i_rx_phase,
+    output logic                               o_rx_flit_valid,
+    output flit_t                              o_rx_flit
 );
 
-  assign o_tx_flit_en = '0;
-  assign o_phy_tx_data = '0;
-  assign o_phy_tx_track = '0;
-  assign o_rx_flit_valid = '0;
-  assign o_rx_flit = '0;
+  localparam int unsigned SHIFT_W = 3;
+  localparam int unsigned PRBS_EXT = PRBS_W + WORD_W;
+  localparam logic [WORD_W-1:0] TRACK_WORD = 32'h5555_5555;
+
+  typedef logic [LOG_LANES-1:0][WORD_W-1:0] flit_words_t;
+  typedef logic [HALF_LANES-1:0][WORD_W-1:0] half_words_t;
+
+  // one word of the sequence from a 23-bit window, and the window for the word after it
+  function automatic logic [PRBS_EXT-1:0] prbs_extend(input logic [PRBS_W-1:0] window);
+    logic [PRBS_EXT-1:0] bits;
+    bits = PRBS_EXT'(window);
+    for (int n = PRBS_W; n < PRBS_EXT; n++) begin
+      bits[n] = bits[n-PRBS_TAP] ^ bits[n-PRBS_W];
+    end
+    return bits;
+  endfunction
+
+  typedef logic [LANES-1:0][SHIFT_W-1:0] lane_counts_t;
+
+  // failed lanes below each lane, saturating past the spares, as a log-depth prefix sum
+  function automatic lane_counts_t failed_below(input logic [LANES-1:0] failed);
+    lane_counts_t count;
+    lane_counts_t below;
+    for (int p = 0; p < LANES; p++) begin
+      count[p] = SHIFT_W'(failed[p]);
+    end
+    for (int span = 1; span < LANES; span *= 2) begin
+      for (int p = LANES - 1; p >= span; p--) begin
+        count[p] = SHIFT_W'(int'(count[p]) + int'(count[p-span]) > SPARE_LANES + 1 ? SPARE_LANES + 1 : int'(count[p]) + int'(count[p-span]));
+      end
+    end
+    below[0] = '0;
+    for (int p = 1; p < LANES; p++) begin
+      below[p] = count[p-1];
+    end
+    return below;
+  endfunction
+
+  // repair decode in two register stages, because the maps only change during training
+  lane_map_t                                 tx_map_r;
+  lane_map_t                                 rx_map_r;
+  lane_counts_t                              tx_below_r;
+  lane_counts_t                              rx_below_r;
+  width_e                                    tx_width_r;
+  logic         [    LANES-1:0]              tx_use_r;
+  logic         [    LANES-1:0][SHIFT_W-1:0] tx_shift_r;
+  width_e                                    rx_width_r;
+  logic         [LOG_LANES-1:0][SHIFT_W-1:0] rx_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_map_r   <= '{width: WIDTH_NONE, failed: '0};
+      rx_map_r   <= '{width: WIDTH_NONE, failed: '0};
+      tx_below_r <= '0;
+      rx_below_r <= '0;
+    end else begin
+      tx_map_r   <= i_tx_map;
+      rx_map_r   <= i_rx_map;
+      tx_below_r <= failed_below(i_tx_map.failed);
+      rx_below_r <= failed_below(i_rx_map.failed);
+    end
+  end
+
+  // logical lane i travels on the i-th good physical lane
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_width_r <= WIDTH_NONE;
+      tx_use_r   <= '0;
+      tx_shift_r <= '0;
+      rx_width_r <= WIDTH_NONE;
+      rx_shift_r <= '0;
+    end else begin
+      tx_width_r <= tx_map_r.width;
+      rx_width_r <= rx_map_r.width;
+
+      for (int p = 0; p < LANES; p++) begin
+        tx_shift_r[p] <= tx_below_r[p];
+        unique case (tx_map_r.width)
+          WIDTH_X64:
+          tx_use_r[p] <= !tx_map_r.failed[p] && tx_below_r[p] <= SHIFT_W'(SPARE_LANES)
+              && p - int'(tx_below_r[p]) < LOG_LANES;
+          WIDTH_X32_LO: tx_use_r[p] <= p < HALF_LANES;
+          WIDTH_X32_HI: tx_use_r[p] <= p >= HALF_LANES && p < LOG_LANES;
+          default: tx_use_r[p] <= 1'b0;
+        endcase
+      end
+
+      for (int i = 0; i < LOG_LANES; i++) begin
+        rx_shift_r[i] <= '0;
+        for (int k = 0; k <= SPARE_LANES; k++) begin
+          if (!rx_map_r.failed[i+k] && rx_below_r[i+k] == SHIFT_W'(k)) begin
+            rx_shift_r[i] <= SHIFT_W'(k);
+          end
+        end
+      end
+    end
+  end
+
+  // transmit word counter, zero on the first deskew word
+  tx_mode_e              mode_r;
+  logic     [SLIP_W-1:0] word_cnt_r;
+  logic     [SLIP_W-1:0] word_cnt_nxt;
+  logic                  deskew_start;
+
+  assign deskew_start = i_tx_mode == TXM_DESKEW && mode_r != TXM_DESKEW;
+  assign word_cnt_nxt = deskew_start ? '0 : word_cnt_r + SLIP_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r     <= TXM_PRBS;
+      word_cnt_r <= '0;
+    end else begin
+      mode_r     <= i_tx_mode;
+      word_cnt_r <= word_cnt_nxt;
+    end
+  end
+
+  // the flit advances after its second half is loaded, which happens on an even count
+  assign o_tx_flit_en = tx_width_r inside {WIDTH_X32_LO, WIDTH_X32_HI} ? !word_cnt_r[0] : 1'b1;
+
+  // per-lane prbs
+  logic [LANES-1:0][PRBS_W-1:0] prbs_r;
+  logic [LANES-1:0][WORD_W-1:0] prbs_word;
+  logic [LANES-1:0][PRBS_W-1:0] prbs_nxt;
+
+  always_comb begin
+    logic [  PRBS_W-1:0] window;
+    logic [PRBS_EXT-1:0] bits;
+    for (int p = 0; p < LANES; p++) begin
+      window = i_tx_mode == TXM_DESKEW && word_cnt_nxt == '0 ? rd2d_seed_pkg::LANE_SEED[p] : prbs_r[p];
+      bits = prbs_extend(window);
+      prbs_word[p] = bits[WORD_W-1:0];
+      prbs_nxt[p] = bits[PRBS_EXT-1:WORD_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prbs_r <= rd2d_seed_pkg::LANE_SEED;
+    end else begin
+      prbs_r <= prbs_nxt;
+    end
+  end
+
+  // transmit lane words
+  flit_words_t                         tx_words;
+  half_words_t                         tx_half;
+  logic        [LANES-1:0][WORD_W-1:0] tx_data_nxt;
+
+  assign tx_words = i_tx_flit;
+  assign tx_half  = word_cnt_nxt[0] ? tx_words[LOG_LANES-1:HALF_LANES] : tx_words[HALF_LANES-1:0];
+
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      tx_data_nxt[p] = prbs_word[p];
+      if (i_tx_mode == TXM_FLIT && tx_use_r[p]) begin
+        unique case (tx_width_r)
+          WIDTH_X32_LO: tx_data_nxt[p] = tx_half[p%HALF_LANES];
+          WIDTH_X32_HI: tx_data_nxt[p] = tx_half[p%HALF_LANES];
+          default: begin
+            for (int k = 0; k <= SPARE_LANES; k++) begin
+              if (p >= k && p - k < LOG_LANES && tx_shift_r[p] == SHIFT_W'(k)) begin
+                tx_data_nxt[p] = tx_words[p-k];
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_phy_tx_data <= tx_data_nxt;
+  end
+
+  assign o_phy_tx_track = TRACK_WORD;
+
+  // receive lane words
+  flit_words_t rx_words;
+  half_words_t rx_half;
+  half_words_t first_half_r;
+  logic        second_half;
+
+  always_comb begin
+    for (int i = 0; i < LOG_LANES; i++) begin
+      rx_words[i] = '0;
+      for (int k = 0; k <= SPARE_LANES; k++) begin
+        if (rx_shift_r[i] == SHIFT_W'(k)) begin
+          rx_words[i] = i_rx_word[i+k];
+        end
+      end
+    end
+    for (int i = 0; i < HALF_LANES; i++) begin
+      rx_half[i] = rx_width_r == WIDTH_X32_HI ? i_rx_word[i+HALF_LANES] : i_rx_word[i];
+    end
+  end
+
+  // only the parity of the receive word count matters here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLIP_W-1:0] rx_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rx_phase    = i_rx_phase;
+  assign second_half = rx_phase[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rx_flit_valid <= 1'b0;
+    end else begin
+      unique case (rx_width_r)
+        WIDTH_X64:                  o_rx_flit_valid <= 1'b1;
+        WIDTH_X32_LO, WIDTH_X32_HI: o_rx_flit_valid <= second_half;
+        default:                    o_rx_flit_valid <= 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rx_width_r == WIDTH_X64) begin
+      o_rx_flit <= rx_words;
+    end else if (second_half) begin
+      o_rx_flit <= {rx_half, first_half_r};
+    end
+    if (!second_half) begin
+      first_half_r <= rx_half;
+    end
+  end
+
+`ifndef SYNTHESIS
+  function automatic int unsigned failures(input logic [LANES-1:0] failed);
+    int unsigned count;
+    count = 0;
+    for (int p = 0; p < LANES; p++) count += int'(failed[p]);
+    return count;
+  endfunction
+
+  // every logical lane lands on exactly one good physical lane and no physical lane takes two
+  function automatic logic tx_bijection(input logic [LANES-1:0] use_lane, input lane_counts_t shift,
+                                        input logic [LANES-1:0] failed);
+    logic [LOG_LANES-1:0] seen;
+    int logical;
+    seen = '0;
+    for (int p = 0; p < LANES; p++) begin
+      logical = p - int'(shift[p]);
+      if (use_lane[p]) begin
+        if (failed[p] || logical < 0 || logical >= LOG_LANES || seen[logical]) return 1'b0;
+        seen[logical] = 1'b1;
+      end
+    end
+    return &seen;
+  endfunction
+
+  function automatic logic rx_bijection(input logic [LOG_LANES-1:0][SHIFT_W-1:0] shift,
+                                        input logic [LANES-1:0] failed);
+    logic [LANES-1:0] taken;
+    logic [LANE_IDX_W-1:0] physical;
+    taken = '0;
+    for (int i = 0; i < LOG_LANES; i++) begin
+      physical = LANE_IDX_W'(i) + LANE_IDX_W'(shift[i]);
+      if (failed[physical] || taken[physical]) return 1'b0;
+      taken[physical] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  // the decode is checked against the map it was made from, once that map has held for a cycle
+  lane_map_t tx_map_q;
+  lane_map_t rx_map_q;
+  logic      tx_settled;
+  logic      rx_settled;
+  logic      tx_x64_ok;
+
+  always_ff @(posedge i_clk) begin
+    tx_map_q <= tx_map_r;
+    rx_map_q <= rx_map_r;
+  end
+
+  assign tx_settled = tx_width_r == WIDTH_X64 && tx_map_q == tx_map_r && failures(
+      tx_map_r.failed
+  ) <= SPARE_LANES;
+  assign rx_settled = rx_width_r == WIDTH_X64 && rx_map_q == rx_map_r && failures(
+      rx_map_r.failed
+  ) <= SPARE_LANES;
+  assign tx_x64_ok = failures(i_tx_map.failed) <= SPARE_LANES;
+
+  a_tx_map_bijection :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_settled |-> tx_bijection(
+      tx_use_r, tx_shift_r, tx_map_r.failed
+  ));
+  a_rx_map_bijection :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_settled |-> rx_bijection(
+      rx_shift_r, rx_map_r.failed
+  ));
+  a_tx_x64_repairable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_mode == TXM_FLIT && i_tx_map.width == WIDTH_X64 |-> tx_x64_ok);
+  a_tx_x32_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_mode == TXM_FLIT && i_tx_map.width == WIDTH_X32_LO |-> i_tx_map.failed[HALF_LANES-1:0] == '0);
+  a_tx_x32_hi_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_mode == TXM_FLIT && i_tx_map.width == WIDTH_X32_HI |-> i_tx_map.failed[LOG_LANES-1:HALF_LANES] == '0);
+`endif
 
 endmodule

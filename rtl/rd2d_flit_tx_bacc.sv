@@ -1,0 +1,113 @@
+module rd2d_flit_tx_bacc
+  import rd2d_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic   [             7:0] i_b_age,
+    input  logic   [    CREDIT_W-1:0] i_credit,
+    input  logic   [MSG_PER_FLIT-1:0] i_b_valid,
+    input  b_rsp_t [MSG_PER_FLIT-1:0] i_b,
+    output logic   [             1:0] o_b_pop,
+    input  logic                      i_take,
+    output logic   [     B_CNT_W-1:0] o_count,
+    output b_rsp_t [  B_PER_SLOT-1:0] o_rsp,
+    output logic                      o_due
+);
+
+  localparam int unsigned AGE_W = 9;
+
+  logic   [   B_CNT_W-1:0] count_r;
+  b_rsp_t [B_PER_SLOT-1:0] rsp_r;
+  logic   [     AGE_W-1:0] age_r;
+  logic   [   B_CNT_W-1:0] room;
+  logic   [           1:0] intake;
+  logic   [   B_CNT_W-1:0] base;
+
+  // intake from the send queue, never past the slot size or the credit, which a packed slot then always holds
+  always_comb begin
+    logic [CREDIT_W-1:0] spare;
+    spare = i_credit - CREDIT_W'(count_r);
+    room  = B_CNT_W'(B_PER_SLOT) - count_r;
+    if (spare < CREDIT_W'(room)) begin
+      room = B_CNT_W'(spare);
+    end
+  end
+
+  always_comb begin
+    intake = '0;
+    if (i_rst_n && !i_clear) begin
+      if (i_b_valid[1] && room >= B_CNT_W'(2)) begin
+        intake = 2'd2;
+      end else if (i_b_valid[0] && room != '0) begin
+        intake = 2'd1;
+      end
+    end
+  end
+
+  assign o_b_pop = intake;
+
+  // a packed slot takes every response held, so new ones start a fresh slot
+  assign base = i_take ? '0 : count_r;
+
+  logic [B_CNT_W-1:0] count_nxt;
+  logic [  AGE_W-1:0] age_nxt;
+  logic               due_r;
+
+  always_comb begin
+    count_nxt = base + B_CNT_W'(intake);
+    if (base == '0) begin
+      age_nxt = '0;
+    end else if (age_r != '1) begin
+      age_nxt = age_r + AGE_W'(1);
+    end else begin
+      age_nxt = age_r;
+    end
+  end
+
+  // the due flag is kept in a register because it feeds the slot positions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      count_r <= '0;
+      age_r   <= '0;
+      due_r   <= 1'b0;
+    end else begin
+      count_r <= count_nxt;
+      age_r   <= age_nxt;
+      due_r   <= count_nxt == B_CNT_W'(B_PER_SLOT) || age_nxt > AGE_W'(i_b_age);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < B_PER_SLOT; k++) begin
+      if (intake != '0 && B_CNT_W'(k) == base) begin
+        rsp_r[k] <= i_b[0];
+      end else if (intake == 2'd2 && B_CNT_W'(k) == base + B_CNT_W'(1)) begin
+        rsp_r[k] <= i_b[1];
+      end
+    end
+  end
+
+  assign o_count = count_r;
+
+  // unused entries go out as zero
+  always_comb begin
+    for (int k = 0; k < B_PER_SLOT; k++) begin
+      o_rsp[k] = B_CNT_W'(k) < count_r ? rsp_r[k] : '0;
+    end
+  end
+
+  assign o_due = due_r;
+
+`ifndef SYNTHESIS
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= B_CNT_W'(B_PER_SLOT));
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid[1] |-> i_b_valid[0]);
+  a_credit_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) CREDIT_W'(count_r) <= i_credit);
+  a_take_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_take |-> count_r != '0);
+`endif
+
+endmodule

@@ -1,0 +1,95 @@
+module rd2d_flit_tx_credit
+  import rd2d_pkg::*;
+(
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_clear,
+    input  credit_vec_t                                      i_credit_init,
+    input  logic                                             i_credit_load,
+    input  logic                                             i_credit_ret_valid,
+    input  chan_e                                            i_credit_ret_ch,
+    input  logic        [CNT_CREDIT_W-1:0]                   i_credit_ret_count,
+    input  logic        [      NUM_CH-1:0][     B_CNT_W-1:0] i_consume,
+    output logic        [    CREDIT_W-1:0]                   o_b_credit,
+    output logic        [      NUM_CH-1:0][MSG_PER_FLIT-1:0] o_enough
+);
+
+  credit_vec_t                                      init_r;
+  credit_vec_t                                      avail_r;
+  logic        [      NUM_CH-1:0][CNT_CREDIT_W-1:0] seen_r;
+  logic        [      NUM_CH-1:0][    CREDIT_W-1:0] return_r;
+  logic        [CNT_CREDIT_W-1:0]                   increase;
+
+  // returned credit is the growth of the partner's cumulative freed count
+  always_comb begin
+    increase = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (i_credit_ret_ch == chan_e'(ch)) begin
+        increase = i_credit_ret_count - seen_r[ch];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      seen_r   <= '0;
+      return_r <= '0;
+    end else begin
+      return_r <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (i_credit_ret_valid && i_credit_ret_ch == chan_e'(ch)) begin
+          seen_r[ch]   <= i_credit_ret_count;
+          return_r[ch] <= CREDIT_W'(increase);
+        end
+      end
+    end
+  end
+
+  // available credit, with flags for one and two messages kept in registers for the packer
+  credit_vec_t                                avail_nxt;
+  logic        [NUM_CH-1:0][MSG_PER_FLIT-1:0] enough_r;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      avail_nxt[ch] = avail_r[ch] + return_r[ch] - CREDIT_W'(i_consume[ch]);
+      if (i_credit_load) begin
+        avail_nxt[ch] = i_credit_init[ch];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      init_r   <= '0;
+      avail_r  <= '0;
+      enough_r <= '0;
+    end else begin
+      if (i_credit_load) begin
+        init_r <= i_credit_init;
+      end
+      avail_r <= avail_nxt;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int k = 0; k < MSG_PER_FLIT; k++) begin
+          enough_r[ch][k] <= avail_nxt[ch] > CREDIT_W'(k);
+        end
+      end
+    end
+  end
+
+  assign o_enough   = enough_r;
+  assign o_b_credit = avail_r[CH_B];
+
+`ifndef SYNTHESIS
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    a_no_overdraw :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_credit_load)
+      CREDIT_W'(i_consume[ch]) <= avail_r[ch]);
+    a_within_init :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) avail_r[ch] <= init_r[ch]);
+    a_return_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_credit_ret_valid && i_credit_ret_ch == chan_e'(ch) |-> increase <= CNT_CREDIT_W'(init_r[ch]));
+  end
+`endif
+
+endmodule
