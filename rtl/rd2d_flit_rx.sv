@@ -1,87 +1,435 @@
 module rd2d_flit_rx
   import rd2d_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_rx_enable,
-  input  ll_ctrl_t                               i_ll_ctrl,
-  input  logic                                   i_lat_det,
-  input  logic [OFFSET_W-1:0]                    i_offset,
-  input  logic [MF_W-1:0]                        i_mf_cnt,
-  input  logic                                   i_rx_flit_valid,
-  input  flit_t                                  i_rx_flit,
-  output logic                                   o_chk_valid,
-  output logic                                   o_chk_crc_ok,
-  output flit_kind_e                             o_chk_kind,
-  output logic [SEQ_W-1:0]                       o_chk_seq,
-  output logic [SEQ_W-1:0]                       o_chk_ack,
-  output logic                                   o_chk_nak,
-  output logic                                   o_chk_drop,
-  input  logic                                   i_chk_accept,
-  input  logic [SEQ_W-1:0]                       i_exp_seq,
-  output logic                                   o_credit_ret_valid,
-  output chan_e                                  o_credit_ret_ch,
-  output logic [CNT_CREDIT_W-1:0]                o_credit_ret_count,
-  output logic                                   o_marker_seen,
-  output logic [MF_W-1:0]                        o_marker_latency,
-  output logic                                   o_offset_small,
-  output logic [MSG_PER_FLIT-1:0]                o_rxb_aw_we,
-  output logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_aw_addr,
-  output ax_req_t [MSG_PER_FLIT-1:0]             o_rxb_aw_data,
-  output logic [MSG_PER_FLIT-1:0]                o_rxb_w_we,
-  output logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_w_addr,
-  output w_beat_t [MSG_PER_FLIT-1:0]             o_rxb_w_data,
-  output logic [B_PER_SLOT-1:0]                  o_rxb_b_we,
-  output logic [B_PER_SLOT-1:0][RXB_PTR_W-2:0]   o_rxb_b_addr,
-  output b_rsp_t [B_PER_SLOT-1:0]                o_rxb_b_data,
-  output logic [MSG_PER_FLIT-1:0]                o_rxb_ar_we,
-  output logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_ar_addr,
-  output ax_req_t [MSG_PER_FLIT-1:0]             o_rxb_ar_data,
-  output logic [MSG_PER_FLIT-1:0]                o_rxb_r_we,
-  output logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_r_addr,
-  output r_beat_t [MSG_PER_FLIT-1:0]             o_rxb_r_data,
-  output logic [MSG_PER_FLIT-1:0]                o_rxb_s_we,
-  output logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_s_addr,
-  output s_beat_t [MSG_PER_FLIT-1:0]             o_rxb_s_data,
-  output logic [NUM_CH-1:0][RXB_PTR_W-1:0]       o_rxb_commit,
-  input  logic [NUM_CH-1:0][RXB_PTR_W-1:0]       i_rxb_rdptr,
-  output logic                                   o_ev_crc,
-  output logic                                   o_ev_late
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_rx_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only link_reset concerns the receiver
+    input  ll_ctrl_t                                     i_ll_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         i_lat_det,
+    input  logic       [    OFFSET_W-1:0]                i_offset,
+    input  logic       [        MF_W-1:0]                i_mf_cnt,
+    input  logic                                         i_rx_flit_valid,
+    input  flit_t                                        i_rx_flit,
+    output logic                                         o_chk_valid,
+    output logic                                         o_chk_crc_ok,
+    output flit_kind_e                                   o_chk_kind,
+    output logic       [       SEQ_W-1:0]                o_chk_seq,
+    output logic       [       SEQ_W-1:0]                o_chk_ack,
+    output logic                                         o_chk_nak,
+    output logic                                         o_chk_drop,
+    input  logic                                         i_chk_accept,
+    input  logic       [       SEQ_W-1:0]                i_exp_seq,
+    output logic                                         o_credit_ret_valid,
+    output chan_e                                        o_credit_ret_ch,
+    output logic       [CNT_CREDIT_W-1:0]                o_credit_ret_count,
+    output logic                                         o_marker_seen,
+    output logic       [        MF_W-1:0]                o_marker_latency,
+    output logic                                         o_offset_small,
+    output logic       [MSG_PER_FLIT-1:0]                o_rxb_aw_we,
+    output logic       [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_aw_addr,
+    output ax_req_t    [MSG_PER_FLIT-1:0]                o_rxb_aw_data,
+    output logic       [MSG_PER_FLIT-1:0]                o_rxb_w_we,
+    output logic       [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_w_addr,
+    output w_beat_t    [MSG_PER_FLIT-1:0]                o_rxb_w_data,
+    output logic       [  B_PER_SLOT-1:0]                o_rxb_b_we,
+    output logic       [  B_PER_SLOT-1:0][RXB_PTR_W-2:0] o_rxb_b_addr,
+    output b_rsp_t     [  B_PER_SLOT-1:0]                o_rxb_b_data,
+    output logic       [MSG_PER_FLIT-1:0]                o_rxb_ar_we,
+    output logic       [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_ar_addr,
+    output ax_req_t    [MSG_PER_FLIT-1:0]                o_rxb_ar_data,
+    output logic       [MSG_PER_FLIT-1:0]                o_rxb_r_we,
+    output logic       [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_r_addr,
+    output r_beat_t    [MSG_PER_FLIT-1:0]                o_rxb_r_data,
+    output logic       [MSG_PER_FLIT-1:0]                o_rxb_s_we,
+    output logic       [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] o_rxb_s_addr,
+    output s_beat_t    [MSG_PER_FLIT-1:0]                o_rxb_s_data,
+    output logic       [      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_commit,
+    input  logic       [      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
+    output logic                                         o_ev_crc,
+    output logic                                         o_ev_late
 );
 
-  assign o_chk_valid = '0;
-  assign o_chk_crc_ok = '0;
-  assign o_chk_kind = KIND_IDLE;
-  assign o_chk_seq = '0;
-  assign o_chk_ack = '0;
-  assign o_chk_nak = '0;
-  assign o_chk_drop = '0;
-  assign o_credit_ret_valid = '0;
-  assign o_credit_ret_ch = CH_AW;
-  assign o_credit_ret_count = '0;
-  assign o_marker_seen = '0;
-  assign o_marker_latency = '0;
-  assign o_offset_small = '0;
-  assign o_rxb_aw_we = '0;
-  assign o_rxb_aw_addr = '0;
-  assign o_rxb_aw_data = '0;
-  assign o_rxb_w_we = '0;
-  assign o_rxb_w_addr = '0;
-  assign o_rxb_w_data = '0;
-  assign o_rxb_b_we = '0;
-  assign o_rxb_b_addr = '0;
-  assign o_rxb_b_data = '0;
-  assign o_rxb_ar_we = '0;
-  assign o_rxb_ar_addr = '0;
-  assign o_rxb_ar_data = '0;
-  assign o_rxb_r_we = '0;
-  assign o_rxb_r_addr = '0;
-  assign o_rxb_r_data = '0;
-  assign o_rxb_s_we = '0;
-  assign o_rxb_s_addr = '0;
-  assign o_rxb_s_data = '0;
-  assign o_rxb_commit = '0;
-  assign o_ev_crc = '0;
-  assign o_ev_late = '0;
+  localparam int unsigned POS_W = 3;
+  localparam int unsigned R_CTX_W = 2 + ID_W;
+  localparam int unsigned S_CTX_W = TUSER_W + TDEST_W;
+  localparam int unsigned TAIL_SLOTS = BEAT_SLOTS;
+
+  typedef logic [NUM_CH-1:0][RXB_PTR_W-1:0] ptr_vec_t;
+  typedef logic [TAIL_SLOTS-1:0][TAG_W-1:0] tail_tags_t;
+  typedef logic [TAIL_SLOTS-1:0][SLOT_W-1:0] tail_slots_t;
+
+  // sequence state, one copy per flit boundary
+  typedef struct packed {
+    logic [POS_W-1:0] pos_w;
+    logic [POS_W-1:0] pos_r;
+    logic [POS_W-1:0] pos_s;
+    logic [R_CTX_W-1:0] r_ctx;
+    logic [S_CTX_W-1:0] s_ctx;
+    tail_tags_t tail_tags;
+  } seq_state_t;
+
+  logic clear;
+  logic arrive;
+  logic accept;
+  logic drop_event;
+
+  assign clear  = i_ll_ctrl.link_reset;
+  assign arrive = i_rx_flit_valid && i_rx_enable && !clear;
+
+  // pipeline registers
+  logic b_valid_r;
+  logic b_unpacked_r;
+  logic b_drop_r;
+  flit_kind_e b_kind_r;
+  logic [SEQ_W-1:0] b_seq_r;
+  logic [SEQ_W-1:0] b_ack_r;
+  logic b_nak_r;
+  logic [CHAN_W-1:0] b_credit_ch_r;
+  logic [CNT_CREDIT_W-1:0] b_credit_count_r;
+  logic [SLOTS-1:0][TAG_W-1:0] b_tags_r;
+  flit_body_t b_slots_r;
+  logic [CRC_W-1:0] b_crc_r;
+  logic [MF_W-1:0] b_mf_r;
+  logic [NUM_CH-1:0][SLOT_IDX_W-1:0] b_added_r;
+  logic [R_CTX_W-1:0] b_r_ctx_r;
+  logic [S_CTX_W-1:0] b_s_ctx_r;
+  tail_tags_t b_tail_tags_r;
+  tail_slots_t b_tail_slots_r;
+  seq_state_t b_end_r;
+  logic [SLOTS-1:0] b_end_w_r;
+  logic [SLOTS-1:0] b_end_r_r;
+  logic [SLOTS-1:0] b_end_s_r;
+
+  logic c_valid_r;
+  logic c_unpacked_r;
+  logic c_drop_r;
+  logic c_gated_r;
+  flit_kind_e c_kind_r;
+  logic [SEQ_W-1:0] c_seq_r;
+  logic [SEQ_W-1:0] c_ack_r;
+  logic c_nak_r;
+  logic [CHAN_W-1:0] c_credit_ch_r;
+  logic [CNT_CREDIT_W-1:0] c_credit_count_r;
+  logic [CRC_W-1:0] c_crc_r;
+  logic [MF_W-1:0] c_mf_r;
+  seq_state_t c_end_r;
+  ptr_vec_t c_end_wp_r;
+  tail_slots_t c_tail_slots_r;
+
+  // speculative and committed copies
+  seq_state_t spec_r;
+  ptr_vec_t spec_wp_r;
+  tail_slots_t spec_tail_slots_r;
+  seq_state_t com_r;
+  ptr_vec_t com_wp_r;
+  tail_slots_t com_tail_slots_r;
+
+  // prediction
+  logic [SEQ_W-1:0] predicted;
+  logic is_data;
+  logic unpack;
+
+  assign predicted = i_exp_seq + SEQ_W'(b_valid_r && b_unpacked_r) + SEQ_W'(c_valid_r && c_unpacked_r);
+  assign is_data = i_rx_flit.hdr.kind == KIND_DATA || i_rx_flit.hdr.kind == KIND_REPLAY;
+  assign unpack = arrive && is_data && i_rx_flit.hdr.seq == predicted;
+
+  // speculative unpack
+  seq_state_t next_state;
+  logic [NUM_CH-1:0][SLOT_IDX_W-1:0] added;
+
+  logic [SLOTS-1:0] end_w;
+  logic [SLOTS-1:0] end_r;
+  logic [SLOTS-1:0] end_s;
+
+  rd2d_flit_rx_unpack u_unpack (
+      .i_tags (i_rx_flit.hdr.tags),
+      .i_slots(i_rx_flit.slots),
+      .i_pos_w(spec_r.pos_w),
+      .i_pos_r(spec_r.pos_r),
+      .i_pos_s(spec_r.pos_s),
+      .i_r_ctx(spec_r.r_ctx),
+      .i_s_ctx(spec_r.s_ctx),
+      .o_end_w(end_w),
+      .o_end_r(end_r),
+      .o_end_s(end_s),
+      .o_added(added),
+      .o_pos_w(next_state.pos_w),
+      .o_pos_r(next_state.pos_r),
+      .o_pos_s(next_state.pos_s),
+      .o_r_ctx(next_state.r_ctx),
+      .o_s_ctx(next_state.s_ctx)
+  );
+
+  always_comb begin
+    for (int i = 0; i < TAIL_SLOTS; i++) begin
+      next_state.tail_tags[i] = i_rx_flit.hdr.tags[SLOTS-TAIL_SLOTS+i];
+    end
+  end
+
+  // crc check, two stages
+  logic [CRC_W-1:0] crc;
+  logic crc_ok;
+  logic c_live;
+
+  rd2d_crc32 #(
+      .DATA_W(CRC_COVER_W)
+  ) u_crc (
+      .i_clk (i_clk),
+      .i_en  (arrive || b_valid_r),
+      .i_data(i_rx_flit[CRC_COVER_W-1:0]),
+      .o_crc (crc)
+  );
+
+  assign crc_ok = crc == c_crc_r;
+  assign c_live = c_valid_r && !clear;
+
+  // check interface to retry
+  assign o_chk_valid = c_live;
+  assign o_chk_crc_ok = crc_ok;
+  assign o_chk_kind = c_kind_r;
+  assign o_chk_seq = c_seq_r;
+  assign o_chk_ack = c_ack_r;
+  assign o_chk_nak = c_nak_r;
+  assign o_chk_drop = c_drop_r;
+
+  assign accept = c_live && i_chk_accept;
+  assign drop_event = c_live && c_unpacked_r && !i_chk_accept;
+
+  // A dropped unpacked flit kills every flit behind it, unpacked or not,
+  // because each one's predicted sequence number counted the dropped flit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      b_valid_r <= 1'b0;
+      b_unpacked_r <= 1'b0;
+      b_drop_r <= 1'b0;
+      c_valid_r <= 1'b0;
+      c_unpacked_r <= 1'b0;
+      c_drop_r <= 1'b0;
+    end else begin
+      b_valid_r <= arrive;
+      b_unpacked_r <= unpack && !drop_event;
+      b_drop_r <= arrive && drop_event;
+      c_valid_r <= b_valid_r;
+      c_unpacked_r <= b_unpacked_r && !drop_event;
+      c_drop_r <= b_valid_r && (b_drop_r || drop_event);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_kind_r <= i_rx_flit.hdr.kind;
+    b_seq_r <= i_rx_flit.hdr.seq;
+    b_ack_r <= i_rx_flit.hdr.ack;
+    b_nak_r <= i_rx_flit.hdr.nak;
+    b_credit_ch_r <= i_rx_flit.hdr.credit_ch;
+    b_credit_count_r <= i_rx_flit.hdr.credit_count;
+    b_tags_r <= i_rx_flit.hdr.tags;
+    b_slots_r <= i_rx_flit.slots;
+    b_crc_r <= i_rx_flit.crc;
+    b_mf_r <= i_mf_cnt;
+    b_added_r <= added;
+    b_r_ctx_r <= spec_r.r_ctx;
+    b_s_ctx_r <= spec_r.s_ctx;
+    b_tail_tags_r <= spec_r.tail_tags;
+    b_tail_slots_r <= spec_tail_slots_r;
+    b_end_r <= next_state;
+    b_end_w_r <= end_w;
+    b_end_r_r <= end_r;
+    b_end_s_r <= end_s;
+  end
+
+  // receive buffer writes
+  logic gated;
+
+  rd2d_flit_rx_write u_write (
+      .i_valid     (b_valid_r && b_unpacked_r && !clear),
+      .i_tags      (b_tags_r),
+      .i_slots     (b_slots_r),
+      .i_tail_tags (b_tail_tags_r),
+      .i_tail_slots(b_tail_slots_r),
+      .i_wp        (spec_wp_r),
+      .i_r_ctx     (b_r_ctx_r),
+      .i_s_ctx     (b_s_ctx_r),
+      .i_end_w     (b_end_w_r),
+      .i_end_r     (b_end_r_r),
+      .i_end_s     (b_end_s_r),
+      .i_rdptr     (i_rxb_rdptr),
+      .o_aw_we     (o_rxb_aw_we),
+      .o_aw_addr   (o_rxb_aw_addr),
+      .o_aw_data   (o_rxb_aw_data),
+      .o_w_we      (o_rxb_w_we),
+      .o_w_addr    (o_rxb_w_addr),
+      .o_w_data    (o_rxb_w_data),
+      .o_b_we      (o_rxb_b_we),
+      .o_b_addr    (o_rxb_b_addr),
+      .o_b_data    (o_rxb_b_data),
+      .o_ar_we     (o_rxb_ar_we),
+      .o_ar_addr   (o_rxb_ar_addr),
+      .o_ar_data   (o_rxb_ar_data),
+      .o_r_we      (o_rxb_r_we),
+      .o_r_addr    (o_rxb_r_addr),
+      .o_r_data    (o_rxb_r_data),
+      .o_s_we      (o_rxb_s_we),
+      .o_s_addr    (o_rxb_s_addr),
+      .o_s_data    (o_rxb_s_data),
+      .o_gated     (gated)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      c_gated_r <= 1'b0;
+    end else begin
+      c_gated_r <= gated;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_kind_r <= b_kind_r;
+    c_seq_r <= b_seq_r;
+    c_ack_r <= b_ack_r;
+    c_nak_r <= b_nak_r;
+    c_credit_ch_r <= b_credit_ch_r;
+    c_credit_count_r <= b_credit_count_r;
+    c_crc_r <= b_crc_r;
+    c_mf_r <= b_mf_r;
+    c_end_r <= b_end_r;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      c_end_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added_r[ch]);
+    end
+    for (int i = 0; i < TAIL_SLOTS; i++) begin
+      c_tail_slots_r[i] <= b_slots_r[SLOTS-TAIL_SLOTS+i];
+    end
+  end
+
+  // speculative copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      spec_r <= '0;
+    end else if (drop_event) begin
+      spec_r <= com_r;
+    end else if (unpack) begin
+      spec_r <= next_state;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop_event) begin
+      spec_tail_slots_r <= com_tail_slots_r;
+    end else if (unpack) begin
+      for (int i = 0; i < TAIL_SLOTS; i++) begin
+        spec_tail_slots_r[i] <= i_rx_flit.slots[SLOTS-TAIL_SLOTS+i];
+      end
+    end
+  end
+
+  // The write positions advance one stage later than the rest, when the
+  // flit's writes go out, which keeps the slot counts off the pointer loop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      spec_wp_r <= '0;
+    end else if (drop_event) begin
+      spec_wp_r <= com_wp_r;
+    end else if (b_valid_r && b_unpacked_r) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        spec_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added_r[ch]);
+      end
+    end
+  end
+
+  // committed copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      com_r <= '0;
+    end else if (accept) begin
+      com_r <= c_end_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      com_wp_r <= '0;
+    end else if (accept) begin
+      com_wp_r <= c_end_wp_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      com_tail_slots_r <= c_tail_slots_r;
+    end
+  end
+
+  // release
+  rd2d_flit_rx_release u_release (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (clear),
+      .i_lat_det     (i_lat_det),
+      .i_offset      (i_offset),
+      .i_accept      (accept),
+      .i_end_wp      (c_end_wp_r),
+      .o_commit      (o_rxb_commit),
+      .o_offset_small(o_offset_small),
+      .o_ev_late     (o_ev_late)
+  );
+
+  // credit report, marker and crc events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_credit_ret_valid <= 1'b0;
+      o_credit_ret_ch <= CH_AW;
+      o_credit_ret_count <= '0;
+      o_marker_seen <= 1'b0;
+      o_marker_latency <= '0;
+      o_ev_crc <= 1'b0;
+    end else begin
+      o_credit_ret_valid <= c_live && crc_ok && c_credit_ch_r < CHAN_W'(NUM_CH);
+      o_credit_ret_ch <= chan_e'(c_credit_ch_r);
+      o_credit_ret_count <= c_credit_count_r;
+      o_marker_seen <= c_live && crc_ok && c_kind_r == KIND_MARKER;
+      if (c_live && crc_ok && c_kind_r == KIND_MARKER) begin
+        o_marker_latency <= c_mf_r;
+      end
+      o_ev_crc <= c_live && !crc_ok;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // an accepted flit was unpacked and never met the free-space gate
+  a_accept_unpacked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept |-> c_valid_r && c_unpacked_r);
+
+  a_accept_not_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept |-> !c_gated_r);
+
+  a_accept_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chk_accept |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && (o_chk_kind == KIND_DATA || o_chk_kind == KIND_REPLAY) && o_chk_seq == i_exp_seq);
+
+  a_dropped_not_unpacked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_drop_r |-> !c_unpacked_r);
+
+  // committed entries never exceed the buffer
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_commit
+    localparam int unsigned DEPTH = ch == CH_AW ? RXB_DEPTH_AW : ch == CH_W ? RXB_DEPTH_W :
+                                    ch == CH_B ? RXB_DEPTH_B : ch == CH_AR ? RXB_DEPTH_AR :
+                                    ch == CH_R ? RXB_DEPTH_R : RXB_DEPTH_S;
+    a_commit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      RXB_PTR_W'(o_rxb_commit[ch] - i_rxb_rdptr[ch]) <= RXB_PTR_W'(DEPTH));
+  end
+
+  // two ports of a channel write different entries
+  a_w_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &o_rxb_w_we |-> o_rxb_w_addr[0] != o_rxb_w_addr[1]);
+
+  a_r_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &o_rxb_r_we |-> o_rxb_r_addr[0] != o_rxb_r_addr[1]);
+
+  a_s_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &o_rxb_s_we |-> o_rxb_s_addr[0] != o_rxb_s_addr[1]);
+`endif
 
 endmodule
