@@ -1,0 +1,149 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, and errors
+and resets in mid-operation. Each finding below was shown with a failing case
+and the plan was fixed. Rows DR1 to DR10 come from the first reading and rows
+A to D from a second reading of the fixed plan. A covering test marked
+"(planned)" has not run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR1
+     - An R_HDR late in flit n changes RID, and flit n+1 finishes a straddling
+       beat and carries a beat of the new RID. The receiver unpacks n+1
+       before it accepts n, so with contexts updated only at accept the beat
+       goes to the old RID. S_HDR and straddling W beats fail the same way.
+     - corruption, hang
+     - Committed and speculative copies of the R and S contexts and of the
+       straddle position. The speculative copy advances at unpack and is
+       reloaded from the committed one when an unpacked flit is dropped.
+     - ``top_hdr_change`` and ``top_hdr_change_crc`` (planned)
+   * - DR2
+     - One flit completes two beats of a channel, so a committed Gray pointer
+       steps by two and the fabric side can sample a false value. AW, AR and
+       B can step by many entries per flit.
+     - corruption, loss
+     - No Gray pointer moves more than one step per clock. W, R and stream
+       buffers and send FIFOs are split into two banks by entry parity. AW,
+       AR and B publish a pointer that chases the real one.
+     - Gray-step assertion on every asynchronous FIFO, ``top_sat_w``,
+       ``top_sat_r`` and ``top_sat_s`` (planned)
+   * - DR3
+     - Stream-only traffic at 12.8 GT/s offers 1.33 beats per link clock and
+       every third flit completes two beats, but a receive RAM has one write
+       port.
+     - loss
+     - The two-bank split of DR2 gives two write ports.
+     - ``top_sat_s_12g8`` and ``top_sat_s`` (planned)
+   * - DR4
+     - The fabric holds WREADY low until the W buffer is full. A retrain
+       makes the partner replay flits already accepted, and their
+       speculative writes land on the oldest unread W entry. A bad flit with
+       corrupted tags does the same.
+     - silent corruption
+     - No speculative write for IDLE, MARKER or an unexpected sequence
+       number, and every speculative write gated by real free space. An
+       assertion checks that an accepted flit never meets the gate.
+     - ``top_rxb_full`` (planned)
+   * - DR5
+     - Drift carries the latest lane's code across 63/0 and it needs a word
+       delay of -1, or a lane at the skew limit needs a ninth word. Flits
+       fail CRC, D goes stale and x32 loses its word parity.
+     - missed requirement
+     - Deskew to the latest lane plus one guard word, word FIFOs of the skew
+       limit plus two words, headroom tracked per lane, and a state-keeping
+       retrain before any lane leaves its headroom.
+     - ``top_drift`` at x64 and x32, with a word-aligned latest lane and the
+       skew corner (planned)
+   * - DR6
+     - The partner resets while this die's manager port has opened a 16-beat
+       write and forwarded 6 beats. After link-up the next write's beats
+       finish the old burst at the old address and the W channel hangs. A
+       read with 5 of 16 beats delivered is completed with 16 beats.
+     - corruption, hang
+     - The manager port forwards W only after its AW and closes every opened
+       burst with zero-strobe beats. The subordinate port completes only the
+       undelivered read beats.
+     - ``top_partner_reset_traffic`` (planned)
+   * - DR7
+     - A die's sideband resets alone, or the die resets fully. Its first frame
+       carries sequence bit 0, which the partner takes as a retransmission,
+       so the frame is dropped for good or answered with a stale reply.
+     - hang, wrong data
+     - A session number in the hello, which skips the duplicate check. A new
+       session resets the expected bit and clears stored replies.
+     - Training handshake model with a one-sided reset, ``top_sb_reset`` and
+       ``top_partner_reset_remote_read`` (planned)
+   * - DR8
+     - A retrain under traffic fails every attempt and stops in FAILED. With
+       completions only at a link reset, 60 outstanding requests hang, and a
+       new read answered at once is taken for an older read's answer.
+     - hang, ordering
+     - Entering FAILED performs the link-reset completions, in issue order
+       per ID, before any new request is answered.
+     - ``top_failed_traffic`` (planned)
+   * - DR9
+     - With one write per set of units, B responses go one per slot and the
+       mix needs 53 slots per 48 data slots, 84.9% against the required 85%.
+     - missed requirement
+     - B responses accumulate up to 12 per slot, packed when full, when the
+       slot would be empty, or after an age limit.
+     - ``top_efficiency`` with 256-byte units (planned)
+   * - DR10
+     - The drift tracker ran only in ACTIVE. Drift during the sweep is
+       already inside the measured centre of a late lane, and the tracker
+       then moves every lane by the full drift.
+     - missed requirement
+     - The tracker runs from the end of clock calibration, and sweep codes
+       are offset by its accumulated moves during the settle time.
+     - ``top_drift`` with drift during training, and ``top_eye_centre``
+       (planned)
+   * - A
+     - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
+       sequence) is dropped and the speculative contexts are reloaded,
+       losing the advance made by an unpacked flit behind it that is then
+       accepted.
+     - corruption
+     - Dropping a flit that was not unpacked leaves the speculative contexts
+       unchanged. Dropping one that was unpacked reloads them and drops every
+       flit behind it in the pipeline. The receive pipeline model showed that
+       dropping only the unpacked ones loses a REPLAY of E that arrives as a
+       corrupted E is dropped, so every flit behind is dropped.
+     - ``unit_flit_rx_spec_drop`` and ``top_hdr_change_crc`` (planned)
+   * - B
+     - After a sideband reset a die picks a session number that the partner
+       already holds, so its hello is taken as old and the bit stays out of
+       step.
+     - hang
+     - The die first asks the partner for the last session number held from
+       it (query and hello skip the duplicate check) and uses that plus one.
+       A new session resets the expected bit and clears stored replies, and
+       fresh capabilities mean the link-layer state is lost.
+     - Training handshake model and ``top_sb_reset`` (planned)
+   * - C
+     - After a link reset a read response waits behind W data the fabric
+       never sends, or behind a write response, and the port hangs.
+     - hang
+     - Reads and writes are completed independently, each class in its own
+       issue order. A read returns only its undelivered beats as SLVERR with
+       RLAST on the last. A write takes and drops its owed W data, then
+       answers SLVERR.
+     - ``top_link_reset_completion`` (planned)
+   * - D
+     - A fabric-domain reset alone leaves the local ports with transactions
+       to complete for agents that were reset with them.
+     - hang, protocol error
+     - The agents on the local fabric ports are taken to be reset with the
+       fabric domain, so the local ports start empty. The partner sees a link
+       reset and completes on its own ports.
+     - ``top_fabric_reset`` (planned)

@@ -1,0 +1,2160 @@
+=======================
+Raritan-D2D interface
+=======================
+
+Raritan-D2D is a die-to-die adapter. One instance sits in each die and drives
+64 data lanes and 4 spare lanes per direction of a parallel chiplet PHY, plus
+one track lane that carries a forwarded clock pattern. The adapter trains the
+receive side of every lane, maps logical lanes onto good physical lanes, and
+carries AXI4 and AXI4-Stream traffic to the partner die in 256-byte flits
+protected by a CRC-32 and a go-back-N replay. A two-wire serial sideband runs
+beside the main link and carries the training handshake and remote register
+accesses. An APB4 register file sets the run-time modes and reports status.
+
+This document specifies what is seen at the ports of ``rd2d_top`` and in its
+registers. Types, widths and constants named here are those of ``rd2d_pkg``.
+Where a figure is written as a constant name, the package value is the
+reference.
+
+Clocks and resets
+=================
+
+The adapter has three clock domains. They are asynchronous to each other,
+except that ``i_ref_pulse`` is synchronous to the link clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 52
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - link
+     - ``i_link_clk``
+     - ``i_link_rst_n``
+     - PHY word clock: 133, 267, 400 or 533 MHz by rate. Training, deskew,
+       lane map, flit send and receive, replay, multiframe counter, link
+       halves of every asynchronous FIFO, event counters.
+   * - fabric
+     - ``i_fab_clk``
+     - ``i_fab_rst_n``
+     - 533 MHz. AXI4 and AXI4-Stream ports and the fabric halves of every
+       asynchronous FIFO.
+   * - sideband
+     - ``i_sb_clk``
+     - ``i_sb_rst_n``
+     - 133 MHz. Sideband serial link and message engine, APB4 register file,
+       interrupt.
+
+Every reset is synchronous and active low, and must be held low for at least
+16 cycles of its own clock and at least 16 sideband clocks. The three resets
+may be asserted and released in any order and at any time. The two dies' link
+clocks are frequency-locked with an unknown phase.
+
+No port accepts a transfer while the logic behind it is in reset. While a
+domain is in reset, every ready and valid output that it drives is low. While
+the link domain is in reset, or the asynchronous FIFOs are being
+re-initialized after a reset, the fabric ports accept no new request, no W
+beat of a new write and no stream beat. The link-reset completions are made
+on the fabric side and go ahead meanwhile. After any domain reset no port
+asserts a ready or valid output in its first cycle, and traffic resumes once
+the reset handshake of the FIFOs has finished, 6 to 10 clocks later. Entries
+that one side accepts in the 2 or 3 clocks before it sees the other side's
+reset are lost with the rest of the link-layer state.
+
+Reset of one domain alone
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset
+     - Outcome
+   * - link domain
+     - Training restarts from ``TS_RESET``. The link layer performs a link
+       reset (see `Link reset`_): sequence numbers, replay buffer, contexts
+       and credits are discarded. Both halves of every asynchronous FIFO are
+       reset through a handshake with the fabric domain before either side
+       accepts traffic again. The fabric ports stay out of reset and perform
+       the link-reset completions of `Errors and resets`_. The partner die
+       sees the capabilities announce a fresh link layer and performs a link
+       reset of its own. The event counters clear. Registers in the sideband
+       domain keep their values, and the settings mirror resends them.
+   * - fabric domain
+     - The agents attached to the local fabric ports are taken to be reset
+       with it, so the local ports start empty and complete nothing that was
+       outstanding. The link domain performs a link reset and resets both
+       halves of every asynchronous FIFO through a handshake before traffic
+       resumes. The partner die sees a link reset and performs the link-reset
+       completions on its own ports. Training restarts with a fresh link
+       layer.
+   * - sideband domain
+     - The register file returns to its reset values and the sideband
+       re-initializes with the partner (see `Sessions`_). An active link keeps
+       the settings it captured at its last training and keeps its traffic.
+       The shadowed settings that the next retrain captures are the reset
+       values unless software writes them again. A remote access in progress
+       is lost, and one that the partner has in progress to this die ends
+       with ``ERROR`` at the partner. The interrupt output is low until a new
+       cause is recorded.
+
+Ports
+=====
+
+Every port below is sampled or driven at the rising edge of the clock of its
+domain, except the sideband serial inputs, which are asynchronous.
+
+Clocks, reset and reference
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 14 40
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - ``i_link_clk``
+     - in
+     - 1
+     - link
+     - link clock, the PHY word clock
+   * - ``i_link_rst_n``
+     - in
+     - 1
+     - link
+     - link-domain reset, active low
+   * - ``i_fab_clk``
+     - in
+     - 1
+     - fabric
+     - fabric clock
+   * - ``i_fab_rst_n``
+     - in
+     - 1
+     - fabric
+     - fabric-domain reset, active low
+   * - ``i_sb_clk``
+     - in
+     - 1
+     - sideband
+     - sideband clock
+   * - ``i_sb_rst_n``
+     - in
+     - 1
+     - sideband
+     - sideband-domain reset, active low
+   * - ``i_ref_pulse``
+     - in
+     - 1
+     - link
+     - common reference pulse, one cycle high, period a multiple of 256 link
+       clocks
+
+PHY
+---
+
+All PHY ports are in the link domain. During a link-domain reset
+``o_phy_cal_req`` is low and the track lane keeps its pattern. The other PHY
+outputs carry no defined value until training drives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_phy_tx_data``
+     - out
+     - 68 x 32
+     - transmit word of each physical lane, bit 0 first in time
+   * - ``o_phy_tx_track``
+     - out
+     - 32
+     - track lane word, always ``32'h5555_5555``
+   * - ``i_phy_rx_data``
+     - in
+     - 68 x 32
+     - received word of each physical lane, bit 0 earliest
+   * - ``i_phy_rx_track``
+     - in
+     - 32
+     - track lane data samples
+   * - ``i_phy_rx_track_edge``
+     - in
+     - 32
+     - track lane edge samples
+   * - ``o_phy_rx_dcode``
+     - out
+     - 68 x 6
+     - receive delay code of each lane
+   * - ``o_phy_rx_ccode``
+     - out
+     - 7
+     - track lane clock code
+   * - ``o_phy_rate``
+     - out
+     - 2
+     - rate select (``rate_e``)
+   * - ``o_phy_cal_req``
+     - out
+     - 1
+     - calibrate request
+   * - ``i_phy_cal_done``
+     - in
+     - 1
+     - calibrate done
+   * - ``i_phy_ready``
+     - in
+     - 1
+     - PHY locked at the selected rate
+
+Sideband serial
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_sb_tx_clk``
+     - out
+     - 1
+     - forwarded sideband clock, registered in the sideband domain, low when
+       idle and in reset
+   * - ``o_sb_tx_data``
+     - out
+     - 1
+     - sideband data, registered in the sideband domain, low when idle and in
+       reset
+   * - ``i_sb_rx_clk``
+     - in
+     - 1
+     - partner's forwarded sideband clock, asynchronous
+   * - ``i_sb_rx_data``
+     - in
+     - 1
+     - partner's sideband data, asynchronous
+
+APB4 and interrupt
+------------------
+
+All in the sideband domain. ``o_apb_pready`` is high whenever the sideband
+domain is out of reset, so every access completes with zero wait states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_apb_psel``
+     - in
+     - 1
+     - select
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - access phase
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - write
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - protection type, ignored
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - read data, valid in the access phase of a read
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - ready, high out of reset
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - error, valid in the access phase
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, active high level
+
+AXI4 ports
+----------
+
+Both AXI4 ports are in the fabric domain. The subordinate port takes requests
+from the local fabric to the partner. Its signals are named ``i_s_axi_*`` for
+inputs and ``o_s_axi_*`` for outputs. The manager port issues the partner's
+requests to the local fabric, with signals named ``o_m_axi_*`` and
+``i_m_axi_*``. Every valid and ready output is low during a fabric-domain
+reset. AXI user signals are not carried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 18 18 34
+
+   * - Signal
+     - Width
+     - Subordinate port
+     - Manager port
+     - Notes
+   * - ``awvalid``
+     - 1
+     - in
+     - out
+     -
+   * - ``awready``
+     - 1
+     - out
+     - in
+     -
+   * - ``awid``
+     - 8
+     - in
+     - out
+     - ``ID_W``
+   * - ``awaddr``
+     - 64
+     - in
+     - out
+     - ``ADDR_W``
+   * - ``awlen``
+     - 8
+     - in
+     - out
+     -
+   * - ``awsize``
+     - 3
+     - in
+     - out
+     - at most 7 (128 bytes)
+   * - ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``,
+       ``awregion``
+     - 2, 1, 4, 3, 4, 4
+     - in
+     - out
+     - carried unchanged
+   * - ``wvalid``
+     - 1
+     - in
+     - out
+     -
+   * - ``wready``
+     - 1
+     - out
+     - in
+     -
+   * - ``wdata``
+     - 1024
+     - in
+     - out
+     - ``DATA_W``
+   * - ``wstrb``
+     - 128
+     - in
+     - out
+     -
+   * - ``wlast``
+     - 1
+     - in
+     - out
+     -
+   * - ``bvalid``
+     - 1
+     - out
+     - in
+     -
+   * - ``bready``
+     - 1
+     - in
+     - out
+     -
+   * - ``bid``
+     - 8
+     - out
+     - in
+     -
+   * - ``bresp``
+     - 2
+     - out
+     - in
+     -
+   * - ``arvalid``
+     - 1
+     - in
+     - out
+     -
+   * - ``arready``
+     - 1
+     - out
+     - in
+     -
+   * - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``,
+       ``arcache``, ``arprot``, ``arqos``, ``arregion``
+     - as AW
+     - in
+     - out
+     - carried unchanged
+   * - ``rvalid``
+     - 1
+     - out
+     - in
+     -
+   * - ``rready``
+     - 1
+     - in
+     - out
+     -
+   * - ``rid``
+     - 8
+     - out
+     - in
+     -
+   * - ``rdata``
+     - 1024
+     - out
+     - in
+     -
+   * - ``rresp``
+     - 2
+     - out
+     - in
+     -
+   * - ``rlast``
+     - 1
+     - out
+     - in
+     -
+
+AXI4-Stream ports
+-----------------
+
+Both stream ports are in the fabric domain. The input takes beats from the
+local fabric to the partner, and the output delivers the partner's beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 18 18 34
+
+   * - Signal
+     - Width
+     - Input (``i_s_axis_*``)
+     - Output (``o_m_axis_*``)
+     - Notes
+   * - ``tvalid``
+     - 1
+     - in
+     - out
+     -
+   * - ``tready``
+     - 1
+     - out
+     - in
+     -
+   * - ``tdata``
+     - 1024
+     - in
+     - out
+     - every byte valid, no TKEEP or TSTRB
+   * - ``tlast``
+     - 1
+     - in
+     - out
+     -
+   * - ``tdest``
+     - 8
+     - in
+     - out
+     - ``TDEST_W``
+   * - ``tuser``
+     - 32
+     - in
+     - out
+     - ``TUSER_W``, one value per beat
+
+PHY interface
+=============
+
+Transmit
+--------
+
+In every link clock the adapter drives one 32-bit word on each of the 68
+physical lanes and one on the track lane, bit 0 first in time. The track lane
+always carries the 1010 pattern (``32'h5555_5555``, bit 0 is 1). Each data
+lane carries one of three sources, chosen per lane by the training state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Lane content
+   * - ``TXM_PRBS``
+     - free-running PRBS-23 of the lane, ``b[n] = b[n-18] ^ b[n-23]``, started
+       from ``LANE_SEED[l]`` at reset (bit ``i`` of the seed is ``b[i]``, the
+       ``i``-th transmitted bit). The first word after reset,
+       ``LANE_HEAD[l]``, is driven twice, and the sequence then runs on from
+       its second word.
+   * - ``TXM_DESKEW``
+     - the first 1024 bits of the lane's sequence, restarting every 32 words.
+       The transmit word counter counts words modulo 32 from the start of this
+       pattern, and word 0 carries bits 0 to 31 of the sequence
+       (``LANE_HEAD[l]``).
+   * - ``TXM_FLIT``
+     - flit data on the lanes of the transmit map. Failed and unused lanes
+       keep sending their PRBS.
+
+The seeds in ``rd2d_seed_pkg`` are chosen far apart on the sequence: no
+lane's first 32 bits (``LANE_HEAD[l]``) occur anywhere within the first 1024
+bits of another lane's sequence. A correlation match therefore identifies the
+lane as well as its delay.
+
+Receive
+-------
+
+Lane ``l``'s received stream is its partner's transmitted stream delayed by
+``PHY_LAT_WORDS * 32 + S_l`` bits and cut into 32-bit words in the local link
+clock, bit 0 earliest. ``S_l`` is the lane's skew, 0 to 287 bits (8 words
+plus 31 bits). The behavioural PHY model uses ``PHY_LAT_WORDS = 2``. The
+adapter makes no assumption about ``PHY_LAT_WORDS`` beyond what the deskew and
+the MARKER measurement observe.
+
+Delay codes
+-----------
+
+``o_phy_rx_dcode[l]`` is a circular phase of 64 steps per UI. A code driven in
+link cycle ``t`` applies to the received word of cycle ``t + PHY_CODE_LAT``
+(4) and later words. A change of more than one step, counted circularly,
+between consecutive cycles corrupts the lane's word at the change. The adapter
+never changes a code by more than one step per cycle once the lane carries
+flits.
+
+Lane ``l`` has a zero-error window of ``w_l`` codes (14 to 40 in the model)
+centred at ``c_l``: the codes ``c_l - floor(w_l/2)`` to
+``c_l - floor(w_l/2) + w_l - 1``, taken modulo 64. Outside the window each bit
+is wrong with probability 1/2. Jitter may move the effective code by one step
+at random on any word, so the codes at the edges of the window flicker. Inside
+the window bits are wrong only at the programmed bit error rate. Drift adds
+the same signed offset, in steps, to every lane's centre and to the track
+lane's phase.
+
+Bit slip at the code wrap
+-------------------------
+
+The bit that lane ``l`` delivers in deserializer slot ``j`` is transmitted bit
+``j - (PHY_LAT_WORDS*32 + S_l + floor(Cu_l/64)) + r``, where ``Cu_l`` is the
+unwrapped centre (``c_l`` plus accumulated drift), ``c = Cu_l mod 64``, ``d``
+is the wrapped code, and
+
+* ``r = -1`` when ``d - c < -32``,
+* ``r = +1`` when ``d - c > 32``,
+* ``r = 0`` otherwise.
+
+Moving a code up across 63 to 0 therefore makes the lane deliver its stream
+one bit later from the word on which the code applies, and moving it down
+across 0 to 63 makes it one bit earlier. Drift alone never slips a lane.
+
+Track lane
+----------
+
+The PHY samples the track lane at the clock code ``o_phy_rx_ccode`` (128 steps
+over two UI, the same step size as the lane codes, applied after
+``PHY_CODE_LAT``). It returns the data samples on ``i_phy_rx_track`` and the
+edge samples on ``i_phy_rx_track_edge``. Edge sample ``k`` is taken 32 steps
+(half a UI) after data sample ``k``, between data samples ``k`` and ``k+1``.
+
+Calibration finds the code at which the data samples change (the data edge)
+and sets the clock code 32 steps past it. Drift votes are taken wherever data
+samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
+``k`` means sampling is early, and the codes move up (later). An edge sample
+equal to data sample ``k+1`` means sampling is late, and the codes move down.
+
+Rate and calibration
+--------------------
+
+``o_phy_rate`` selects the rate (``rate_e``: 4.27, 8.53, 12.8 or 17.07 GT/s,
+giving link clocks of 133, 267, 400 or 533 MHz). ``i_phy_ready`` is high while
+the PHY is locked at the selected rate and drops for a bounded time after the
+rate changes (100 to 500 link cycles in the model).
+
+``o_phy_cal_req`` and ``i_phy_cal_done`` form a four-phase handshake.
+``i_phy_cal_done`` rises within 2,000 link cycles of the request rising (200
+to 1,500 in the model) and falls after the request falls. The adapter raises
+the request only while ``i_phy_cal_done`` is low, and holds it until done
+rises.
+
+Faults
+------
+
+A dead lane receives random bits at every code, so it fails the sweep.
+Crossed lanes swap their received streams. They pass the sweep, because the
+checker is self-synchronizing, and fail correlation, because each carries the
+other lane's sequence.
+
+Multiframe counter
+------------------
+
+Each die keeps an 8-bit multiframe counter (``MF_W``) in the link domain. It
+counts link cycles, is set to 0 in the cycle after ``i_ref_pulse`` is high,
+and wraps at 256. Because the pulse period is a multiple of 256 link cycles,
+both dies' counters agree on the multiframe boundary up to the phase of the
+link clocks.
+
+Training
+========
+
+Training starts by itself when the link domain leaves reset. Both directions
+train at the same time, because each receiver needs only the partner's
+transmitter to send the right pattern. The training state is reported in
+``REG_STATUS.STATE`` with the ``train_state_e`` encoding.
+
+Steps
+-----
+
+Each step ends at a barrier: the die sends the message in the third column
+and waits for the event in the fourth. Messages are recorded when they
+arrive, whatever the state, and consumed by the state that waits for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 24 26
+
+   * - State
+     - What happens
+     - Die sends
+     - Then waits for
+   * - ``TS_RESET`` (0)
+     - Idle after reset. Transmit lanes send PRBS.
+     -
+     -
+   * - ``TS_SB_UP`` (1)
+     - The sideband session is set up (see `Sessions`_).
+     -
+     - sideband up
+   * - ``TS_CAPS`` (2)
+     - Capabilities are exchanged.
+     - ``SBM_CAPS``
+     - partner ``SBM_CAPS``
+   * - ``TS_PHY_RATE`` (3)
+     - The rate is set to the lower of the two requested rates, the
+       calibrate handshake runs and the PHY must be ready.
+     - ``SBM_STEP`` 1
+     - partner ``SBM_STEP`` 1
+   * - ``TS_CLK_CAL`` (4)
+     - The clock code is stepped over 128 codes, the data edge of the track
+       pattern is found and the clock code is set 32 steps past it. The drift
+       tracker runs from the end of this step onward.
+     -
+     - calibration done
+   * - ``TS_EYE`` (5)
+     - All 68 lane codes are swept together over 64 codes with a
+       self-synchronizing PRBS-23 checker per lane. Each code is held for
+       ``SETTLE`` words, then errors are counted over ``DWELL`` words. The
+       widest zero-error run, joined across the wrap, is kept and the code is
+       set to its centre. A lane whose widest window is narrower than
+       ``MIN_EYE`` fails the sweep.
+     - ``SBM_STEP`` 2 when the sweep is done, then ``SBM_STEP`` 3 with the
+       deskew pattern on
+     - partner ``SBM_STEP`` 2
+   * - ``TS_DESKEW`` (6)
+     - Each lane's arrival is found to the bit and word by correlation with
+       its own first word. A lane with no match, or a different match on the
+       verify period, fails correlation. Every lane is delayed to the latest
+       lane plus one guard word.
+     -
+     - partner ``SBM_STEP`` 3, then deskew done
+   * - ``TS_REPAIR`` (7)
+     - The receive map is decided from the union of sweep and correlation
+       failures (see `Lane mapping`_).
+     - ``SBM_STEP`` 4 and ``SBM_MAP``
+     -
+   * - ``TS_AGREE`` (8)
+     - On the partner's ``SBM_STEP`` 4 the transmitter returns to PRBS. On
+       the partner's ``SBM_MAP`` the transmit map is applied and echoed.
+     - ``SBM_MAP_ECHO``
+     - partner ``SBM_STEP`` 4 and ``SBM_MAP``, and an echo equal to the own
+       map
+   * - ``TS_LL_INIT`` (10)
+     - With a fresh link layer, link reset is held for 16 link clocks and
+       the credits are loaded. Otherwise the state is kept.
+     -
+     -
+   * - ``TS_MARKER`` (9)
+     - The transmitter switches to flits (IDLE) and the receiver is enabled.
+       After the barrier a MARKER flit is launched and D is measured.
+     - ``SBM_STEP`` 5
+     - partner ``SBM_STEP`` 5, MARKER sent and MARKER received
+   * - ``TS_ACTIVE`` (11)
+     - DATA flits flow. After a retrain that kept state the link layer
+       resumes.
+     -
+     -
+   * - ``TS_RETRAIN`` (12)
+     - Passed on the way from ``TS_ACTIVE`` back to ``TS_CAPS``.
+     -
+     -
+   * - ``TS_FAILED`` (13)
+     - Training has failed ``ATTEMPTS`` times in a row.
+     -
+     -
+
+Link-layer init comes before the MARKER barrier, so the partner's link layer
+is reset and its receiver enabled before any flit can follow the MARKER.
+
+Attempts and failure
+--------------------
+
+Every wait has a timeout of ``STEP_TIMEOUT`` x 64 link clocks. An attempt
+fails on a timeout, when clock calibration finds no edge, when no clean half
+is left for the map, on an echo that differs from the map, on a MARKER that
+does not arrive, and when the partner sends ``SBM_FAIL``. A die whose own
+attempt fails sends ``SBM_FAIL``. A failed attempt starts the next one at
+``TS_CAPS``. After ``ATTEMPTS`` failed attempts in a row (0 counts as 1) the
+state is ``TS_FAILED``, ``REG_STATUS.FAILED`` is set and the ``FAILED``
+interrupt cause is recorded. Entering ``TS_FAILED`` performs the link-reset
+completions at the fabric ports and discards the link-layer state. Only a
+software retrain request or a ``SBM_CAPS`` from the partner starts training
+again, with a fresh link layer.
+
+A die that receives a second ``SBM_CAPS`` within one attempt takes it as a
+restart of the partner: its own attempt fails, and the new capabilities are
+used in the next one. While a die waits for the partner's capabilities it
+discards any ``SBM_FAIL``, ``SBM_STEP``, ``SBM_MAP`` or ``SBM_MAP_ECHO`` left
+from the previous attempt. A training die whose sideband goes down or whose
+partner starts a new session restarts its attempt at ``TS_SB_UP``, and the
+attempt is counted.
+
+Settings
+--------
+
+The settings are captured from the mirrored registers when training starts
+after reset, at every retrain and when leaving ``TS_FAILED``, but not when an
+attempt restarts. The requested rate and ``FORCE_X32`` go into the
+capabilities. ``REG_LINKUP_CYCLES`` holds the link clocks from the start of
+training (the end of reset or the retrain request) to ``TS_ACTIVE`` of the
+last completed training.
+
+Retrain
+-------
+
+In ``TS_ACTIVE`` a retrain starts on any of these:
+
+* a software request (``REG_CTRL.RETRAIN``), which is also how the rate is
+  changed: software writes ``RATE`` and then requests a retrain;
+* ``TIMER_RETRAIN`` replay timer expiries in a row without ack progress;
+* a lane that is about to run out of word-delay headroom in the deskew;
+* ``SBM_RETRAIN`` or ``SBM_CAPS`` from the partner.
+
+For a local cause the die sends ``SBM_RETRAIN``, naming the cause, and both
+dies go back to ``TS_CAPS``. A die that receives ``SBM_RETRAIN`` does not send
+one back. A retrain request in any training state is ignored, so requests
+made by both dies at once merge into one retrain.
+
+A retrain keeps the link-layer state unless either die's capabilities say
+fresh: sequence numbers, replay buffer, R and S contexts, straddle positions,
+credits and receive buffers are kept. Every step is trained again and D is
+measured again. On resume the sender replays every unacknowledged flit and
+the receiver clears its NAK-sent state. The fabric ports keep accepting
+transfers into their queues, with backpressure when the queues fill, so no
+transaction is lost.
+
+A die's link layer is fresh when its state was discarded since it was last in
+``TS_ACTIVE`` (by a link reset or by ``TS_FAILED``). When either die's
+``SBM_CAPS`` says fresh, both dies perform a link reset in ``TS_LL_INIT``.
+
+Lane mapping
+============
+
+Each receiver decides the map for its own direction, and the partner's
+transmitter applies it. The map is a ``lane_map_t``: a width and the failed
+lanes.
+
+With four or fewer failed lanes, the direction runs x64 and logical lane ``i``
+goes to the ``i``-th good physical lane, counting from lane 0. Lanes therefore
+shift up towards the spares 64 to 67. Good lanes beyond the 64th good lane
+are unused.
+
+With more than four failed lanes, the direction runs x32 on physical lanes 0
+to 31 (``WIDTH_X32_LO``) if none of them failed, otherwise on lanes 32 to 63
+(``WIDTH_X32_HI``) if none of those failed. If neither half is clean the
+attempt fails. ``FORCE_X32`` set on either die makes both directions x32, with
+the half chosen by the same rule. At x32 the ``failed`` field of the map is
+0.
+
+At x64, logical lane ``i`` carries flit bits ``[32*i +: 32]`` and one flit
+moves per link clock. At x32 a flit goes as two halves on consecutive link
+clocks, bits ``[1023:0]`` first, and logical lane ``i`` (0 to 31, on physical
+lane ``base + i``) carries bits ``[32*i +: 32]`` of each half. The first half
+is always sent in a cycle whose transmit word counter (modulo 32, counted
+from the start of the deskew pattern) is even, so the receiver knows the word
+parity from deskew. The receiver takes the word of even deskew phase as the
+first half. Failed lanes and lanes outside the map keep sending PRBS. A new
+map takes effect on the transmit lanes three link clocks after it is
+applied.
+
+Flits
+=====
+
+Layout
+------
+
+A flit is 256 bytes (``flit_t``). Byte ``k`` is bits ``[8*k +: 8]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Part
+     - Bits
+     - Content
+   * - header
+     - 95:0
+     - ``flit_hdr_t``, 12 bytes
+   * - slot ``k`` (0 to 14)
+     - ``96 + 128*k +: 128``
+     - 16 bytes, contents set by tag ``k``
+   * - CRC
+     - 2047:2016
+     - CRC-32 of bytes 0 to 251
+
+The CRC is exactly zlib's ``crc32`` (IEEE 802.3 polynomial, reflected, initial
+and final value ``0xFFFFFFFF``) over bytes 0 to 251, and its result is placed
+in bytes 252 to 255 little-endian, so bits 2047:2016 hold the result as a
+32-bit value.
+
+Header
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 1:0
+     - ``flit_kind_e``: IDLE 0, DATA 1, REPLAY 2, MARKER 3
+   * - ``seq``
+     - 9:2
+     - sequence number of a DATA or REPLAY flit, zero otherwise
+   * - ``ack``
+     - 17:10
+     - last sequence number received in order (E - 1)
+   * - ``nak``
+     - 18
+     - asks for replay from ``ack + 1``
+   * - ``credit_ch``
+     - 21:19
+     - channel of the credit report (``chan_e``)
+   * - ``credit_count``
+     - 29:22
+     - cumulative count of entries freed on that channel, modulo 256
+   * - ``tags``
+     - 89:30
+     - tag of slot ``k`` at bits ``30 + 4*k +: 4`` (``slot_tag_e``)
+   * - ``rsvd``
+     - 95:90
+     - zero
+
+Every flit, whatever its kind, carries the sender's current ``ack``, ``nak``
+and credit report. The credit report rotates through AW, W, B, AR, R, S (the
+``chan_e`` order), advancing by one channel for every flit sent and starting
+at AW after a link reset.
+
+Kinds
+-----
+
+* IDLE: sent whenever no DATA, REPLAY or MARKER flit is due. Every tag is
+  EMPTY and every slot is zero. At x64 a flit is sent every link clock, so the
+  receiver sees a continuous stream.
+* DATA: a new flit with the next sequence number. It holds at least one
+  non-EMPTY slot.
+* REPLAY: a retransmitted DATA flit. Sequence number, tags and slots are
+  bit-identical to the original. Header ``ack``, ``nak`` and the credit
+  report are current, and the CRC is recomputed.
+* MARKER: sent once per training in ``TS_MARKER``. Tags are EMPTY and slots
+  are zero.
+
+Before ``TS_ACTIVE`` a transmitter in flit mode sends IDLE flits, and a MARKER
+on request.
+
+Slot tags
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Tag
+     - Slot content
+   * - 0
+     - ``TAG_EMPTY``
+     - zero
+   * - 1
+     - ``TAG_AW``
+     - ``ax_slot_t``, one write request
+   * - 2
+     - ``TAG_AR``
+     - ``ax_slot_t``, one read request
+   * - 3
+     - ``TAG_B``
+     - ``b_slot_t``, 1 to 12 write responses
+   * - 4
+     - ``TAG_W_STRB``
+     - the 128 strobes of the following W beat, strobe ``n`` at bit ``n``
+   * - 5
+     - ``TAG_W_DATA``
+     - 128 bits of W data
+   * - 6
+     - ``TAG_W_DATA_LAST``
+     - last data slot of a W beat with WLAST
+   * - 7
+     - ``TAG_R_HDR``
+     - ``r_hdr_slot_t``, RID and RRESP for the following R beats
+   * - 8
+     - ``TAG_R_DATA``
+     - 128 bits of R data
+   * - 9
+     - ``TAG_R_DATA_LAST``
+     - last data slot of an R beat with RLAST
+   * - 10
+     - ``TAG_S_HDR``
+     - ``s_hdr_slot_t``, TDEST and TUSER for the following stream beats
+   * - 11
+     - ``TAG_S_DATA``
+     - 128 bits of stream data
+   * - 12
+     - ``TAG_S_DATA_LAST``
+     - last data slot of a stream beat with TLAST
+
+Codes 13 to 15 are never sent.
+
+Slot formats
+------------
+
+Reserved bits are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Slot type
+     - Bits
+     - Field
+   * - ``ax_slot_t``
+     - 63:0
+     - address
+   * -
+     - 71:64
+     - ID
+   * -
+     - 79:72
+     - length (beats minus one)
+   * -
+     - 82:80
+     - size
+   * -
+     - 84:83
+     - burst
+   * -
+     - 85
+     - lock
+   * -
+     - 89:86
+     - cache
+   * -
+     - 92:90
+     - prot
+   * -
+     - 96:93
+     - QoS
+   * -
+     - 100:97
+     - region
+   * - ``b_slot_t``
+     - 3:0
+     - count of responses, 1 to 12
+   * -
+     - ``4 + 10*k +: 10``
+     - response ``k`` (``b_rsp_t``: ID at 7:0, BRESP at 9:8), oldest at
+       ``k = 0``, zero above the count
+   * - ``r_hdr_slot_t``
+     - 7:0, 9:8
+     - RID, RRESP
+   * - ``s_hdr_slot_t``
+     - 7:0, 39:8
+     - TDEST, TUSER
+   * - data slot
+     - 127:0
+     - slot ``k`` (0 to 7) of a beat carries data bits ``[128*k +: 128]``
+
+Messages
+--------
+
+A message occupies consecutive slots. When it does not fit in the rest of a
+DATA flit it continues in slot 0 of the next DATA flit (the next sequence
+number). This is called straddling. IDLE and MARKER flits between the two do
+not interrupt it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Message
+     - Slots
+   * - AW, AR
+     - one slot
+   * - W beat
+     - a ``W_STRB`` slot only when some strobe of the beat is clear, then 8
+       data slots. The last is ``W_DATA_LAST`` when WLAST is set. A beat
+       without a ``W_STRB`` slot has every strobe set.
+   * - R beat
+     - an ``R_HDR`` slot only when RID or RRESP differs from the R context,
+       then 8 data slots. The last is ``R_DATA_LAST`` when RLAST is set. The
+       header updates the context.
+   * - stream beat
+     - an ``S_HDR`` slot only when TDEST or TUSER differs from the S context,
+       then 8 data slots. The last is ``S_DATA_LAST`` when TLAST is set. The
+       header updates the context.
+   * - B
+     - one slot with 1 to 12 responses
+
+The R context (RID and RRESP) and the S context (TDEST and TUSER) are
+sequence state: the sender updates them as it packs, and they clear to zero
+at a link reset. The first R beat after a link reset with RID 0 and RRESP
+OKAY therefore carries no header.
+
+At most ``MSG_PER_FLIT`` (2) messages of one channel start in one flit (a
+beat counts as one message, and it starts at its first slot), and a flit holds
+at most one B slot. These limits bound the receive-buffer write ports.
+
+B responses accumulate. A B slot is packed when 12 responses are held, when
+the oldest has been held for more than ``B_AGE`` link clocks (its age is 0 in
+its first cycle held), or in the first slot of a flit that would otherwise be
+EMPTY, including a flit that would otherwise not be sent. Responses are taken
+into the accumulator only while the B credit covers all that are held, so a
+B slot with ``n`` responses always has its ``n`` credits.
+
+Send rate
+---------
+
+One flit is sent per link clock at x64 and one per two link clocks at x32
+(``flit_en``). Every stage of the send pipeline advances only on ``flit_en``.
+
+Link layer
+==========
+
+Arbitration and packing
+-----------------------
+
+The packer fills all 15 slots of a flit while messages wait, with no empty
+slot between messages. A flit is filled in this order: the remainder of a
+straddling beat, a B slot if one is due, up to two AW and up to two AR
+requests, up to two beats, and a B slot in the first slot that would
+otherwise be EMPTY. Two beats cannot both complete in one flit, so at most
+one beat straddles into the next flit.
+
+Beats are arbitrated between the AXI class (W and R) and the stream class by
+deficit-weighted round robin counted in slots. Each class has a quantum of its
+weight times 8 slots (``WEIGHT_AXI``, ``WEIGHT_STREAM``, a weight of 0 counts
+as 1), and every slot of a packed flit is charged to its class. The turn
+passes when the class holding it is idle or out of deficit and the other
+class has a positive deficit. Debt is capped at 64 slots. With both classes
+saturated, the share of slots taken by each class follows the ratio of the
+weights (a stream share of 0.500 at 4:4 and about 0.745 at 2:6 were measured
+at x64). Inside the AXI class W and R alternate. A channel is eligible only
+while its available credit covers its next message, and when nothing is
+eligible an IDLE flit is sent.
+
+Sequence numbers and replay
+---------------------------
+
+Sequence numbers are 8 bits and the replay buffer holds 64 flits. After a link
+reset the first DATA flit has sequence number 0, the receiver expects E = 0
+and sends ``ack`` = 255.
+
+The receiver expects sequence number E.
+
+* A DATA or REPLAY flit with a good CRC and sequence number E is accepted, and
+  E increments.
+* One with a good CRC and a sequence number from E-64 to E-1 is a duplicate,
+  dropped without a NAK.
+* A flit with a bad CRC, or a DATA or REPLAY flit with a good CRC and any
+  other sequence number, is dropped, and a NAK for E-1 is sent once. No
+  further NAK is sent until E is accepted.
+* A flit dropped because an earlier speculatively unpacked flit was dropped
+  (see `Receive pipeline`_) causes no NAK.
+* ``ack`` and ``nak`` are taken from every flit with a good CRC, in order or
+  not, because they are cumulative.
+
+The NAK is the ``nak`` bit in exactly one sent flit, whose ``ack`` is E-1.
+
+The sender frees replay entries up to the received ``ack``. On a NAK it frees
+up to the ``ack`` and replays from ``ack + 1``, restarting the replay if one
+was in progress. A NAK received during a replay therefore restarts it from the
+new point. Replayed flits go out as REPLAY before any new DATA flit. While 64
+flits are unacknowledged no new DATA flit is sent.
+
+An ack outside the sender's window is ignored. A NAK that finds nothing
+outstanding, or arrives while the link is not in ``TS_ACTIVE``, starts no
+replay. When an ack overtakes the replay in progress, the replay continues
+from ``ack + 1`` and ends if nothing is left. An ack received in link cycle
+``t`` frees entries at the end of cycle ``t + 1``, and a NAK received in cycle
+``t`` starts its replay at the first ``flit_en`` from cycle ``t + 2``.
+
+The replay timer runs in ``TS_ACTIVE`` while flits are unacknowledged. It is
+reloaded on every ack progress, on every replay start and while nothing is
+outstanding, and it expires ``REPLAY_TIMER`` link clocks after a reload. On
+expiry the sender replays from the oldest unacknowledged flit. A
+``REPLAY_TIMER`` of 0 disables the timer. After ``TIMER_RETRAIN`` expiries in
+a row without ack progress the link layer requests a retrain, and a
+``TIMER_RETRAIN`` of 0 disables that request. The count clears on ack
+progress, on resume and at a link reset. Because a NAK is sent only once, the
+timer is needed for progress when a replayed flit is lost, and it should be
+longer than a full-buffer replay plus the round trip (2 x 64 link clocks plus
+the round trip at x32).
+
+``REG_CNT_REPLAY`` counts every replay started with at least one flit to
+send, whether by NAK, timer or resume. ``REG_CNT_TIMER`` counts every
+expiry. Nothing is accepted while a link reset is in progress.
+
+A retrain keeps all of this state. On resume the sender replays everything
+unacknowledged and the receiver clears its NAK-sent state.
+
+Credits
+-------
+
+One credit is one receive-buffer entry: one request for AW and AR, one beat
+for W, R and stream, and one response for B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Channel
+     - Initial credit
+     - Receive buffer
+   * - AW (``CH_AW``)
+     - 32
+     - write requests
+   * - W (``CH_W``)
+     - 64
+     - write beats
+   * - B (``CH_B``)
+     - 64
+     - write responses
+   * - AR (``CH_AR``)
+     - 32
+     - read requests
+   * - R (``CH_R``)
+     - 64
+     - read beats
+   * - S (``CH_S``)
+     - 64
+     - stream beats
+
+The initial credits are the partner's receive buffer depths, announced in the
+capabilities and loaded in ``TS_LL_INIT`` after a link reset. The sender's
+available credit on a channel is initial minus consumed plus returned. A
+credit is consumed once when a message is packed and never again on replay.
+An entry is freed when the fabric side reads it. Each flit reports one
+channel's cumulative freed count modulo 256, and the returned credit is the
+increase since the last report for that channel, taken from every flit with a
+good CRC whatever its kind, dropped or not. A report naming channel 6 or 7 is
+ignored. All counts restart from zero at a link reset, and entries freed during a
+link reset are not counted. Returned credit can be used by the packer two link
+clocks after the flit carrying it is checked. Available credit never goes
+below zero or above the initial value.
+
+Receive pipeline
+----------------
+
+The receiver checks the CRC in a pipeline while it unpacks the slots of each
+flit into the receive buffers speculatively. It takes a flit only while
+training has enabled it and no link reset is in progress. A flit is
+committed, and its entries become visible to the fabric side, only when its
+CRC is good and it is accepted. The check result is ready two link clocks
+after the flit arrives, and the commit is visible three link clocks after
+arrival. The receiver keeps a committed and a speculative copy of the R and S
+contexts and of every straddle position, including a partial beat's data.
+
+* A flit is unpacked speculatively only if its header says DATA or REPLAY and
+  its sequence number is the one the receiver predicts: E plus the number of
+  flits ahead of it in the pipeline that were unpacked and are not yet
+  resolved.
+* Dropping a flit that was not unpacked (a duplicate, an IDLE or MARKER flit,
+  an unexpected sequence number) leaves the speculative copies unchanged.
+* Dropping a flit that was unpacked reloads the speculative copies from the
+  committed copy, and every flit behind it in the pipeline is dropped too,
+  silently, whatever its kind and whether or not it was unpacked. A flit
+  that was not unpacked must go as well, because its prediction counted the
+  dropped flit: a REPLAY of E arriving just as a corrupted flit read as E is
+  dropped would otherwise be accepted with nothing written. A flit dropped
+  this way loses its unpacked mark, so it does not reload the speculative
+  copies a second time.
+* Every speculative write is gated by the real free space of its buffer: an
+  entry is written only if the write position minus the read position
+  synchronized from the fabric side, modulo 128, is below the depth. A gated
+  write is dropped, so a dropped flit never overwrites an unread entry. An
+  accepted flit always holds credit for its entries and never meets the gate.
+
+Link reset
+----------
+
+A link reset discards the link-layer state of both dies: sequence numbers,
+replay buffer, send queues, contexts, straddle positions, credits and
+receive buffers. It happens on a link-domain reset or a fabric-domain reset of
+either die, and when the partner's capabilities announce a fresh link layer
+while this die holds state. The fabric ports then perform the completions
+listed under `Errors and resets`_.
+
+Protocol tunnels
+================
+
+Subordinate port
+----------------
+
+The subordinate port accepts up to 64 outstanding writes and 64 outstanding
+reads. A write is outstanding from its AW handshake to its B handshake, and a
+read from its AR handshake to the handshake of its last R beat. A 65th
+request of a class waits with ready low until one completes. A W beat is
+accepted only after the AW of its write has been accepted. Requests and W
+beats are sent to the partner in the order accepted, each channel in order.
+Each send queue holds 16 entries and takes one entry per fabric clock.
+
+Responses return in the order the partner's fabric gives them, which keeps the
+AXI per-ID order. There is no reorder buffer. Reads and writes are
+independent, and their mutual order is free.
+
+Manager port
+------------
+
+The manager port issues the partner's requests in the order they were
+accepted at the partner's subordinate port, each channel in order. The W
+beats of a write are presented only after that write's AW handshake on this
+port, and at most 15 write bursts are open at a time. WLAST is set from the
+beat count of the burst. Responses from the local fabric are returned in the
+order received.
+
+Stream
+------
+
+Stream beats are delivered at the partner's stream output in exactly the
+order accepted at the stream input, with TDATA, TLAST, TDEST and TUSER
+unchanged, so order per TDEST is kept. Packets are not reassembled and beats
+of different TDEST may interleave as they did at the input.
+
+End-to-end order
+----------------
+
+Every transaction is delivered once. Order per AXI ID and per TDEST is kept
+end to end, across replay and retrain.
+
+Latency modes
+=============
+
+MARKER and D
+------------
+
+In ``TS_MARKER`` the transmitter launches a MARKER flit so that its first
+word is driven on ``o_phy_tx_data`` in a cycle where the sender's multiframe
+counter is 0 (the launch boundary). A MARKER never replaces a DATA or REPLAY
+flit, and waits for the next multiframe instead. At x32 the first half can
+start only on an even transmit word count, so the first deskew word must be
+driven in a cycle where the multiframe counter is even. Word count and
+multiframe counter then keep the same parity. The receiver records D, its own
+multiframe counter value in the cycle the MARKER reaches the receive check
+pipeline. D is reported in ``REG_LATENCY`` and is measured again at every
+training.
+
+Low-latency mode
+----------------
+
+With ``LAT_DET`` clear, a flit is committed as soon as it checks. At x64,
+zero skew and a 533 MHz fabric clock, the adapter latency from a sending
+fabric port to the receiving fabric port is at most 16 link clocks, excluding
+the PHY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Stage
+     - Latency
+   * - fabric handshake to the first link clock at which the packer can pop
+       the entry
+     - 2.05 to 2.91 link clocks (both clocks at 533 MHz)
+   * - pop to the first word on ``o_phy_tx_data``
+     - 5 link clocks at x64, 8 at x32 for the first half
+   * - arrival of a flit at the receive check pipeline to its commit
+     - 3 link clocks
+   * - commit in the link domain to the first fabric edge at which the
+       fabric can take the entry
+     - 3.10 to 3.95 clocks (1 link clock plus 2.10 to 2.95 fabric clocks)
+   * - fabric read of a receive entry to its credit count in the link domain
+     - 2 to 3 link clocks
+
+A metastable synchronizer sample can add one clock of the destination domain
+to each crossing.
+
+Deterministic mode
+------------------
+
+With ``LAT_DET`` set, each DATA flit that is not a replay is committed
+exactly ``OFFSET`` link clocks after its launch boundary, which is
+``OFFSET - D`` link clocks after its arrival at the receive check pipeline.
+This holds whatever the skew, repair, rate or retrain. REPLAY flits are
+committed as soon as they check, after everything before them, and each is
+counted as late in ``REG_CNT_LATE``.
+
+If ``OFFSET`` is smaller than D plus 3 (the arrival-to-commit latency), the
+receiver
+sets ``REG_STATUS.OFFSET_SMALL``, records the ``OFFSET_SMALL`` interrupt
+cause, and commits flits as soon as they check.
+
+The release is exact at the boundary between the link layer and the fabric
+crossing: the commit cycle of every non-replayed flit is the same number of
+link clocks after its launch. The asynchronous FIFO to the fabric clock then
+adds up to one fabric clock of synchronizer uncertainty, so the
+fabric-to-fabric latency of non-replayed flits varies by at most one fabric
+clock.
+
+Sideband
+========
+
+Wire
+----
+
+The sideband sends a forwarded clock ``o_sb_tx_clk`` and data
+``o_sb_tx_data`` at a quarter of ``i_sb_clk`` (33.3 Mb/s at 133 MHz). A bit
+time is four sideband clocks: the clock is low for two, with the data
+changing at its falling edge, and high for two. The clock idles low and
+toggles only during a frame, and data is taken at its rising edge. A frame is
+64 bits, bit 0 first. At least 8 idle bit times (32 sideband clocks, clock
+low) separate two frames.
+
+The receiver oversamples both wires with ``i_sb_clk`` after a two-stage
+synchronizer and takes a bit at each rising edge of the received clock. It
+discards a partial frame after 4 bit times (16 sideband clocks) without a
+rising edge.
+
+Frame
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ack``
+     - 0
+     - 0 for a request, 1 for a reply
+   * - ``seq``
+     - 1
+     - alternating bit of a request. A reply carries the bit of the request
+       it answers.
+   * - ``code``
+     - 7:2
+     - message code (``SBM_*``)
+   * - ``payload``
+     - 55:8
+     - payload, bit 0 at frame bit 8
+   * - ``crc``
+     - 63:56
+     - CRC-8 of bits 55:0, its bit 0 at frame bit 56
+
+The CRC-8 has polynomial 0x07 and initial value 0, without reflection or final
+XOR. It is computed over frame bits 0 to 55 in that order: for each bit ``d``,
+``f = crc[7] ^ d`` and ``crc = {crc[6:0], 1'b0} ^ (f ? 8'h07 : 8'h00)``. A
+frame whose CRC does not match is discarded.
+
+Requests and replies
+--------------------
+
+Each die has at most one request outstanding. The receiver sends exactly one
+reply frame for every request it takes, and a reply goes out ahead of any
+request waiting for the wire.
+
+* A request is retransmitted unchanged, with the same ``seq``, when no
+  matching reply has arrived ``REG_CFG_SB.TIMEOUT`` sideband clocks after the
+  end of its last transmission. Each retransmission counts in
+  ``REG_CNT_SB_RETX``. A request is never abandoned within a session.
+* A reply matches when ``ack`` is 1, ``seq`` equals that of the outstanding
+  request, and its code is the expected one: the request code itself for
+  training messages (payload 0), ``SBM_REG_RDATA`` for ``SBM_REG_READ``,
+  ``SBM_REG_WACK`` for ``SBM_REG_WRITE``, ``SBM_SESSION_INFO`` for
+  ``SBM_SESSION_QUERY``, and ``SBM_HELLO`` with the same session for
+  ``SBM_HELLO``. Any other reply is discarded. On a match the sender toggles
+  its ``seq``, except after a query or a hello.
+* A request whose ``seq`` equals the receiver's expected bit is new. It is
+  taken only if its consumer can take it (the link-side mailbox is empty, or
+  the register file is idle for a register access). Otherwise it is dropped
+  unanswered and the sender retransmits it. A taken request is answered, the
+  reply is stored and the expected bit toggles.
+* A request with the other bit is a duplicate. It is answered again with the
+  stored reply, or ignored when no reply is stored or a register answer is
+  still pending. It is never acted on a second time.
+* Requests other than ``SBM_SESSION_QUERY`` and ``SBM_HELLO`` are ignored
+  while the receiver holds no session of the partner.
+
+Sessions
+--------
+
+Each die keeps the session number it announced and the partner's last
+announced session with a valid bit. Both reset with the sideband domain, to 0
+and invalid.
+
+After its sideband reset a die sends ``SBM_SESSION_QUERY``, repeated on
+timeout. The partner answers ``SBM_SESSION_INFO`` with the session it holds
+from this die (0 when it holds none) and a valid bit. Query and info skip the
+sequence bit and the stored reply. The die then sends ``SBM_HELLO`` with the
+info value plus one, modulo 256, repeated on timeout with the same number, and
+with ``need`` set while the die holds no valid session of the partner. The
+partner answers ``SBM_HELLO`` with the same number.
+
+A hello whose session differs from the one held, or that arrives while none is
+held, starts a new session at the receiver. The receiver records the number,
+resets its expected bit to 0, clears its stored reply, abandons a pending
+register answer and drops any request the link side has not yet taken. The
+link side learns of the new partner session before any message of it. If the
+hello has ``need`` set and the receiver's own session is up, the receiver
+announces itself again (query, then hello), because the partner's receive
+state is gone. Its outstanding request is then dropped, a local remote access
+in progress ends with ``ERROR``, and its ``seq`` restarts at 0. A hello with
+the session already held is only answered again.
+
+The sideband is up when the die's hello has been answered and it holds a
+valid session of the partner. Messages from the link side are dropped while
+it is down.
+
+A sideband reset alone leaves an active link in ``TS_ACTIVE``. If the partner
+is training, it restarts its attempt at ``TS_SB_UP``.
+
+Message codes
+-------------
+
+Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Code
+     - Value
+     - Payload
+   * - ``SBM_SESSION_QUERY``
+     - 0x01
+     - none
+   * - ``SBM_SESSION_INFO``
+     - 0x02
+     - [7:0] session held from the asking die, [8] valid
+   * - ``SBM_HELLO``
+     - 0x03
+     - [7:0] session, [8] need
+   * - ``SBM_CAPS``
+     - 0x10
+     - [1:0] requested rate, [2] ``FORCE_X32``, [3] fresh, [45:4] own receive
+       buffer depths (``credit_vec_t``, channel ``k`` at ``4 + 7*k +: 7`` in
+       the order AW, W, B, AR, R, S)
+   * - ``SBM_STEP``
+     - 0x11
+     - [3:0] step number, 1 to 5
+   * - ``SBM_MAP``
+     - 0x12
+     - [1:0] width (``width_e``), [4:2] failed lane count 0 to 4, then the
+       failed physical lane indices in ascending order at [11:5], [18:12],
+       [25:19] and [32:26] (unused ones 0). At x32 the count is 0.
+   * - ``SBM_MAP_ECHO``
+     - 0x13
+     - the payload of the ``SBM_MAP`` it answers
+   * - ``SBM_RETRAIN``
+     - 0x14
+     - cause: [0] software, [1] rate change, [2] replay timer, [3] deskew
+       headroom
+   * - ``SBM_FAIL``
+     - 0x15
+     - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
+       mismatch, 5 marker
+   * - ``SBM_REG_READ``
+     - 0x20
+     - [11:0] register address
+   * - ``SBM_REG_WRITE``
+     - 0x21
+     - [11:0] register address, [47:16] write data
+   * - ``SBM_REG_RDATA``
+     - 0x22
+     - [31:0] read data
+   * - ``SBM_REG_WACK``
+     - 0x23
+     - none
+
+A training message is acknowledged by a reply with the same code and payload
+0. A second copy of a training message within one attempt is ignored.
+
+Remote register access
+----------------------
+
+A remote access is started through the remote-access window (see
+`Registers`_). The sideband sends ``SBM_REG_READ`` or ``SBM_REG_WRITE``, and
+the partner performs the access on its own register file and answers with
+``SBM_REG_RDATA`` or ``SBM_REG_WACK``. The access ends with ``DONE`` when the
+answer arrives and with ``ERROR`` when the sideband is down or the partner's
+session restarts. ``TIMEOUT`` is reserved for a sideband that abandons an
+access, and this sideband never does within a session.
+
+At the partner a remote access behaves as an APB access with these
+differences. A read of an unmapped address returns 0. A write to an unmapped
+address or a read-only register has no effect. The remote-access window
+(``REG_RMT_ADDR`` to ``REG_RMT_RDATA``) cannot be reached remotely: a remote
+read of it returns 0 and a remote write has no effect. A remote write to
+``REG_CTRL`` acts as a local one.
+
+Errors and resets
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Outcome
+   * - flit with a bad CRC, lost flit
+     - Dropped and replayed under the rules of `Sequence numbers and
+       replay`_. Each flit with a bad CRC counts once in ``REG_CNT_CRC`` and
+       records the ``CRC_ERR`` interrupt cause. Each replay counts once in
+       ``REG_CNT_REPLAY``. Nothing is lost, duplicated or reordered.
+   * - sideband frame with a bad CRC, lost frame
+     - Discarded. The sender retransmits on timeout. Duplicates are
+       recognized by the sequence bit.
+   * - lane fails training
+     - Repaired onto a spare, or the direction runs x32, or the attempt
+       fails.
+   * - replay timer expires repeatedly
+     - Retrain after ``TIMER_RETRAIN`` expiries in a row, counted in
+       ``REG_CNT_TIMER``.
+   * - link reset
+     - See below. Then training runs with a fresh link layer.
+   * - training fails ``ATTEMPTS`` times
+     - ``TS_FAILED``. The link-reset completions below are performed. After
+       them the subordinate port answers every new request with SLVERR: a
+       read with ``ARLEN + 1`` beats of RDATA zero, RLAST on the last, and a
+       write after taking its W beats. Every beat at the stream input is
+       accepted and dropped, and each dropped packet is counted.
+   * - sideband-only reset
+     - See `Reset of one domain alone`_.
+
+Link-reset completions
+----------------------
+
+After a link reset, and on entering ``TS_FAILED``, the fabric ports of a die
+whose fabric domain is not in reset complete what they hold as follows. Both
+are called a link loss below.
+
+Subordinate port. Every outstanding write and read is completed with SLVERR.
+Reads and writes are completed independently, each class in its own issue
+order, so per-ID order is kept and no read response waits for W data or a
+write response.
+
+* A read returns only its beats not yet delivered, each with RRESP SLVERR and
+  RDATA zero, with RLAST on the last.
+* A write takes the W beats still owed for it, drops them, and then answers
+  BRESP SLVERR.
+* The completions are given before any response to a newer request with the
+  same ID. After a link loss the port takes no new AW until every write of
+  its table is complete and the link is up again, and the same holds for AR
+  and reads.
+* Responses that reached the receive buffer but were not yet delivered are
+  discarded, and their transactions end with SLVERR.
+* A transaction completed this way may or may not have been performed in part
+  or in whole at the partner.
+
+Manager port.
+
+* A write whose AW handshake has happened, or whose AW is being presented, is
+  completed: the port finishes the AW handshake if needed and presents the
+  remaining W beats of the burst with WSTRB zero and WDATA zero, WLAST on the
+  last, before any W beat of a newer write.
+* A read whose AR is being presented finishes its handshake.
+* Responses from the fabric to requests issued before the link loss are
+  accepted and dropped. New AW and AR requests wait until all of them have
+  been received.
+
+Stream ports.
+
+* At the stream input, a packet that was open (some beats accepted, TLAST not
+  yet accepted) is dropped up to and including its TLAST beat. It counts once
+  in ``REG_CNT_DROP`` when its TLAST beat is taken.
+* At the stream output, a packet that was open (some beats delivered, no
+  TLAST yet) is closed with one extra beat with TDATA zero, TLAST set and the
+  packet's TDEST and TUSER. It counts once in ``REG_CNT_DROP``.
+* Beats in flight at the link reset may be lost. What the partner delivers is
+  a prefix, in order, of what was accepted before the reset.
+
+A fabric-domain reset of this die resets the local ports instead, so they
+complete nothing (see `Reset of one domain alone`_).
+
+Registers
+=========
+
+The register file is an APB4 slave on the sideband clock with zero wait
+states. Registers are 32 bits at word-aligned byte addresses. An access to an
+address that is not in the map (including a misaligned address) completes
+with PSLVERR, reads zero and has no effect. A write to a read-only register
+completes with PSLVERR and has no effect. Writes honour ``PSTRB`` byte by
+byte. Reserved bits read zero and ignore writes. ``PPROT`` is ignored.
+
+A write takes effect at the clock edge that ends its access phase. A read
+returns the value before that edge.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ``REG_ID``
+     - RO
+     - ``0x5244_3244``
+   * - 0x004
+     - ``REG_CTRL``
+     - WO
+     - retrain and counter clear, reads 0
+   * - 0x008
+     - ``REG_CFG_LINK``
+     - RW
+     - rate, forced x32, latency mode
+   * - 0x00C
+     - ``REG_CFG_OFFSET``
+     - RW
+     - deterministic offset
+   * - 0x010
+     - ``REG_CFG_WEIGHT``
+     - RW
+     - arbitration weights
+   * - 0x014
+     - ``REG_CFG_DWELL``
+     - RW
+     - sweep dwell and settle
+   * - 0x018
+     - ``REG_CFG_EYE``
+     - RW
+     - minimum eye, drift hysteresis
+   * - 0x01C
+     - ``REG_CFG_REPLAY``
+     - RW
+     - replay timer, expiries before retrain
+   * - 0x020
+     - ``REG_CFG_TRAIN``
+     - RW
+     - step timeout, attempts
+   * - 0x024
+     - ``REG_CFG_B_AGE``
+     - RW
+     - B age limit
+   * - 0x028
+     - ``REG_CFG_SB``
+     - RW
+     - sideband timeout
+   * - 0x040
+     - ``REG_STATUS``
+     - RO
+     - training and link status
+   * - 0x044
+     - ``REG_LATENCY``
+     - RO
+     - D
+   * - 0x048 to 0x050
+     - ``REG_RX_FAIL0`` to ``2``
+     - RO
+     - failed lanes of the receive map
+   * - 0x054 to 0x05C
+     - ``REG_TX_FAIL0`` to ``2``
+     - RO
+     - failed lanes of the transmit map
+   * - 0x060
+     - ``REG_CNT_CRC``
+     - RO
+     - flits with a bad CRC
+   * - 0x064
+     - ``REG_CNT_REPLAY``
+     - RO
+     - replays started
+   * - 0x068
+     - ``REG_CNT_TIMER``
+     - RO
+     - replay timer expiries
+   * - 0x06C
+     - ``REG_CNT_LATE``
+     - RO
+     - late (replayed) flits in deterministic mode
+   * - 0x070
+     - ``REG_CNT_RETRAIN``
+     - RO
+     - retrains started
+   * - 0x074
+     - ``REG_CNT_SB_RETX``
+     - RO
+     - sideband retransmissions
+   * - 0x078
+     - ``REG_CNT_DROP``
+     - RO
+     - stream packets dropped or closed at a link reset or in FAILED
+   * - 0x07C
+     - ``REG_LINKUP_CYCLES``
+     - RO
+     - link clocks of the last training
+   * - 0x080
+     - ``REG_IRQ_STATUS``
+     - W1C
+     - interrupt causes
+   * - 0x084
+     - ``REG_IRQ_ENABLE``
+     - RW
+     - interrupt enables
+   * - 0x090
+     - ``REG_RMT_ADDR``
+     - RW
+     - remote access address
+   * - 0x094
+     - ``REG_RMT_WDATA``
+     - RW
+     - remote access write data
+   * - 0x098
+     - ``REG_RMT_CTRL``
+     - RW
+     - remote access start and direction
+   * - 0x09C
+     - ``REG_RMT_STATUS``
+     - RO
+     - remote access status
+   * - 0x0A0
+     - ``REG_RMT_RDATA``
+     - RO
+     - remote access read data
+   * - 0x100 + 4 x lane
+     - ``REG_LANE``
+     - RO
+     - status of physical lane 0 to 67 (up to 0x20C)
+
+Shadowed settings
+-----------------
+
+``REG_CFG_LINK`` to ``REG_CFG_B_AGE`` are shadow registers. Their values are
+mirrored continuously into the link domain, and the sequencer captures the
+mirrored values when training starts (see `Settings`_). A written value
+therefore takes effect at the next retrain, never in the middle of one, and a
+write alone never starts a retrain. ``REG_CFG_SB`` is in the sideband domain
+and takes effect at once.
+
+A write reaches the link domain within 16 sideband clocks plus 16 link clocks.
+A retrain requested through ``REG_CTRL`` travels in the same mirror as the
+settings, so it always uses every setting written before it. Requests made
+faster than the mirror merge into one. After a link-domain reset the mirrored
+settings are present in the link domain from the fourth link clock after the
+reset ends, and the sequencer captures them no earlier. A retrain request that
+arrives with that first mirror is merged into the training that the reset
+starts, and a sideband-domain reset never causes a retrain request.
+
+Configuration fields
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 10 42
+
+   * - Register
+     - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``REG_CTRL``
+     - ``RETRAIN``
+     - 0
+     - 0
+     - write 1 to request a retrain
+   * -
+     - ``CNT_CLEAR``
+     - 1
+     - 0
+     - write 1 to clear the link-domain counters
+   * - ``REG_CFG_LINK``
+     - ``RATE``
+     - 1:0
+     - 3
+     - requested rate (``rate_e``)
+   * -
+     - ``FORCE_X32``
+     - 2
+     - 0
+     - run both directions x32
+   * -
+     - ``LAT_DET``
+     - 3
+     - 0
+     - deterministic latency mode
+   * - ``REG_CFG_OFFSET``
+     - ``OFFSET``
+     - 7:0
+     - 64
+     - commit time after launch, link clocks
+   * - ``REG_CFG_WEIGHT``
+     - ``WEIGHT_AXI``
+     - 7:0
+     - 4
+     - AXI class weight
+   * -
+     - ``WEIGHT_STREAM``
+     - 15:8
+     - 4
+     - stream class weight
+   * - ``REG_CFG_DWELL``
+     - ``DWELL``
+     - 15:0
+     - 512
+     - sweep dwell per code, words
+   * -
+     - ``SETTLE``
+     - 23:16
+     - 16
+     - settle time per code, words
+   * - ``REG_CFG_EYE``
+     - ``MIN_EYE``
+     - 6:0
+     - 12
+     - minimum window, steps
+   * -
+     - ``HYST``
+     - 15:8
+     - 8
+     - drift tracker hysteresis, votes
+   * - ``REG_CFG_REPLAY``
+     - ``REPLAY_TIMER``
+     - 15:0
+     - 512
+     - replay timer, link clocks
+   * -
+     - ``TIMER_RETRAIN``
+     - 19:16
+     - 4
+     - expiries in a row before a retrain
+   * - ``REG_CFG_TRAIN``
+     - ``STEP_TIMEOUT``
+     - 15:0
+     - 2048
+     - step timeout, units of 64 link clocks
+   * -
+     - ``ATTEMPTS``
+     - 19:16
+     - 3
+     - attempts before ``TS_FAILED``
+   * - ``REG_CFG_B_AGE``
+     - ``B_AGE``
+     - 7:0
+     - 32
+     - B age limit, link clocks
+   * - ``REG_CFG_SB``
+     - ``TIMEOUT``
+     - 15:0
+     - 1024
+     - sideband retransmission timeout, sideband clocks
+
+Status
+------
+
+Status, counters and lane status are kept in the link domain and mirrored
+continuously into the sideband domain, so an APB read never waits on the link
+clock. A change in the link domain is visible to APB reads within 16 sideband
+clocks plus 16 link clocks. Until the first mirror arrives after a sideband
+reset, these registers read zero. While the link domain is in reset they
+hold the last mirrored values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 52
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``REG_STATUS``
+     - ``STATE``
+     - 4:0
+     - training state (``train_state_e``)
+   * -
+     - ``ACTIVE``
+     - 5
+     - state is ``TS_ACTIVE``
+   * -
+     - ``FAILED``
+     - 6
+     - state is ``TS_FAILED``
+   * -
+     - ``RATE``
+     - 8:7
+     - rate in use
+   * -
+     - ``OFFSET_SMALL``
+     - 9
+     - ``OFFSET`` is below D plus the check pipeline
+   * -
+     - ``SB_UP``
+     - 10
+     - sideband up, read directly in the sideband domain
+   * -
+     - ``RX_WIDTH``
+     - 13:12
+     - width of the receive map (``width_e``)
+   * -
+     - ``TX_WIDTH``
+     - 15:14
+     - width of the transmit map (``width_e``)
+   * - ``REG_LATENCY``
+     - ``D``
+     - 7:0
+     - D from the last MARKER
+   * - ``REG_RX_FAIL0``
+     - ``FAILED``
+     - 31:0
+     - failed receive lanes 31 to 0, bit ``l`` for lane ``l``, all 0 at x32
+   * - ``REG_RX_FAIL1``
+     - ``FAILED``
+     - 31:0
+     - failed receive lanes 63 to 32
+   * - ``REG_RX_FAIL2``
+     - ``FAILED``
+     - 3:0
+     - failed receive lanes 67 to 64
+   * - ``REG_TX_FAIL0`` to ``2``
+     - ``FAILED``
+     -
+     - the same for the transmit map
+   * - ``REG_LANE``
+     - ``CODE``
+     - 5:0
+     - delay code in use
+   * -
+     - ``WINDOW``
+     - 14:8
+     - widest zero-error window, steps
+   * -
+     - ``FAIL_SWEEP``
+     - 16
+     - lane failed the sweep
+   * -
+     - ``FAIL_CORR``
+     - 17
+     - lane failed correlation
+
+Counters
+--------
+
+``REG_CNT_CRC``, ``REG_CNT_REPLAY``, ``REG_CNT_TIMER``, ``REG_CNT_LATE`` and
+``REG_CNT_RETRAIN`` are 32-bit event counters in the link domain. Each counts
+one per event and saturates at ``0xFFFF_FFFF``. They clear on a link-domain
+reset and when 1 is written to ``REG_CTRL.CNT_CLEAR``, which clears nothing
+else. ``REG_CNT_SB_RETX`` is kept by the sideband, clears on a sideband-domain
+reset and wraps at 2^32. ``REG_CNT_DROP`` clears on a link-domain reset.
+``REG_LINKUP_CYCLES`` holds the link clocks from the start of the last
+completed training to ``TS_ACTIVE``.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Cause
+     - Recorded when
+   * - 0
+     - ``LINK_UP``
+     - the link enters ``TS_ACTIVE``
+   * - 1
+     - ``LINK_DOWN``
+     - the link leaves ``TS_ACTIVE``, including by a link-domain reset
+   * - 2
+     - ``FAILED``
+     - the link enters ``TS_FAILED``
+   * - 3
+     - ``OFFSET_SMALL``
+     - ``OFFSET_SMALL`` rises
+   * - 4
+     - ``CRC_ERR``
+     - a flit with a bad CRC is received
+   * - 5
+     - ``REMOTE_DONE``
+     - a remote access ends (done, timeout or error)
+
+``REG_IRQ_STATUS`` records causes and clears a bit on a write of 1 (W1C).
+``REG_IRQ_ENABLE`` resets to 0. ``o_irq`` is high while any bit is set in both
+registers. Every cause from the link domain is recorded, even when several
+occur between two mirrors. Both registers clear on a sideband-domain reset.
+
+Remote-access window
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 10 42
+
+   * - Register
+     - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``REG_RMT_ADDR``
+     - ``ADDR``
+     - 11:0
+     - 0
+     - partner register address
+   * - ``REG_RMT_WDATA``
+     - ``WDATA``
+     - 31:0
+     - 0
+     - data for a remote write
+   * - ``REG_RMT_CTRL``
+     - ``START``
+     - 0
+     - 0
+     - write 1 to start an access, reads 0
+   * -
+     - ``WRITE``
+     - 1
+     - 0
+     - 1 for a write, 0 for a read
+   * - ``REG_RMT_STATUS``
+     - ``BUSY``
+     - 0
+     - 0
+     - access in progress
+   * -
+     - ``DONE``
+     - 1
+     - 0
+     - last access answered
+   * -
+     - ``TIMEOUT``
+     - 2
+     - 0
+     - last access timed out
+   * -
+     - ``ERROR``
+     - 3
+     - 0
+     - last access failed: sideband down or partner session restarted
+   * - ``REG_RMT_RDATA``
+     - ``RDATA``
+     - 31:0
+     - 0
+     - data of the last remote read answered
+
+A write with ``START`` set while ``BUSY`` is clear starts an access with the
+values of ``ADDR``, ``WDATA`` and ``WRITE`` as they are after that write.
+``BUSY`` rises and ``DONE``, ``TIMEOUT`` and ``ERROR`` clear. ``ADDR`` and
+``WDATA`` may be rewritten while busy without affecting the access. When the
+access ends, ``BUSY`` falls and exactly one of ``DONE``, ``TIMEOUT`` or
+``ERROR`` is set (``TIMEOUT`` if the sideband reports both), ``RDATA`` is
+updated for a read that is done, and ``REMOTE_DONE`` is recorded. While
+``BUSY`` is set, ``START`` is ignored without an error, but the ``WRITE`` bit of
+the same write is stored.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - APB write of a setting and the capture at a retrain
+     - The capture uses the mirrored value present in the link domain. A
+       write that reaches the link domain before the capture is used, and a
+       later one waits for the next retrain. A write followed by a
+       ``REG_CTRL.RETRAIN`` write is always used by that retrain.
+   * - remote access and local APB access to one register in one cycle
+     - The APB access takes effect first and the remote access within the
+       next two sideband clocks.
+   * - W1C write of a bit in the cycle its cause is recorded
+     - The bit stays set.
+   * - ``CNT_CLEAR`` and a counted event close in time
+     - Order free: an event within the crossing delay of the clear may or may
+       not be counted.
+   * - software retrain during training
+     - Ignored. The settings captured at the start of the training stay.
+   * - software retrain in ``TS_FAILED``
+     - A new series of attempts starts with a fresh link layer.
+   * - retrain requested by both dies at once
+     - Each die retrains once, because a request in a training state is
+       ignored.
+   * - ``RATE`` written in ``TS_ACTIVE`` without a retrain request
+     - No effect until the next retrain, which runs at the new rate. A
+       sideband-domain reset, which returns ``RATE`` to its reset value,
+       therefore leaves an active link at its rate.
+   * - retrain request and link reset together
+     - The link reset wins, and training runs with a fresh link layer.
+   * - NAK received during a replay
+     - The replay restarts from the NAK's ``ack + 1``.
+   * - NAK and replay timer expiry together
+     - One replay from ``ack + 1``.
+   * - flit carrying the ack corrupted during a replay
+     - The ack is taken from the next good flit, since every flit carries it.
+   * - ``START`` written while busy
+     - Ignored.
+   * - remote accesses from both dies at once
+     - Independent, each answered.
+   * - retrain while the receive buffer is full under backpressure
+     - Replayed flits already accepted are duplicates and are not unpacked,
+       so no unread entry is overwritten.
+   * - remote read pending while an APB write to the same register completes
+     - The remote read returns the value written by the APB access.
+   * - APB access during a link-domain reset
+     - Completes with zero wait states. Status registers return their last
+       mirrored values, and settings written meanwhile are mirrored after the
+       reset.
+   * - link-domain reset during a remote access
+     - No effect on the access, which runs in the sideband domain.
+   * - two occurrences of one interrupt cause between two reads
+     - The bit is set once. Counters give the number of events.
+   * - credit return and credit consumption on one channel in one cycle
+     - Both are applied.
+   * - sideband request repeated while its register answer is pending
+     - The copy is ignored and the single answer is sent when ready.
+   * - ``SBM_CAPS`` from the partner in ``TS_ACTIVE``
+     - Taken as a retrain request from the partner.

@@ -1,0 +1,7 @@
+rtl/rd2d_pkg.sv
+rtl/lib/rd2d_sync.sv
+rtl/lib/rd2d_cdc_bundle.sv
+rtl/rd2d_regs_link.sv
+rtl/rd2d_regs.sv
+dv/unit/regs/tb_regs.sv
+dv/unit/regs/tb_regs_dpi.c

@@ -1,0 +1,1138 @@
+`timescale 1ns / 1ps
+module tb_regs;
+  import rd2d_pkg::*;
+
+  import "DPI-C" function int tb_regs_count();
+  import "DPI-C" function void tb_regs_entry(
+    input int index,
+    output int unsigned addr,
+    output int unsigned reset_value,
+    output int unsigned mask,
+    output int kind
+  );
+  import "DPI-C" function int unsigned tb_regs_field_addr(input int field);
+  import "DPI-C" function int unsigned tb_regs_field(
+    input int field,
+    input int unsigned value
+  );
+  import "DPI-C" function int unsigned tb_regs_status(
+    input int unsigned state,
+    input int unsigned active,
+    input int unsigned failed,
+    input int unsigned rate,
+    input int unsigned offset_small,
+    input int unsigned sb_up,
+    input int unsigned rx_width,
+    input int unsigned tx_width
+  );
+  import "DPI-C" function int unsigned tb_regs_lane(
+    input int unsigned code,
+    input int unsigned window,
+    input int unsigned fail_sweep,
+    input int unsigned fail_corr
+  );
+  import "DPI-C" function int unsigned tb_regs_rmt_status(
+    input int unsigned busy,
+    input int unsigned done,
+    input int unsigned timeout,
+    input int unsigned error
+  );
+  import "DPI-C" function int unsigned tb_regs_const(input int which);
+
+  // register kinds of the header table
+  localparam int KIND_RO = 0;
+  localparam int KIND_RW = 1;
+  localparam int KIND_WO = 2;
+  localparam int KIND_W1C = 3;
+  localparam int KIND_RMT_CTRL = 4;
+  localparam int KIND_MIRROR = 5;
+  localparam int KIND_SB = 6;
+
+  // configuration fields of the header table
+  localparam int F_RATE = 0;
+  localparam int F_FORCE_X32 = 1;
+  localparam int F_LAT_DET = 2;
+  localparam int F_OFFSET = 3;
+  localparam int F_WEIGHT_AXI = 4;
+  localparam int F_WEIGHT_STREAM = 5;
+  localparam int F_DWELL = 6;
+  localparam int F_SETTLE = 7;
+  localparam int F_MIN_EYE = 8;
+  localparam int F_HYST = 9;
+  localparam int F_REPLAY_TIMER = 10;
+  localparam int F_TIMER_RETRAIN = 11;
+  localparam int F_STEP_TIMEOUT = 12;
+  localparam int F_ATTEMPTS = 13;
+  localparam int F_B_AGE = 14;
+
+  localparam int unsigned MIRROR_SB_CLOCKS = 16;
+  localparam int unsigned MIRROR_LINK_CLOCKS = 16;
+  localparam int unsigned RESET_CLOCKS = 20;
+  localparam int unsigned RANDOM_OPS = 400;
+  localparam int unsigned REMOTE_OPS = 60;
+
+  // clocks and resets
+  logic sb_clk = 1'b0;
+  logic link_clk = 1'b0;
+  logic sb_rst_n = 1'b0;
+  logic link_rst_n = 1'b0;
+  realtime link_period;
+
+  always #3.75ns sb_clk = ~sb_clk;
+
+  // +link_ps=N picks the link clock period, otherwise the seed picks one of the four rates
+  initial begin
+    int unsigned period_ps;
+    if ($value$plusargs("link_ps=%d", period_ps)) begin
+      link_period = period_ps * 1ps;
+    end else begin
+      case ($urandom_range(
+          3, 0
+      ))
+        0: link_period = 7.5ns;
+        1: link_period = 3.75ns;
+        2: link_period = 2.5ns;
+        default: link_period = 1.876ns;
+      endcase
+    end
+    forever #(link_period / 2) link_clk = ~link_clk;
+  end
+
+  // dut
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic [15:0] sb_timeout;
+  logic sb_up = 1'b0;
+  logic [31:0] cnt_sb_retx = '0;
+  logic rra_valid;
+  rra_req_t rra_req;
+  logic rra_ready = 1'b0;
+  logic rra_rsp_valid = 1'b0;
+  rra_rsp_t rra_rsp = '0;
+  logic rri_valid = 1'b0;
+  rra_req_t rri_req = '0;
+  logic rri_rsp_valid;
+  logic [31:0] rri_rdata;
+  link_cfg_t cfg_pending;
+  logic sw_retrain;
+  train_state_e state = TS_RESET;
+  logic active = 1'b0;
+  logic failed = 1'b0;
+  rate_e rate = RATE_4G27;
+  lane_map_t tx_map = '0;
+  lane_map_t rx_map = '0;
+  logic [MF_W-1:0] latency = '0;
+  logic offset_small = 1'b0;
+  lane_stat_t [LANES-1:0] lane_stat = '0;
+  logic ev_crc = 1'b0;
+  logic ev_replay = 1'b0;
+  logic ev_timer = 1'b0;
+  logic ev_late = 1'b0;
+  logic ev_retrain = 1'b0;
+  logic [31:0] linkup_cycles = '0;
+  logic [31:0] cnt_stream_drop = '0;
+
+  rd2d_regs u_dut (
+      .i_sb_clk         (sb_clk),
+      .i_sb_rst_n       (sb_rst_n),
+      .i_link_clk       (link_clk),
+      .i_link_rst_n     (link_rst_n),
+      .i_apb_psel       (psel),
+      .i_apb_penable    (penable),
+      .i_apb_pwrite     (pwrite),
+      .i_apb_paddr      (paddr),
+      .i_apb_pwdata     (pwdata),
+      .i_apb_pstrb      (pstrb),
+      .i_apb_pprot      (pprot),
+      .o_apb_prdata     (prdata),
+      .o_apb_pready     (pready),
+      .o_apb_pslverr    (pslverr),
+      .o_irq            (irq),
+      .o_sb_timeout     (sb_timeout),
+      .i_sb_up          (sb_up),
+      .i_cnt_sb_retx    (cnt_sb_retx),
+      .o_rra_valid      (rra_valid),
+      .o_rra_req        (rra_req),
+      .i_rra_ready      (rra_ready),
+      .i_rra_rsp_valid  (rra_rsp_valid),
+      .i_rra_rsp        (rra_rsp),
+      .i_rri_valid      (rri_valid),
+      .i_rri_req        (rri_req),
+      .o_rri_rsp_valid  (rri_rsp_valid),
+      .o_rri_rdata      (rri_rdata),
+      .o_cfg_pending    (cfg_pending),
+      .o_sw_retrain     (sw_retrain),
+      .i_state          (state),
+      .i_active         (active),
+      .i_failed         (failed),
+      .i_rate           (rate),
+      .i_tx_map         (tx_map),
+      .i_rx_map         (rx_map),
+      .i_latency        (latency),
+      .i_offset_small   (offset_small),
+      .i_lane_stat      (lane_stat),
+      .i_ev_crc         (ev_crc),
+      .i_ev_replay      (ev_replay),
+      .i_ev_timer       (ev_timer),
+      .i_ev_late        (ev_late),
+      .i_ev_retrain     (ev_retrain),
+      .i_linkup_cycles  (linkup_cycles),
+      .i_cnt_stream_drop(cnt_stream_drop)
+  );
+
+  // reference model of the register file
+  int unsigned reg_addr[$];
+  int unsigned reg_reset[$];
+  int unsigned reg_mask[$];
+  int reg_kind[$];
+  int reg_index[int unsigned];
+  int unsigned model_value[int unsigned];
+  logic [IRQ_W-1:0] model_irq;
+  bit irq_known;
+  int unsigned model_rmt_status;
+  int unsigned model_rmt_rdata;
+  longint unsigned model_count[5];
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("tb_regs: %s", message);
+    end
+  endfunction
+
+  function automatic void load_table();
+    int unsigned addr;
+    int unsigned reset_value;
+    int unsigned mask;
+    int kind;
+    for (int index = 0; index < tb_regs_count(); index++) begin
+      tb_regs_entry(index, addr, reset_value, mask, kind);
+      reg_addr.push_back(addr);
+      reg_reset.push_back(reset_value);
+      reg_mask.push_back(mask);
+      reg_kind.push_back(kind);
+      reg_index[addr] = index;
+    end
+  endfunction
+
+  function automatic void model_reset_sb();
+    foreach (reg_addr[index]) begin
+      if (reg_kind[index] == KIND_RW || reg_kind[index] == KIND_RMT_CTRL) begin
+        model_value[reg_addr[index]] = reg_reset[index];
+      end
+    end
+    model_irq = '0;
+    irq_known = 1'b1;
+    model_rmt_status = 0;
+    model_rmt_rdata = 0;
+  endfunction
+
+  function automatic bit is_window(input int unsigned addr);
+    return addr >= REG_RMT_ADDR && addr <= REG_RMT_RDATA;
+  endfunction
+
+  function automatic bit is_mapped(input int unsigned addr);
+    return reg_index.exists(addr);
+  endfunction
+
+  function automatic bit is_writable(input int unsigned addr);
+    int kind;
+    if (!is_mapped(addr)) return 1'b0;
+    kind = reg_kind[reg_index[addr]];
+    return kind == KIND_RW || kind == KIND_WO || kind == KIND_W1C || kind == KIND_RMT_CTRL;
+  endfunction
+
+  function automatic int unsigned field(input int which);
+    return tb_regs_field(which, model_value[tb_regs_field_addr(which)]);
+  endfunction
+
+  function automatic link_cfg_t expected_cfg();
+    link_cfg_t cfg;
+    cfg.rate          = rate_e'(field(F_RATE));
+    cfg.force_x32     = field(F_FORCE_X32) != 0;
+    cfg.lat_det       = field(F_LAT_DET) != 0;
+    cfg.offset        = OFFSET_W'(field(F_OFFSET));
+    cfg.weight_axi    = 8'(field(F_WEIGHT_AXI));
+    cfg.weight_stream = 8'(field(F_WEIGHT_STREAM));
+    cfg.dwell         = 16'(field(F_DWELL));
+    cfg.settle        = 8'(field(F_SETTLE));
+    cfg.min_eye       = EYE_W'(field(F_MIN_EYE));
+    cfg.hyst          = 8'(field(F_HYST));
+    cfg.replay_timer  = 16'(field(F_REPLAY_TIMER));
+    cfg.timer_retrain = 4'(field(F_TIMER_RETRAIN));
+    cfg.step_timeout  = 16'(field(F_STEP_TIMEOUT));
+    cfg.attempts      = 4'(field(F_ATTEMPTS));
+    cfg.b_age         = 8'(field(F_B_AGE));
+    return cfg;
+  endfunction
+
+  // value of a mirrored register from the inputs the testbench drives
+  function automatic int unsigned mirror_value(input int unsigned addr);
+    int unsigned lane;
+    case (addr)
+      REG_STATUS:
+      return tb_regs_status(
+          state, active, failed, rate, offset_small, sb_up, rx_map.width, tx_map.width
+      );
+      REG_LATENCY: return latency;
+      REG_RX_FAIL0: return rx_map.failed[31:0];
+      REG_RX_FAIL1: return rx_map.failed[63:32];
+      REG_RX_FAIL2: return 32'(rx_map.failed[LANES-1:64]);
+      REG_TX_FAIL0: return tx_map.failed[31:0];
+      REG_TX_FAIL1: return tx_map.failed[63:32];
+      REG_TX_FAIL2: return 32'(tx_map.failed[LANES-1:64]);
+      REG_CNT_CRC: return 32'(model_count[0]);
+      REG_CNT_REPLAY: return 32'(model_count[1]);
+      REG_CNT_TIMER: return 32'(model_count[2]);
+      REG_CNT_LATE: return 32'(model_count[3]);
+      REG_CNT_RETRAIN: return 32'(model_count[4]);
+      REG_CNT_DROP: return cnt_stream_drop;
+      REG_LINKUP_CYCLES: return linkup_cycles;
+      default: begin
+        lane = (addr - REG_LANE_BASE) / 4;
+        return tb_regs_lane(
+            lane_stat[lane].code,
+            lane_stat[lane].window,
+            lane_stat[lane].fail_sweep,
+            lane_stat[lane].fail_corr
+        );
+      end
+    endcase
+  endfunction
+
+  // expected read data, and whether the model knows it
+  function automatic bit expected_read(input int unsigned addr, input bit remote,
+                                       output int unsigned value);
+    int kind;
+    value = 0;
+    if (!is_mapped(addr) || (remote && is_window(addr))) return 1'b1;
+    kind = reg_kind[reg_index[addr]];
+    case (kind)
+      KIND_RO: begin
+        if (addr == REG_RMT_STATUS) value = model_rmt_status;
+        else if (addr == REG_RMT_RDATA) value = model_rmt_rdata;
+        else value = reg_reset[reg_index[addr]];
+      end
+      KIND_RW, KIND_RMT_CTRL: value = model_value[addr];
+      KIND_W1C: begin
+        value = model_irq;
+        return irq_known;
+      end
+      KIND_SB: value = cnt_sb_retx;
+      KIND_MIRROR: value = mirror_value(addr);
+      default: value = 0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned merge_bytes(
+      input int unsigned old_value, input int unsigned new_value, input logic [3:0] strobe);
+    int unsigned result;
+    result = old_value;
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) result[8*b+:8] = new_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // returns 1 when the write requests a retrain
+  function automatic bit model_write(input int unsigned addr, input int unsigned data,
+                                     input logic [3:0] strobe, input bit remote);
+    int index;
+    if (!is_writable(addr) || (remote && is_window(addr))) return 1'b0;
+    index = reg_index[addr];
+    case (reg_kind[index])
+      KIND_RW, KIND_RMT_CTRL: begin
+        model_value[addr] = merge_bytes(model_value[addr], data, strobe) & reg_mask[index];
+      end
+      KIND_W1C: begin
+        if (strobe[0]) model_irq &= ~data[IRQ_W-1:0];
+      end
+      KIND_WO: begin
+        if (strobe[0] && (data & tb_regs_const(1)) != 0) begin
+          foreach (model_count[k]) model_count[k] = 0;
+        end
+        return strobe[0] && (data & tb_regs_const(0)) != 0;
+      end
+      default: ;
+    endcase
+    return 1'b0;
+  endfunction
+
+  // apb bus functional model; phases start at the falling edge, so a setup phase may
+  // follow an access phase at once without two drives meeting in one time step
+  task automatic apb_setup(input bit write, input int unsigned addr, input int unsigned wdata,
+                           input logic [3:0] strobe);
+    @(negedge sb_clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    pstrb   = write ? strobe : 4'h0;
+    pprot   = 3'($urandom);
+  endtask
+
+  task automatic apb_enable();
+    @(negedge sb_clk);
+    penable = 1'b1;
+  endtask
+
+  task automatic apb_finish(output int unsigned rdata, output bit error);
+    @(posedge sb_clk);
+    check(pready === 1'b1, $sformatf("pready low in the access phase at 0x%03h", paddr));
+    rdata = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input int unsigned addr, input int unsigned wdata,
+                     input logic [3:0] strobe, output int unsigned rdata, output bit error);
+    apb_setup(write, addr, wdata, strobe);
+    apb_enable();
+    apb_finish(rdata, error);
+  endtask
+
+  task automatic apb_idle(input int unsigned cycles);
+    repeat (cycles) @(posedge sb_clk);
+  endtask
+
+  // one access, checked against the model
+  task automatic access_checked(input bit write, input int unsigned addr, input int unsigned wdata,
+                                input logic [3:0] strobe);
+    int unsigned rdata;
+    int unsigned expected;
+    bit error;
+    bit known;
+    known = expected_read(addr, 1'b0, expected);
+    apb(write, addr, wdata, strobe, rdata, error);
+    if (write) begin
+      check(error == !is_writable(addr), $sformatf(
+            "write 0x%03h: pslverr %0d, expected %0d", addr, error, !is_writable(addr)));
+      void'(model_write(addr, wdata, strobe, 1'b0));
+    end else begin
+      check(error == !is_mapped(addr), $sformatf(
+            "read 0x%03h: pslverr %0d, expected %0d", addr, error, !is_mapped(addr)));
+      if (known) begin
+        check(rdata == expected, $sformatf(
+              "read 0x%03h: 0x%08h, expected 0x%08h", addr, rdata, expected));
+      end
+    end
+  endtask
+
+  task automatic write_checked(input int unsigned addr, input int unsigned wdata);
+    access_checked(1'b1, addr, wdata, 4'hF);
+  endtask
+
+  task automatic read_expect(input int unsigned addr, input int unsigned expected,
+                             input string what);
+    int unsigned rdata;
+    bit error;
+    apb(1'b0, addr, 0, 4'h0, rdata, error);
+    check(!error && rdata == expected, $sformatf(
+          "%s: read 0x%03h = 0x%08h err %0d, expected 0x%08h", what, addr, rdata, error, expected));
+  endtask
+
+  task automatic wait_mirror();
+    repeat (MIRROR_SB_CLOCKS) @(posedge sb_clk);
+    repeat (MIRROR_LINK_CLOCKS) @(posedge link_clk);
+    @(posedge sb_clk);
+  endtask
+
+  function automatic int unsigned random_unmapped();
+    int unsigned addr;
+    do begin
+      case ($urandom_range(
+          4, 0
+      ))
+        0: addr = $urandom_range(12'hFFF, 12'h210);
+        4: addr = $urandom_range(12'h8F, 12'h88);
+        1: addr = $urandom_range(12'hFF, 12'hA4);
+        2: addr = $urandom_range(12'h3F, 12'h2C);
+        default: addr = reg_addr[$urandom_range(reg_addr.size()-1, 0)] + $urandom_range(3, 1);
+      endcase
+    end while (is_mapped(
+        addr
+    ));
+    return addr;
+  endfunction
+
+  // link-domain monitor
+  int unsigned retrain_pulses;
+  link_cfg_t cfg_at_pulse;
+  logic sw_retrain_q;
+
+  always @(posedge link_clk) begin
+    if (link_rst_n) begin
+      if (sw_retrain) begin
+        retrain_pulses++;
+        cfg_at_pulse = cfg_pending;
+      end
+      check(!$isunknown(sw_retrain) && !$isunknown(cfg_pending), "unknown link-domain output");
+      check(!(sw_retrain && sw_retrain_q), "o_sw_retrain longer than one cycle");
+    end
+    sw_retrain_q <= sw_retrain;
+  end
+
+  always @(posedge sb_clk) begin
+    if (sb_rst_n) begin
+      check(!$isunknown({irq, rra_valid, rri_rsp_valid, pready}), "unknown sideband output");
+    end
+  end
+
+  // event generator in the link domain
+  bit events_on;
+  int unsigned event_percent = 20;
+
+  // the generator lets go of the event inputs one cycle after it stops, for directed pulses
+  bit events_on_q;
+
+  always @(posedge link_clk) begin
+    logic [4:0] pulse;
+    for (int k = 0; k < 5; k++) begin
+      pulse[k] = events_on && ($urandom_range(99, 0) < event_percent);
+    end
+    if (events_on || events_on_q) begin
+      ev_crc     <= pulse[0];
+      ev_replay  <= pulse[1];
+      ev_timer   <= pulse[2];
+      ev_late    <= pulse[3];
+      ev_retrain <= pulse[4];
+    end
+    events_on_q <= events_on;
+  end
+
+  // the model counts what the dut samples, one cycle after the drive
+  always @(posedge link_clk) begin
+    if (link_rst_n) begin
+      logic [4:0] seen;
+      seen = {ev_retrain, ev_late, ev_timer, ev_replay, ev_crc};
+      for (int k = 0; k < 5; k++) begin
+        if (seen[k] && model_count[k] != 64'hFFFF_FFFF) model_count[k]++;
+      end
+      if (ev_crc) model_irq[IRQ_CRC_ERR] = 1'b1;
+    end
+  end
+
+  task automatic pulse_event(input int which);
+    @(posedge link_clk);
+    case (which)
+      0: ev_crc <= 1'b1;
+      default: ev_replay <= 1'b1;
+    endcase
+    @(posedge link_clk);
+    ev_crc    <= 1'b0;
+    ev_replay <= 1'b0;
+  endtask
+
+  // resets
+  task automatic sb_reset_first_access(input bit write, input int unsigned addr,
+                                       input int unsigned wdata);
+    int unsigned rdata;
+    bit error;
+    int unsigned expected;
+    @(negedge sb_clk);
+    sb_rst_n = 1'b0;
+    psel     = 1'b0;
+    penable  = 1'b0;
+    repeat (RESET_CLOCKS - 1) @(negedge sb_clk);
+    model_reset_sb();
+
+    // setup phase in the last reset cycle, access phase in the first cycle after it
+    apb_setup(write, addr, wdata, 4'hF);
+    @(negedge sb_clk);
+    sb_rst_n = 1'b1;
+    penable  = 1'b1;
+    apb_finish(rdata, error);
+    if (write) begin
+      check(!error, "first write after sideband reset failed");
+      void'(model_write(addr, wdata, 4'hF, 1'b0));
+    end else begin
+      void'(expected_read(addr, 1'b0, expected));
+      check(
+          !error && rdata == expected, $sformatf(
+          "first read after sideband reset 0x%03h = 0x%08h, expected 0x%08h", addr, rdata, expected
+          ));
+    end
+  endtask
+
+  task automatic link_reset(input bit event_first_cycle);
+    @(posedge link_clk);
+    link_rst_n <= 1'b0;
+    repeat (RESET_CLOCKS * 4) @(posedge link_clk);
+    foreach (model_count[k]) model_count[k] = 0;
+    link_rst_n <= 1'b1;
+    if (event_first_cycle) ev_crc <= 1'b1;
+    @(posedge link_clk);
+    ev_crc <= 1'b0;
+  endtask
+
+  // tests
+  task automatic test_reset_values();
+    foreach (reg_addr[index]) begin
+      access_checked(1'b0, reg_addr[index], 0, 4'h0);
+    end
+    check(cfg_pending == LINK_CFG_DEFAULT, "o_cfg_pending is not the default after reset");
+    check(sb_timeout == 16'(model_value[REG_CFG_SB]), "o_sb_timeout reset value");
+    check(!irq && !rra_valid, "irq or remote request after reset");
+  endtask
+
+  task automatic test_read_only_and_unmapped();
+    foreach (reg_addr[index]) begin
+      if (!is_writable(reg_addr[index])) begin
+        access_checked(1'b1, reg_addr[index], $urandom, 4'hF);
+        access_checked(1'b0, reg_addr[index], 0, 4'h0);
+      end
+    end
+    repeat (40) begin
+      int unsigned addr;
+      addr = random_unmapped();
+      access_checked($urandom_range(1, 0), addr, $urandom, 4'($urandom));
+    end
+  endtask
+
+  task automatic test_random_access();
+    repeat (RANDOM_OPS) begin
+      int unsigned addr;
+      int unsigned data;
+      bit write;
+      if ($urandom_range(9, 0) == 0) addr = random_unmapped();
+      else addr = reg_addr[$urandom_range(reg_addr.size()-1, 0)];
+      write = $urandom_range(1, 0);
+      data  = $urandom;
+
+      // retrain and remote start have directed tests of their own
+      if (addr == REG_CTRL) data &= ~tb_regs_const(0);
+      if (addr == REG_RMT_CTRL) data &= ~tb_regs_const(2);
+      access_checked(write, addr, data, 4'($urandom));
+      apb_idle($urandom_range(2, 0));
+    end
+    check(sb_timeout == 16'(model_value[REG_CFG_SB]), "o_sb_timeout follows REG_CFG_SB");
+  endtask
+
+  task automatic test_cfg_mirror();
+    int unsigned fields_addr[$] = '{
+        REG_CFG_LINK,
+        REG_CFG_OFFSET,
+        REG_CFG_WEIGHT,
+        REG_CFG_DWELL,
+        REG_CFG_EYE,
+        REG_CFG_REPLAY,
+        REG_CFG_TRAIN,
+        REG_CFG_B_AGE
+    };
+    int unsigned pulses;
+    wait_mirror();
+    check(cfg_pending == expected_cfg(), "o_cfg_pending differs from the registers");
+    repeat (8) begin
+      write_checked(fields_addr[$urandom_range(fields_addr.size()-1, 0)], $urandom);
+      wait_mirror();
+      check(cfg_pending == expected_cfg(), "o_cfg_pending not updated within the mirror bound");
+    end
+
+    // a retrain follows the settings written before it
+    repeat (6) begin
+      link_cfg_t expected;
+      repeat ($urandom_range(
+          3, 1
+      )) begin
+        write_checked(fields_addr[$urandom_range(fields_addr.size()-1, 0)], $urandom);
+      end
+      expected = expected_cfg();
+      pulses   = retrain_pulses;
+      write_checked(REG_CTRL, tb_regs_const(0));
+      wait_mirror();
+      check(retrain_pulses == pulses + 1, $sformatf(
+            "retrain gave %0d pulses, expected 1", retrain_pulses - pulses));
+      check(cfg_at_pulse == expected, "settings at the retrain pulse are not those written before");
+      wait_mirror();
+      check(retrain_pulses == pulses + 1, "spurious retrain pulse");
+    end
+
+    // requests faster than the mirror merge, never cancel
+    pulses = retrain_pulses;
+    repeat (4) write_checked(REG_CTRL, tb_regs_const(0));
+    wait_mirror();
+    wait_mirror();
+    check(retrain_pulses > pulses && retrain_pulses <= pulses + 4, $sformatf(
+          "four quick retrain requests gave %0d pulses", retrain_pulses - pulses));
+
+    // no request without strobe on byte 0 or without the bit
+    pulses = retrain_pulses;
+    access_checked(1'b1, REG_CTRL, tb_regs_const(0), 4'hE);
+    write_checked(REG_CTRL, 32'hFFFF_FFFC);
+    wait_mirror();
+    check(retrain_pulses == pulses, "retrain without the request bit");
+  endtask
+
+  task automatic test_counters();
+    events_on = 1'b1;
+    repeat (400) @(posedge link_clk);
+    events_on = 1'b0;
+    wait_mirror();
+    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
+      access_checked(1'b0, addr, 0, 4'h0);
+    end
+
+    // clear, then count again
+    write_checked(REG_CTRL, tb_regs_const(1));
+    wait_mirror();
+    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
+      access_checked(1'b0, addr, 0, 4'h0);
+    end
+    events_on = 1'b1;
+    repeat (100) @(posedge link_clk);
+    events_on = 1'b0;
+    wait_mirror();
+    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
+      access_checked(1'b0, addr, 0, 4'h0);
+    end
+
+    // saturation
+    @(negedge link_clk);
+    force u_dut.u_link.cnt_crc_r = 32'hFFFF_FFFD;
+    @(negedge link_clk);
+    release u_dut.u_link.cnt_crc_r;
+    model_count[0] = 32'hFFFF_FFFD;
+    repeat (5) pulse_event(0);
+    wait_mirror();
+    read_expect(REG_CNT_CRC, 32'hFFFF_FFFF, "saturated counter");
+    check(model_count[0] == 64'hFFFF_FFFF, "model saturation");
+
+    // pass-through counts
+    cnt_stream_drop = $urandom;
+    linkup_cycles   = $urandom;
+    cnt_sb_retx     = $urandom;
+    wait_mirror();
+    access_checked(1'b0, REG_CNT_DROP, 0, 4'h0);
+    access_checked(1'b0, REG_LINKUP_CYCLES, 0, 4'h0);
+    access_checked(1'b0, REG_CNT_SB_RETX, 0, 4'h0);
+  endtask
+
+  task automatic randomize_status();
+    @(posedge link_clk);
+    state   <= train_state_e'($urandom_range(13, 0));
+    rate    <= rate_e'($urandom_range(3, 0));
+    latency <= MF_W'($urandom);
+    tx_map  <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+    rx_map  <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+    sb_up   <= $urandom_range(1, 0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_stat[lane] <= lane_stat_t'({$urandom, $urandom});
+    end
+    @(posedge link_clk);
+  endtask
+
+  task automatic test_status();
+    realtime start;
+    int unsigned rdata;
+    bit error;
+    train_state_e target;
+    irq_known = 1'b0;
+    repeat (4) begin
+      randomize_status();
+      wait_mirror();
+      for (int unsigned addr = REG_STATUS; addr <= REG_TX_FAIL2; addr += 4) begin
+        access_checked(1'b0, addr, 0, 4'h0);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        access_checked(1'b0, REG_LANE_BASE + 4 * lane, 0, 4'h0);
+      end
+    end
+
+    // mirror delay of a state change
+    repeat (6) begin
+      target = train_state_e'((state + 1) % 14);
+      @(posedge link_clk);
+      state <= target;
+      start = $realtime;
+      do begin
+        apb(1'b0, REG_STATUS, 0, 4'h0, rdata, error);
+      end while (rdata[4:0] != target && $realtime - start < 2us);
+      check(
+          $realtime - start <= MIRROR_SB_CLOCKS * 7.5ns + MIRROR_LINK_CLOCKS * link_period
+            + 3 * 7.5ns,
+          $sformatf("status mirror took %0t", $realtime - start));
+    end
+  endtask
+
+  task automatic clear_irq();
+    wait_mirror();
+    write_checked(REG_IRQ_STATUS, 32'h3F);
+    model_irq = '0;
+    irq_known = 1'b1;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+  endtask
+
+  task automatic expect_irq(input logic [IRQ_W-1:0] expected, input string what);
+    wait_mirror();
+    model_irq = expected;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    check(irq == |(expected & IRQ_W'(model_value[REG_IRQ_ENABLE])), {"o_irq after ", what});
+  endtask
+
+  task automatic test_irq();
+    write_checked(REG_IRQ_ENABLE, $urandom);
+    active       <= 1'b0;
+    failed       <= 1'b0;
+    offset_small <= 1'b0;
+    clear_irq();
+
+    @(posedge link_clk);
+    active <= 1'b1;
+    expect_irq(IRQ_W'(tb_regs_const(4)), "link up");
+    write_checked(REG_IRQ_STATUS, tb_regs_const(4));
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    @(posedge link_clk);
+    active <= 1'b0;
+    expect_irq(IRQ_W'(tb_regs_const(5)), "link down");
+    @(posedge link_clk);
+    failed <= 1'b1;
+    expect_irq(IRQ_W'(tb_regs_const(5) | tb_regs_const(6)), "failed");
+    @(posedge link_clk);
+    offset_small <= 1'b1;
+    expect_irq(IRQ_W'(tb_regs_const(5) | tb_regs_const(6) | tb_regs_const(7)), "offset small");
+    pulse_event(0);
+    expect_irq(IRQ_W'(tb_regs_const(5) | tb_regs_const(6) | tb_regs_const(7) | tb_regs_const(8)),
+               "crc error");
+    @(posedge link_clk);
+    failed <= 1'b0;
+    @(posedge link_clk);
+    offset_small <= 1'b0;
+
+    // enable follows at once
+    for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
+      write_checked(REG_IRQ_ENABLE, 1 << bit_index);
+      @(posedge sb_clk);
+      check(irq == model_irq[bit_index], "o_irq does not follow the enable");
+    end
+
+    // a one-cycle active pulse records both edges
+    clear_irq();
+    @(posedge link_clk);
+    active <= 1'b1;
+    @(posedge link_clk);
+    active <= 1'b0;
+    expect_irq(IRQ_W'(tb_regs_const(4) | tb_regs_const(5)), "one-cycle active");
+  endtask
+
+  task automatic test_link_reset();
+    link_cfg_t   expected;
+    int unsigned pulses;
+    int unsigned count;
+    write_checked(REG_CFG_OFFSET, $urandom);
+    write_checked(REG_CFG_DWELL, $urandom);
+    expected = expected_cfg();
+    @(posedge link_clk);
+    active <= 1'b1;
+    wait_mirror();
+    clear_irq();
+    events_on = 1'b1;
+    repeat (50) @(posedge link_clk);
+    events_on = 1'b0;
+    pulses = retrain_pulses;
+
+    // link domain reset in mid-traffic, with an event in its first cycle
+    fork
+      link_reset(1'b1);
+      begin
+        @(negedge link_rst_n);
+        active <= 1'b0;
+      end
+    join
+    count = 0;
+    while (count < 3) begin
+      @(posedge link_clk);
+      count++;
+    end
+    @(negedge link_clk);
+    check(cfg_pending == expected, "settings not in the link domain four clocks after link reset");
+    wait_mirror();
+    check(retrain_pulses == pulses, "link reset caused a retrain pulse");
+    model_irq[IRQ_LINK_DOWN] = 1'b1;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
+      access_checked(1'b0, addr, 0, 4'h0);
+    end
+
+    // a retrain after the link reset still works
+    write_checked(REG_CTRL, tb_regs_const(0));
+    wait_mirror();
+    check(retrain_pulses == pulses + 1, "retrain after link reset");
+  endtask
+
+  task automatic test_sb_reset();
+    int unsigned pulses;
+    write_checked(REG_CTRL, tb_regs_const(0));
+    write_checked(REG_CFG_WEIGHT, $urandom);
+    write_checked(REG_IRQ_ENABLE, 32'h3F);
+    wait_mirror();
+    pulses = retrain_pulses;
+
+    // reset in mid-traffic, first access a read of the id
+    fork
+      begin
+        events_on = 1'b1;
+        repeat (100) @(posedge link_clk);
+        events_on = 1'b0;
+      end
+      sb_reset_first_access(1'b0, REG_ID, 0);
+    join
+    wait_mirror();
+    wait_mirror();
+    check(retrain_pulses == pulses, "sideband reset caused a retrain pulse");
+    check(cfg_pending == LINK_CFG_DEFAULT,
+          "settings not back to reset values after sideband reset");
+    irq_known = 1'b0;
+    foreach (reg_addr[index]) begin
+      if (reg_addr[index] != REG_IRQ_STATUS) access_checked(1'b0, reg_addr[index], 0, 4'h0);
+    end
+    clear_irq();
+
+    // first access a write, then a retrain in the first cycle after reset
+    sb_reset_first_access(1'b1, REG_CFG_OFFSET, $urandom);
+    wait_mirror();
+    check(cfg_pending == expected_cfg(), "write in the first cycle after sideband reset");
+    pulses = retrain_pulses;
+    sb_reset_first_access(1'b1, REG_CTRL, tb_regs_const(0));
+    wait_mirror();
+    wait_mirror();
+    check(retrain_pulses == pulses + 1, "retrain in the first cycle after sideband reset");
+    check(cfg_pending == LINK_CFG_DEFAULT, "settings after the retrain in the first cycle");
+  endtask
+
+  // remote access window
+  task automatic remote_response(input bit timeout, input bit error, input int unsigned rdata);
+    @(posedge sb_clk);
+    rra_rsp_valid <= 1'b1;
+    rra_rsp       <= '{timeout: timeout, error: error, rdata: rdata};
+    @(posedge sb_clk);
+    rra_rsp_valid <= 1'b0;
+  endtask
+
+  task automatic accept_request(input rra_req_t expected);
+    int unsigned wait_cycles;
+    int unsigned hold;
+    wait_cycles = 0;
+    while (!rra_valid && wait_cycles < 4) begin
+      @(posedge sb_clk);
+      wait_cycles++;
+    end
+    check(rra_valid, "remote request not presented");
+    check(rra_req == expected, "remote request differs from the window");
+    hold = $urandom_range(5, 0);
+    repeat (hold) begin
+      @(posedge sb_clk);
+      check(rra_valid && rra_req == expected, "remote request not held until ready");
+    end
+    rra_ready <= 1'b1;
+    @(posedge sb_clk);
+    rra_ready <= 1'b0;
+    @(posedge sb_clk);
+    check(!rra_valid, "remote request still presented after ready");
+  endtask
+
+  task automatic test_remote_window();
+    clear_irq();
+    repeat (12) begin
+      rra_req_t expected;
+      bit timeout;
+      bit error;
+      int unsigned rdata;
+      expected.write = $urandom_range(1, 0);
+      expected.addr  = APB_ADDR_W'($urandom);
+      expected.wdata = $urandom;
+      write_checked(REG_RMT_ADDR, expected.addr);
+      write_checked(REG_RMT_WDATA, expected.wdata);
+      write_checked(REG_RMT_CTRL, tb_regs_const(2) | (expected.write ? tb_regs_const(3) : 0));
+      model_rmt_status = tb_regs_rmt_status(1, 0, 0, 0);
+      access_checked(1'b0, REG_RMT_STATUS, 0, 4'h0);
+      accept_request(expected);
+
+      // window writes while busy do not touch the access
+      write_checked(REG_RMT_ADDR, $urandom);
+      write_checked(REG_RMT_CTRL, tb_regs_const(2) | tb_regs_const(3));
+      access_checked(1'b0, REG_RMT_STATUS, 0, 4'h0);
+      apb_idle(4);
+      check(!rra_valid, "START while busy started an access");
+
+      case ($urandom_range(
+          3, 0
+      ))
+        0: {timeout, error} = 2'b10;
+        1: {timeout, error} = 2'b01;
+        2: {timeout, error} = 2'b11;
+        default: {timeout, error} = 2'b00;
+      endcase
+      rdata = $urandom;
+      remote_response(timeout, error, rdata);
+      model_rmt_status = tb_regs_rmt_status(0, !timeout && !error, timeout, error && !timeout);
+      if (!expected.write && !timeout && !error) model_rmt_rdata = rdata;
+      model_irq[IRQ_REMOTE_DONE] = 1'b1;
+      access_checked(1'b0, REG_RMT_STATUS, 0, 4'h0);
+      access_checked(1'b0, REG_RMT_RDATA, 0, 4'h0);
+      access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+      write_checked(REG_IRQ_STATUS, tb_regs_const(9));
+    end
+  endtask
+
+  // a w1c write in the cycle the same cause is recorded leaves it set
+  task automatic test_w1c_same_cycle();
+    rra_req_t expected;
+    int unsigned rdata;
+    bit error;
+    clear_irq();
+    expected = '{
+        write: 1'b0,
+        addr: APB_ADDR_W'(model_value[REG_RMT_ADDR]),
+        wdata: model_value[REG_RMT_WDATA]
+    };
+    write_checked(REG_RMT_CTRL, tb_regs_const(2));
+    accept_request(expected);
+    apb_setup(1'b1, REG_IRQ_STATUS, tb_regs_const(9), 4'hF);
+    apb_enable();
+    rra_rsp_valid = 1'b1;
+    rra_rsp       = '{timeout: 1'b0, error: 1'b0, rdata: 32'h1234_5678};
+    apb_finish(rdata, error);
+    rra_rsp_valid <= 1'b0;
+    check(!error, "w1c write failed");
+    model_rmt_status = tb_regs_rmt_status(0, 1, 0, 0);
+    model_rmt_rdata = 32'h1234_5678;
+    model_irq[IRQ_REMOTE_DONE] = 1'b1;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    access_checked(1'b0, REG_RMT_RDATA, 0, 4'h0);
+    write_checked(REG_IRQ_STATUS, tb_regs_const(9));
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+  endtask
+
+  // incoming remote accesses from the partner
+  task automatic remote_in(input rra_req_t request, output int unsigned rdata);
+    int unsigned wait_cycles;
+    @(posedge sb_clk);
+    rri_valid <= 1'b1;
+    rri_req   <= request;
+    @(posedge sb_clk);
+    rri_valid <= 1'b0;
+    wait_cycles = 0;
+    while (!rri_rsp_valid && wait_cycles < 4) begin
+      @(posedge sb_clk);
+      wait_cycles++;
+    end
+    check(rri_rsp_valid, "no answer to a remote access");
+    rdata = rri_rdata;
+    @(posedge sb_clk);
+    check(!rri_rsp_valid, "remote answer longer than one cycle");
+  endtask
+
+  task automatic test_remote_in();
+    bit error;
+    int unsigned rdata;
+    int unsigned expected;
+    int unsigned pulses;
+    clear_irq();
+    repeat (REMOTE_OPS) begin
+      rra_req_t request;
+      if ($urandom_range(5, 0) == 0) request.addr = APB_ADDR_W'(random_unmapped());
+      else request.addr = APB_ADDR_W'(reg_addr[$urandom_range(reg_addr.size()-1, 0)]);
+      if (request.addr == REG_CTRL) request.addr = REG_CFG_OFFSET;
+      request.write = $urandom_range(1, 0);
+      request.wdata = $urandom;
+      void'(expected_read(request.addr, 1'b1, expected));
+      remote_in(request, rdata);
+      if (request.write) begin
+        check(rdata == 0, "remote write answered with data");
+        void'(model_write(request.addr, request.wdata, 4'hF, 1'b1));
+      end else begin
+        check(rdata == expected, $sformatf(
+              "remote read 0x%03h = 0x%08h, expected 0x%08h", request.addr, rdata, expected));
+      end
+      if ($urandom_range(3, 0) == 0) access_checked(1'b0, request.addr, 0, 4'h0);
+    end
+    check(!rra_valid, "a remote write started an access");
+
+    // a remote retrain request
+    pulses = retrain_pulses;
+    remote_in('{write: 1'b1, addr: REG_CTRL, wdata: tb_regs_const(0)}, rdata);
+    wait_mirror();
+    check(retrain_pulses == pulses + 1, "remote retrain request");
+
+    // apb write and remote write in one cycle: apb first, remote second
+    apb_setup(1'b1, REG_CFG_OFFSET, 32'h11, 4'hF);
+    rri_valid = 1'b1;
+    rri_req   = '{write: 1'b1, addr: REG_CFG_OFFSET, wdata: 32'h22};
+    apb_enable();
+    rri_valid = 1'b0;
+    apb_finish(rdata, error);
+    @(posedge sb_clk);
+    check(!rri_rsp_valid, "remote write served in the apb access phase");
+    @(posedge sb_clk);
+    check(rri_rsp_valid, "remote write not served after the apb access");
+    model_value[REG_CFG_OFFSET] = 32'h22;
+    access_checked(1'b0, REG_CFG_OFFSET, 0, 4'h0);
+
+    // remote read pending in an apb write's access phase sees the write
+    apb_setup(1'b1, REG_CFG_OFFSET, 32'h33, 4'hF);
+    rri_valid = 1'b1;
+    rri_req   = '{write: 1'b0, addr: REG_CFG_OFFSET, wdata: 32'h0};
+    apb_enable();
+    rri_valid = 1'b0;
+    apb_finish(rdata, error);
+    repeat (2) @(posedge sb_clk);
+    check(rri_rsp_valid && rri_rdata == 32'h33, "remote read did not see the apb write before it");
+    model_value[REG_CFG_OFFSET] = 32'h33;
+  endtask
+
+  // top
+  initial begin
+    load_table();
+    model_reset_sb();
+    foreach (model_count[k]) model_count[k] = 0;
+    events_on = 1'b0;
+
+    fork
+      begin
+        #4ms;
+        $fatal(1, "tb_regs: watchdog");
+      end
+    join_none
+
+    // power-on reset, first access in the first cycle after it
+    repeat (RESET_CLOCKS * 4) @(posedge link_clk);
+    link_rst_n <= 1'b1;
+    sb_reset_first_access(1'b0, REG_ID, 0);
+
+    test_reset_values();
+    test_read_only_and_unmapped();
+    test_random_access();
+    test_cfg_mirror();
+    test_counters();
+    test_status();
+    test_irq();
+    // twice, so the retrain toggle meets the reset at both values
+    test_link_reset();
+    test_link_reset();
+    test_remote_window();
+    test_w1c_same_cycle();
+    test_remote_in();
+    test_sb_reset();
+
+    $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t", errors == 0 ? "PASS" : "FAIL",
+             checks, errors, link_period);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,185 @@
+module rd2d_regs_link
+  import rd2d_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_cfg_valid,
+    input  link_cfg_t                i_cfg,
+    input  logic                     i_cfg_first,
+    input  logic                     i_retrain_toggle,
+    input  logic                     i_clear_toggle,
+    output link_cfg_t                o_cfg_pending,
+    output logic                     o_sw_retrain,
+    input  train_state_e             i_state,
+    input  logic                     i_active,
+    input  logic                     i_failed,
+    input  rate_e                    i_rate,
+    input  lane_map_t                i_tx_map,
+    input  lane_map_t                i_rx_map,
+    input  logic         [ MF_W-1:0] i_latency,
+    input  logic                     i_offset_small,
+    input  lane_stat_t   [LANES-1:0] i_lane_stat,
+    input  logic                     i_ev_crc,
+    input  logic                     i_ev_replay,
+    input  logic                     i_ev_timer,
+    input  logic                     i_ev_late,
+    input  logic                     i_ev_retrain,
+    input  logic         [     31:0] i_linkup_cycles,
+    input  logic         [     31:0] i_cnt_stream_drop,
+    input  logic                     i_status_ready,
+    output link_status_t             o_status,
+    output logic         [IRQ_W-1:0] o_events
+);
+
+  localparam logic [31:0] CNT_MAX = '1;
+
+  logic cfg_seen_r;
+  logic retrain_toggle_seen_r;
+  logic clear_toggle_seen_r;
+  logic cnt_clear;
+  logic ev_crc_r;
+  logic ev_replay_r;
+  logic ev_timer_r;
+  logic ev_late_r;
+  logic ev_retrain_r;
+  logic [31:0] cnt_crc_r;
+  logic [31:0] cnt_replay_r;
+  logic [31:0] cnt_timer_r;
+  logic [31:0] cnt_late_r;
+  logic [31:0] cnt_retrain_r;
+  logic active_q_r;
+  logic failed_q_r;
+  logic offset_small_q_r;
+  logic [IRQ_W-1:0] events_now;
+  logic [IRQ_W-1:0] events_pending_r;
+
+  // the first mirror after either reset only sets the reference toggles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_seen_r            <= 1'b0;
+      retrain_toggle_seen_r <= 1'b0;
+      clear_toggle_seen_r   <= 1'b0;
+    end else if (i_cfg_valid) begin
+      cfg_seen_r            <= 1'b1;
+      retrain_toggle_seen_r <= i_retrain_toggle;
+      clear_toggle_seen_r   <= i_clear_toggle;
+    end
+  end
+
+  assign o_cfg_pending = (cfg_seen_r || i_cfg_valid) ? i_cfg : LINK_CFG_DEFAULT;
+  assign o_sw_retrain = i_cfg_valid && cfg_seen_r && !i_cfg_first
+      && (i_retrain_toggle != retrain_toggle_seen_r);
+  assign cnt_clear = i_cfg_valid && cfg_seen_r && !i_cfg_first
+      && (i_clear_toggle != clear_toggle_seen_r);
+
+  // event counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_crc_r     <= 1'b0;
+      ev_replay_r  <= 1'b0;
+      ev_timer_r   <= 1'b0;
+      ev_late_r    <= 1'b0;
+      ev_retrain_r <= 1'b0;
+    end else begin
+      ev_crc_r     <= i_ev_crc;
+      ev_replay_r  <= i_ev_replay;
+      ev_timer_r   <= i_ev_timer;
+      ev_late_r    <= i_ev_late;
+      ev_retrain_r <= i_ev_retrain;
+    end
+  end
+
+  function automatic logic [31:0] count_up(input logic [31:0] count, input logic event_in);
+    return (event_in && count != CNT_MAX) ? count + 32'd1 : count;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cnt_clear) begin
+      cnt_crc_r     <= '0;
+      cnt_replay_r  <= '0;
+      cnt_timer_r   <= '0;
+      cnt_late_r    <= '0;
+      cnt_retrain_r <= '0;
+    end else begin
+      cnt_crc_r     <= count_up(cnt_crc_r, ev_crc_r);
+      cnt_replay_r  <= count_up(cnt_replay_r, ev_replay_r);
+      cnt_timer_r   <= count_up(cnt_timer_r, ev_timer_r);
+      cnt_late_r    <= count_up(cnt_late_r, ev_late_r);
+      cnt_retrain_r <= count_up(cnt_retrain_r, ev_retrain_r);
+    end
+  end
+
+  // interrupt causes, held until a mirror carries them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_q_r       <= 1'b0;
+      failed_q_r       <= 1'b0;
+      offset_small_q_r <= 1'b0;
+    end else begin
+      active_q_r       <= i_active;
+      failed_q_r       <= i_failed;
+      offset_small_q_r <= i_offset_small;
+    end
+  end
+
+  always_comb begin
+    events_now                   = '0;
+    events_now[IRQ_LINK_UP]      = i_active && !active_q_r;
+    events_now[IRQ_LINK_DOWN]    = !i_active && active_q_r;
+    events_now[IRQ_FAILED]       = i_failed && !failed_q_r;
+    events_now[IRQ_OFFSET_SMALL] = i_offset_small && !offset_small_q_r;
+    events_now[IRQ_CRC_ERR]      = i_ev_crc;
+  end
+
+  assign o_events = events_pending_r | events_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_pending_r <= '0;
+    end else if (i_status_ready) begin
+      events_pending_r <= '0;
+    end else begin
+      events_pending_r <= o_events;
+    end
+  end
+
+  // status snapshot
+  assign o_status = '{
+          lane: i_lane_stat,
+          cnt: '{
+              linkup_cycles: i_linkup_cycles,
+              stream_drop: i_cnt_stream_drop,
+              retrains: cnt_retrain_r,
+              late: cnt_late_r,
+              timer_expiry: cnt_timer_r,
+              replays: cnt_replay_r,
+              crc_errors: cnt_crc_r
+          },
+          tx_map: i_tx_map,
+          rx_map: i_rx_map,
+          latency: i_latency,
+          offset_small: i_offset_small,
+          rate: i_rate,
+          active: i_active,
+          failed: i_failed,
+          state: i_state
+      };
+
+  // assertions
+`ifndef SYNTHESIS
+  property p_sw_retrain_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n) o_sw_retrain |=> !o_sw_retrain;
+  endproperty
+  a_sw_retrain_pulse :
+  assert property (p_sw_retrain_pulse);
+
+  property p_counter_monotonic;
+    @(posedge i_clk) disable iff (!i_rst_n) !cnt_clear |=> cnt_crc_r >= $past(
+        cnt_crc_r
+    );
+  endproperty
+  a_counter_monotonic :
+  assert property (p_counter_monotonic);
+`endif
+
+endmodule
