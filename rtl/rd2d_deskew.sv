@@ -1,25 +1,278 @@
 module rd2d_deskew
   import rd2d_pkg::*;
+  import rd2d_seed_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic                          i_start,
-  output logic                          o_done,
-  input  logic [LANES-1:0]              i_lane_exclude,
-  output logic [LANES-1:0]              o_lane_fail,
-  input  logic [LANES-1:0][WORD_W-1:0]  i_rx_data,
-  input  logic [LANES-1:0][DCODE_W-1:0] i_dcode,
-  input  logic                          i_drift_step,
-  input  logic                          i_drift_dir,
-  output logic [LANES-1:0][WORD_W-1:0]  o_word,
-  output logic [SLIP_W-1:0]             o_phase,
-  output logic                          o_headroom_low
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    output logic                           o_done,
+    input  logic [ LANES-1:0]              i_lane_exclude,
+    output logic [ LANES-1:0]              o_lane_fail,
+    input  logic [ LANES-1:0][ WORD_W-1:0] i_rx_data,
+    input  logic [ LANES-1:0][DCODE_W-1:0] i_dcode,
+    input  logic                           i_drift_step,
+    input  logic                           i_drift_dir,
+    output logic [ LANES-1:0][ WORD_W-1:0] o_word,
+    output logic [SLIP_W-1:0]              o_phase,
+    output logic                           o_headroom_low
 );
 
-  assign o_done = '0;
-  assign o_lane_fail = '0;
-  assign o_word = '0;
-  assign o_phase = '0;
-  assign o_headroom_low = '0;
+  localparam int unsigned WALK_W = SLIP_W + 1;
+  localparam logic [SLIP_W-1:0] PERIOD_LAST = SLIP_W'(DESKEW_PERIOD - 1);
+
+  typedef enum logic [2:0] {
+    DSK_IDLE   = 3'd0,
+    DSK_ALIGN  = 3'd1,
+    DSK_SCAN   = 3'd2,
+    DSK_VERIFY = 3'd3,
+    DSK_OCCUPY = 3'd4,
+    DSK_GAP    = 3'd5,
+    DSK_ADJUST = 3'd6
+  } dsk_state_e;
+
+  dsk_state_e state_r, state_nxt;
+  logic [SLIP_W-1:0] phase_r;
+  logic [SLIP_W-1:0] period_r, period_nxt;
+  logic drift_seen_r;
+  logic done_r, done_nxt;
+  logic tracking_r, tracking_nxt;
+  logic headroom_low_r;
+
+  logic init;
+  logic scan;
+  logic scan_step;
+  logic verify;
+  logic verify_end;
+  logic adjust;
+
+  logic [LANES-1:0] lane_locked;
+  logic [LANES-1:0][SLIP_W-1:0] lane_arrival;
+  logic [LANES-1:0] lane_fail;
+  logic [LANES-1:0] lane_low;
+  logic [LANES-1:0] lane_valid;
+
+  assign lane_valid = lane_locked & ~lane_fail & ~i_lane_exclude;
+
+  // pattern word counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      drift_seen_r <= 1'b0;
+    end else begin
+      phase_r <= phase_r + SLIP_W'(1);
+      drift_seen_r <= i_drift_step;
+    end
+  end
+
+  // arrival occupancy and the largest circular gap
+  logic [DESKEW_PERIOD-1:0] occupied;
+  logic [DESKEW_PERIOD-1:0] occupied_r;
+  logic [WALK_W-1:0] walk_r, walk_nxt;
+  logic [WALK_W-1:0] run_r, run_nxt;
+  logic [WALK_W-1:0] best_r, best_nxt;
+  logic [SLIP_W-1:0] last_r, last_nxt;
+  logic seen_r, seen_nxt;
+  logic [SLIP_W-1:0] target_r, target_nxt;
+
+  always_comb begin
+    occupied = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_valid[l]) begin
+        occupied[lane_arrival[l]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    occupied_r <= occupied;
+  end
+
+  // sequencing
+  always_comb begin
+    state_nxt = state_r;
+    period_nxt = period_r;
+    walk_nxt = walk_r;
+    run_nxt = run_r;
+    best_nxt = best_r;
+    last_nxt = last_r;
+    seen_nxt = seen_r;
+    target_nxt = target_r;
+    done_nxt = 1'b0;
+    tracking_nxt = tracking_r;
+    init = 1'b0;
+    scan = 1'b0;
+    scan_step = 1'b0;
+    verify = 1'b0;
+    verify_end = 1'b0;
+    adjust = 1'b0;
+
+    unique case (state_r)
+      DSK_ALIGN: begin
+        if (phase_r == PERIOD_LAST) begin
+          state_nxt  = DSK_SCAN;
+          period_nxt = '0;
+        end
+      end
+
+      DSK_SCAN: begin
+        scan = 1'b1;
+        if (phase_r == PERIOD_LAST) begin
+          scan_step  = 1'b1;
+          period_nxt = period_r + SLIP_W'(1);
+          if (period_r == PERIOD_LAST) begin
+            state_nxt = DSK_VERIFY;
+          end
+        end
+      end
+
+      DSK_VERIFY: begin
+        verify = 1'b1;
+        if (phase_r == PERIOD_LAST) begin
+          verify_end = 1'b1;
+          state_nxt  = DSK_OCCUPY;
+        end
+      end
+
+      DSK_OCCUPY: begin
+        state_nxt = DSK_GAP;
+        walk_nxt = '0;
+        run_nxt = '0;
+        best_nxt = '0;
+        seen_nxt = 1'b0;
+        target_nxt = '0;
+      end
+
+      // two laps, so the gap across the wrap is measured whole
+      DSK_GAP: begin
+        walk_nxt = walk_r + WALK_W'(1);
+        if (occupied_r[walk_r[SLIP_W-1:0]]) begin
+          if (seen_r && run_r > best_r) begin
+            best_nxt   = run_r;
+            target_nxt = last_r;
+          end
+          last_nxt = walk_r[SLIP_W-1:0];
+          seen_nxt = 1'b1;
+          run_nxt  = '0;
+        end else begin
+          run_nxt = run_r + WALK_W'(1);
+        end
+        if (walk_r == '1) begin
+          state_nxt = DSK_ADJUST;
+        end
+      end
+
+      DSK_ADJUST: begin
+        adjust = 1'b1;
+        done_nxt = 1'b1;
+        tracking_nxt = 1'b1;
+        state_nxt = DSK_IDLE;
+      end
+
+      default: ;
+    endcase
+
+    if (i_start) begin
+      state_nxt = DSK_ALIGN;
+      tracking_nxt = 1'b0;
+      done_nxt = 1'b0;
+      init = 1'b1;
+      scan = 1'b0;
+      scan_step = 1'b0;
+      verify = 1'b0;
+      verify_end = 1'b0;
+      adjust = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= DSK_IDLE;
+      period_r <= '0;
+      walk_r <= '0;
+      run_r <= '0;
+      best_r <= '0;
+      last_r <= '0;
+      seen_r <= 1'b0;
+      target_r <= '0;
+      done_r <= 1'b0;
+      tracking_r <= 1'b0;
+      headroom_low_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      period_r <= period_nxt;
+      walk_r <= walk_nxt;
+      run_r <= run_nxt;
+      best_r <= best_nxt;
+      last_r <= last_nxt;
+      seen_r <= seen_nxt;
+      target_r <= target_nxt;
+      done_r <= done_nxt;
+      tracking_r <= tracking_nxt;
+      headroom_low_r <= tracking_r & |(lane_low & lane_valid);
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    rd2d_deskew_lane #(
+        .HEAD(LANE_HEAD[l])
+    ) u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_word        (i_rx_data[l]),
+        .i_dcode       (i_dcode[l]),
+        .i_drift_seen  (drift_seen_r),
+        .i_init        (init),
+        .i_scan        (scan),
+        .i_scan_step   (scan_step),
+        .i_phase       (phase_r),
+        .i_verify      (verify),
+        .i_verify_end  (verify_end),
+        .i_adjust      (adjust),
+        .i_target      (target_r),
+        .o_word        (o_word[l]),
+        .o_locked      (lane_locked[l]),
+        .o_arrival     (lane_arrival[l]),
+        .o_fail        (lane_fail[l]),
+        .o_headroom_low(lane_low[l])
+    );
+  end
+
+  assign o_done = done_r;
+  assign o_lane_fail = lane_fail & ~i_lane_exclude;
+  assign o_phase = phase_r - target_r;
+  assign o_headroom_low = headroom_low_r;
+
+`ifndef SYNTHESIS
+  // copies of the drift step and lane 0's code, compared one cycle later
+  logic drift_seen_d_r;
+  logic drift_dir_r;
+  logic drift_dir_d_r;
+  logic [DCODE_W-1:0] code_now_r;
+  logic [DCODE_W-1:0] code_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    drift_seen_d_r <= drift_seen_r;
+    drift_dir_r <= i_drift_dir;
+    drift_dir_d_r <= drift_dir_r;
+    code_now_r <= i_dcode[0];
+    code_prev_r <= code_now_r;
+  end
+
+  // every lane code moves with the drift step, in its direction
+  a_codes_follow_drift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tracking_r && drift_seen_d_r |->
+      code_now_r == code_prev_r + (drift_dir_d_r ? DCODE_W'(1) : -DCODE_W'(1)));
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_phase_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r && $past(
+      tracking_r
+  ) |-> o_phase == $past(
+      o_phase
+  ) + SLIP_W'(1));
+`endif
 
 endmodule
