@@ -579,6 +579,11 @@ Moving a code up across 63 to 0 therefore makes the lane deliver its stream
 one bit later from the word on which the code applies, and moving it down
 across 0 to 63 makes it one bit earlier. Drift alone never slips a lane.
 
+Note that the upward move delivers one bit twice, which deskew removes, but
+the downward move leaves one transmitted bit out, because the 32-bit word has
+no room for it. The word on which a downward crossing applies is therefore
+corrupted on that lane, and its flit is replayed.
+
 Track lane
 ----------
 
@@ -593,6 +598,13 @@ and sets the clock code 32 steps past it. Drift votes are taken wherever data
 samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
 ``k`` means sampling is early, and the codes move up (later). An edge sample
 equal to data sample ``k+1`` means sampling is late, and the codes move down.
+
+The clock code moves one step whenever the net count of votes passes the
+hysteresis (``HYST``). The lane codes follow it: all 68 move one step
+together, between flits, whenever the clock code is two steps away from
+them. The lanes therefore stay within two steps of the clock code, and a
+clock code that dithers by one step around the edge never moves a lane code
+across 63/0.
 
 Rate and calibration
 --------------------

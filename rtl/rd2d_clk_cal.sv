@@ -176,7 +176,7 @@ module rd2d_clk_cal
     endcase
 
     if (track_step) begin
-      ccode_nxt = o_drift_dir ? ccode_r + CCODE_W'(1) : ccode_r - CCODE_W'(1);
+      ccode_nxt = dir_r ? ccode_r + CCODE_W'(1) : ccode_r - CCODE_W'(1);
     end
 
     if (i_start) begin
@@ -328,11 +328,46 @@ module rd2d_clk_cal
     end
   end
 
+  // lane follower
+  // Lanes follow the clock code only once it is two steps away, so the
+  // tracker's own dither never moves a lane code across 63/0, where a
+  // downward move costs the lane one bit.
+  localparam int unsigned LAG_W = 3;
+  localparam logic signed [LAG_W-1:0] LAG_LIMIT = LAG_W'(2);
+
+  logic signed [LAG_W-1:0] lag_r, lag_nxt;
+  logic lane_step;
+  logic lane_dir;
+
+  assign lane_dir  = lag_r > 0;
+  assign lane_step = tracking & i_step_allow & ((lag_r >= LAG_LIMIT) | (lag_r <= -LAG_LIMIT));
+
+  always_comb begin
+    lag_nxt = lag_r;
+    if (track_step) begin
+      lag_nxt = dir_r ? lag_nxt + LAG_W'(1) : lag_nxt - LAG_W'(1);
+    end
+    if (lane_step) begin
+      lag_nxt = lane_dir ? lag_nxt - LAG_W'(1) : lag_nxt + LAG_W'(1);
+    end
+    if (!tracking) begin
+      lag_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_r <= '0;
+    end else begin
+      lag_r <= lag_nxt;
+    end
+  end
+
   assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_ccode = ccode_r;
-  assign o_drift_step = track_step;
-  assign o_drift_dir = dir_r;
+  assign o_drift_step = lane_step;
+  assign o_drift_dir = lane_dir;
 
 `ifndef SYNTHESIS
   logic [CCODE_W-1:0] ccode_delta;
@@ -346,11 +381,14 @@ module rd2d_clk_cal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drift_step |-> i_step_allow);
 
   a_step_moves_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drift_step |=> o_ccode == ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_step |=> o_ccode == ($past(
       o_ccode
   ) + ($past(
-      o_drift_dir
+      dir_r
   ) ? CCODE_W'(1) : -CCODE_W'(1))));
+
+  a_lane_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lag_r <= LAG_LIMIT) && (lag_r >= -LAG_LIMIT));
 
   a_no_step_while_calibrating :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != CAL_END) |-> !o_drift_step);

@@ -110,6 +110,11 @@ module tb_clk_cal;
   logic step_q;
   logic dir_q;
 
+  // lanes follow the clock code and stay within two steps of it
+  int clock_steps;
+  int lane_lag;
+  logic allow_q;
+
   always @(posedge i_clk) begin
     cycle++;
     if (i_rst_n) begin
@@ -117,13 +122,22 @@ module tb_clk_cal;
         $error("clock code jumped from %0d to %0d", ccode_q, o_ccode);
         errors++;
       end
-      if (step_q && o_ccode != ccode_q + (dir_q ? CCODE_W'(1) : -CCODE_W'(1))) begin
-        $error("drift step did not move the clock code");
-        errors++;
+      if (i_track_enable && o_ccode != ccode_q) begin
+        clock_steps++;
+        lane_lag += (o_ccode == ccode_q + CCODE_W'(1)) ? 1 : -1;
+        if (!allow_q) begin
+          $error("clock code moved outside an allow window");
+          errors++;
+        end
       end
-      if (!step_q && o_drift_step === 1'b0 && i_track_enable && o_ccode != ccode_q &&
-          mode != TRACK_NORMAL) begin
-        $error("clock code moved without a drift step");
+      if (step_q) begin
+        lane_lag -= dir_q ? 1 : -1;
+      end
+      if (!i_track_enable) begin
+        lane_lag = 0;
+      end
+      if (lane_lag > 2 || lane_lag < -2) begin
+        $error("lanes %0d steps behind the clock code", lane_lag);
         errors++;
       end
       if (o_drift_step && !i_step_allow) begin
@@ -139,6 +153,7 @@ module tb_clk_cal;
     ccode_q <= o_ccode;
     step_q  <= o_drift_step;
     dir_q   <= o_drift_dir;
+    allow_q <= i_step_allow;
   end
 
   initial begin
@@ -308,9 +323,10 @@ module tb_clk_cal;
     allow_percent = 0;
     i_hyst <= 8'd2;
     steps = 0;
+    clock_steps = 0;
     i_track_enable <= 1'b1;
     repeat (500) @(posedge i_clk);
-    if (steps != 0) begin
+    if (steps != 0 || clock_steps != 0) begin
       $error("stepped without an allow window");
       errors++;
     end
@@ -318,8 +334,8 @@ module tb_clk_cal;
     repeat (3) @(posedge i_clk);
     allow_percent = 0;
     repeat (200) @(posedge i_clk);
-    if (steps != 1) begin
-      $error("%0d steps from one short allow window", steps);
+    if (clock_steps != 1) begin
+      $error("%0d clock steps from one short allow window", clock_steps);
       errors++;
     end
     i_track_enable <= 1'b0;
