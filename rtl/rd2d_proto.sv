@@ -149,6 +149,7 @@ module rd2d_proto
   logic fab_lost_r;
   logic link_run_r;
   logic failed_r;
+  logic active_r;
   logic link_side_rst_n;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -172,18 +173,20 @@ module rd2d_proto
       fab_lost_r   <= 1'b0;
       link_run_r   <= 1'b0;
       failed_r     <= 1'b0;
+      active_r     <= 1'b0;
     end else begin
       fab_mon_up_r <= fab_mon_up;
       fab_lost_r   <= fab_lost && !i_ll_ctrl.link_reset;
       link_run_r   <= !i_ll_ctrl.link_reset && !i_ll_ctrl.failed && !fab_lost;
       failed_r     <= i_ll_ctrl.failed;
+      active_r     <= i_ll_ctrl.active && !i_ll_ctrl.link_reset && !i_ll_ctrl.failed && !fab_lost;
     end
   end
 
   assign link_side_rst_n = i_link_rst_n && link_run_r;
   assign o_fab_down = fab_lost_r;
 
-  // active and resume belong to the packer and the replay logic
+  // resume belongs to the replay logic
   /* verilator lint_off UNUSEDSIGNAL */
   ll_ctrl_t ll_ctrl_unused;
   assign ll_ctrl_unused = i_ll_ctrl;
@@ -193,6 +196,7 @@ module rd2d_proto
   logic fab_up_raw;
   logic fab_up;
   logic fab_failed;
+  logic fab_active;
 
   // fabric side of this handshake only
   /* verilator lint_off PINCONNECTEMPTY */
@@ -217,6 +221,15 @@ module rd2d_proto
       .i_rst_n(i_fab_rst_n),
       .i_d    (failed_r),
       .o_q    (fab_failed)
+  );
+
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_active_sync (
+      .i_clk  (i_fab_clk),
+      .i_rst_n(i_fab_rst_n),
+      .i_d    (active_r),
+      .o_q    (fab_active)
   );
 
   // subordinate port
@@ -267,6 +280,7 @@ module rd2d_proto
       .i_rst_n        (i_fab_rst_n),
       .i_up           (fab_up),
       .i_failed       (fab_failed),
+      .i_active       (fab_active),
       .i_s_axi_awvalid(i_s_axi_awvalid),
       .o_s_axi_awready(o_s_axi_awready),
       .i_s_axi_awid   (i_s_axi_awid),

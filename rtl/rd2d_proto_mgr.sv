@@ -53,22 +53,29 @@ module rd2d_proto_mgr
   logic [BURST_W:0] burst_count;
   logic [LEN_W-1:0] burst_beat_r;
   logic burst_open;
-  logic fill_r;
+  logic loss_r;
+  logic old_due;
   logic [OUT_W-1:0] wr_out_r;
   logic [OUT_W-1:0] wr_stale_r;
   logic [OUT_W-1:0] rd_out_r;
   logic [OUT_W-1:0] rd_stale_r;
 
   assign burst_count = burst_tail_r - burst_head_r;
-  assign burst_open  = burst_count != '0;
+  assign burst_open = burst_count != '0;
+  assign old_due = (wr_stale_r != '0) || (rd_stale_r != '0);
 
-  // write address, held back while old answers drain or old bursts are being closed
+  // New AW and AR wait for every B and R owed to requests from before a link
+  // loss, and for the old requests and bursts still at the port.
   logic aw_allow;
+  logic ar_allow;
   logic aw_hold_valid;
   logic aw_done;
+  logic ar_hold_valid;
+  logic ar_done;
 
-  assign aw_allow = i_up && !fill_r && (wr_stale_r == '0) &&
-      (32'(burst_count) < BURSTS - 1) && (wr_out_r != '1);
+  assign aw_allow = i_up && !loss_r && !old_due && (32'(burst_count) < BURSTS - 1) &&
+      (wr_out_r != '1);
+  assign ar_allow = i_up && !loss_r && !old_due && (rd_out_r != '1);
 
   rd2d_proto_hold #(
       .WIDTH(AX_REQ_W)
@@ -99,7 +106,7 @@ module rd2d_proto_mgr
   ) u_w_hold (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_w_valid && burst_open && !fill_r),
+      .i_valid(i_w_valid && burst_open && !loss_r),
       .i_data (i_w_beat),
       .o_pop  (o_w_pop),
       .o_valid(w_hold_valid),
@@ -107,7 +114,7 @@ module rd2d_proto_mgr
       .i_ready(i_m_axi_wready)
   );
 
-  assign w_fill = fill_r && burst_open && !w_hold_valid;
+  assign w_fill = loss_r && burst_open && !w_hold_valid;
   assign w_last = burst_beat_r == burst_len_r[BURST_W'(burst_head_r)];
   assign o_m_axi_wvalid = w_hold_valid || w_fill;
   assign o_m_axi_wdata = w_hold_valid ? w_hold_beat.data : '0;
@@ -120,7 +127,7 @@ module rd2d_proto_mgr
       burst_head_r <= '0;
       burst_tail_r <= '0;
       burst_beat_r <= '0;
-      fill_r <= 1'b0;
+      loss_r <= 1'b0;
     end else begin
       if (aw_done) begin
         burst_tail_r <= burst_tail_r + 1'b1;
@@ -134,9 +141,9 @@ module rd2d_proto_mgr
         end
       end
       if (!i_up) begin
-        fill_r <= 1'b1;
-      end else if (!burst_open && !aw_hold_valid) begin
-        fill_r <= 1'b0;
+        loss_r <= 1'b1;
+      end else if (!burst_open && !aw_hold_valid && !ar_hold_valid) begin
+        loss_r <= 1'b0;
       end
     end
   end
@@ -147,7 +154,8 @@ module rd2d_proto_mgr
     end
   end
 
-  // write responses. Those to requests issued before a link loss are dropped.
+  // Responses to requests from before a link loss are dropped. A request that was
+  // still being presented at the loss counts as old when its handshake comes late.
   logic b_drop;
   logic b_done;
   logic [OUT_W-1:0] wr_out_nxt;
@@ -167,22 +175,19 @@ module rd2d_proto_mgr
       wr_out_r <= wr_out_nxt;
       if (!i_up) begin
         wr_stale_r <= wr_out_nxt;
-      end else if (b_done && b_drop) begin
-        wr_stale_r <= wr_stale_r - 1'b1;
+      end else begin
+        wr_stale_r <= wr_stale_r + OUT_W'(aw_done && loss_r) - OUT_W'(b_done && b_drop);
       end
     end
   end
 
   // read address
-  logic ar_hold_valid;
-  logic ar_done;
-
   rd2d_proto_hold #(
       .WIDTH(AX_REQ_W)
   ) u_ar_hold (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_ar_valid && i_up && (rd_stale_r == '0) && (rd_out_r != '1)),
+      .i_valid(i_ar_valid && ar_allow),
       .i_data (i_ar_req),
       .o_pop  (o_ar_pop),
       .o_valid(ar_hold_valid),
@@ -218,8 +223,8 @@ module rd2d_proto_mgr
       rd_out_r <= rd_out_nxt;
       if (!i_up) begin
         rd_stale_r <= rd_out_nxt;
-      end else if (r_done && r_drop) begin
-        rd_stale_r <= rd_stale_r - 1'b1;
+      end else begin
+        rd_stale_r <= rd_stale_r + OUT_W'(ar_done && loss_r) - OUT_W'(r_done && r_drop);
       end
     end
   end
@@ -257,6 +262,9 @@ module rd2d_proto_mgr
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_b_push |-> i_b_ready) and (o_r_push |-> i_r_ready));
+  a_stale_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_stale_r <= wr_out_r) && (rd_stale_r <= rd_out_r));
 `endif
 
 endmodule

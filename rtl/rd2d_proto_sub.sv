@@ -5,6 +5,7 @@ module rd2d_proto_sub
     input  logic                 i_rst_n,
     input  logic                 i_up,
     input  logic                 i_failed,
+    input  logic                 i_active,
     input  logic                 i_s_axi_awvalid,
     output logic                 o_s_axi_awready,
     input  logic    [  ID_W-1:0] i_s_axi_awid,
@@ -68,6 +69,13 @@ module rd2d_proto_sub
 
   logic wr_drain_r;
   logic rd_drain_r;
+  logic wr_busy;
+  logic rd_busy;
+  logic wr_empty_r;
+  logic rd_empty_r;
+
+  assign wr_busy = wr_head_r != wr_tail_r;
+  assign rd_busy = rd_head_r != rd_tail_r;
 
   // write address
   logic wr_space;
@@ -75,9 +83,12 @@ module rd2d_proto_sub
   logic aw_failed;
   logic aw_take;
 
+  // In FAILED a new write is taken only into an empty table, so writes from before
+  // the loss that still owe W beats are answered first. The empty flag lags by a
+  // clock because wr_busy sits on the per-id counter path and must take no more load.
   assign wr_space = tab_ptr_t'(wr_tail_r - wr_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
   assign aw_normal = i_up && !wr_drain_r && i_aw_ready && wr_space;
-  assign aw_failed = i_failed && wr_drain_r && wr_space;
+  assign aw_failed = i_failed && wr_drain_r && wr_empty_r;
   assign o_s_axi_awready = aw_normal || aw_failed;
   assign o_aw_push = i_s_axi_awvalid && aw_normal;
   assign aw_take = i_s_axi_awvalid && o_s_axi_awready;
@@ -104,7 +115,7 @@ module rd2d_proto_sub
 
   assign rd_space = tab_ptr_t'(rd_tail_r - rd_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
   assign ar_normal = i_up && !rd_drain_r && i_ar_ready && rd_space;
-  assign ar_failed = i_failed && rd_drain_r && rd_space;
+  assign ar_failed = i_failed && rd_drain_r && rd_empty_r;
   assign o_s_axi_arready = ar_normal || ar_failed;
   assign o_ar_push = i_s_axi_arvalid && ar_normal;
   assign ar_take = i_s_axi_arvalid && o_s_axi_arready;
@@ -146,7 +157,6 @@ module rd2d_proto_sub
   // write completion
   logic [ID_W-1:0] wr_head_id;
   logic wr_head_answered;
-  logic wr_busy;
   logic wr_retire_quiet;
   logic wr_err_valid_r;
   logic [ID_W-1:0] wr_err_id_r;
@@ -156,7 +166,6 @@ module rd2d_proto_sub
 
   assign wr_head_id = wr_id_r[TAB_W'(wr_head_r)];
   assign wr_head_answered = b_pend_r[wr_head_id] != '0;
-  assign wr_busy = wr_head_r != wr_tail_r;
   assign wr_retire_quiet = wr_busy && wr_head_answered && !wr_err_valid_r;
   assign wr_err_start = wr_drain_r && wr_busy && !wr_head_answered && !wr_err_valid_r &&
       !b_hold_valid && (wr_head_r != wr_data_r);
@@ -172,7 +181,6 @@ module rd2d_proto_sub
   logic [ID_W-1:0] rd_head_id;
   logic [LEN_W-1:0] rd_head_len;
   logic rd_head_answered;
-  logic rd_busy;
   logic rd_retire_quiet;
   logic rd_err_valid_r;
   logic [ID_W-1:0] rd_err_id_r;
@@ -185,7 +193,6 @@ module rd2d_proto_sub
   assign rd_head_id = rd_id_r[TAB_W'(rd_head_r)];
   assign rd_head_len = rd_len_r[TAB_W'(rd_head_r)];
   assign rd_head_answered = r_pend_r[rd_head_id] != '0;
-  assign rd_busy = rd_head_r != rd_tail_r;
   assign rd_retire_quiet = rd_busy && rd_head_answered && !rd_err_valid_r;
   assign rd_err_start = rd_drain_r && rd_busy && !rd_head_answered && !rd_err_valid_r &&
       !r_hold_valid;
@@ -200,20 +207,24 @@ module rd2d_proto_sub
   assign rd_err_beat = rd_err_valid_r && !r_hold_valid && i_s_axi_rready;
   assign rd_err_done = rd_err_beat && (rd_err_left_r == '0);
 
-  // drain from a link loss until the table is empty
+  // drain from a link loss until the table is empty and the link is active
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_drain_r <= 1'b0;
       rd_drain_r <= 1'b0;
+      wr_empty_r <= 1'b1;
+      rd_empty_r <= 1'b1;
     end else begin
+      wr_empty_r <= !wr_busy && !aw_take;
+      rd_empty_r <= !rd_busy && !ar_take;
       if (!i_up) begin
         wr_drain_r <= 1'b1;
-      end else if (!wr_busy) begin
+      end else if (i_active && !wr_busy) begin
         wr_drain_r <= 1'b0;
       end
       if (!i_up) begin
         rd_drain_r <= 1'b1;
-      end else if (!rd_busy) begin
+      end else if (i_active && !rd_busy) begin
         rd_drain_r <= 1'b0;
       end
     end
@@ -354,6 +365,15 @@ module rd2d_proto_sub
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_aw_push |-> i_aw_ready) and (o_w_push |-> i_w_ready) and (o_ar_push |-> i_ar_ready));
+  a_empty_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_empty_r |-> !wr_busy) and (rd_empty_r |-> !rd_busy));
+  a_aw_after_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_take && wr_drain_r |-> i_failed && !wr_busy);
+  a_ar_after_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_take && rd_drain_r |-> i_failed && !rd_busy);
 `endif
 
 endmodule

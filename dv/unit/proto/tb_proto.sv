@@ -15,6 +15,8 @@ module tb_proto;
     int unsigned mgr_beats;
     bit mgr_fill;
     bit w_done;
+    bit sub_old;
+    bit mgr_old;
   endclass
 
   typedef struct {
@@ -279,6 +281,15 @@ module tb_proto;
   int unsigned max_commit_step = 0;
   int unsigned mgr_w_beats = 0;
   int unsigned sub_r_beats = 0;
+  bit sub_mark_due = 1'b1;
+  bit sub_wait_active = 1'b0;
+  bit sub_saw_inactive = 1'b0;
+  bit mgr_mark_due = 1'b0;
+  bit mgr_aw_old_presented = 1'b0;
+  bit mgr_ar_old_presented = 1'b0;
+  bit retrain = 1'b0;
+  int unsigned sub_waits = 0;
+  int unsigned mgr_waits = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -305,6 +316,8 @@ module tb_proto;
     foreach (s_exp[j]) s_exp[j].maybe_lost = 1'b1;
     event_window   = 1'b1;
     event_saw_down = 1'b0;
+    sub_mark_due   = 1'b1;
+    mgr_mark_due   = 1'b1;
   endtask
 
   always @(posedge fab_clk) begin
@@ -363,13 +376,60 @@ module tb_proto;
     end
   end
 
+  function automatic int unsigned sub_open(bit write, bit old_only);
+    int unsigned n = 0;
+    for (int i = 0; i < IDS_USED; i++) begin
+      if (write) begin
+        for (int j = 0; j < wr_exp[i].size(); j++) if (!old_only || wr_exp[i][j].sub_old) n++;
+      end else begin
+        for (int j = 0; j < rd_exp[i].size(); j++) if (!old_only || rd_exp[i][j].sub_old) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Requests accepted before the port has seen the loss belong to the old link.
+  task automatic sub_mark_loss();
+    for (int i = 0; i < IDS_USED; i++) begin
+      for (int j = 0; j < wr_exp[i].size(); j++) wr_exp[i][j].sub_old = 1'b1;
+      for (int j = 0; j < rd_exp[i].size(); j++) rd_exp[i][j].sub_old = 1'b1;
+    end
+    sub_wait_active  = 1'b1;
+    sub_saw_inactive = 1'b0;
+  endtask
+
+  task automatic sub_check_accept(bit write);
+    string kind = write ? "AW" : "AR";
+    int unsigned old_open = sub_open(write, 1'b1);
+    int unsigned all_open = sub_open(write, 1'b0);
+    if (old_open != 0)
+      fail($sformatf("%s accepted with %0d requests from before the loss open", kind, old_open));
+    if (sub_wait_active && !in_failed)
+      fail($sformatf("%s accepted after a link loss before the link is active", kind));
+    if (sub_wait_active && in_failed && all_open != 0)
+      fail($sformatf("%s accepted in FAILED with %0d of its class open", kind, all_open));
+  endtask
+
+  always @(posedge link_clk) begin
+    if (sub_wait_active) begin
+      if (!ll_ctrl.active) sub_saw_inactive = 1'b1;
+      else if (sub_saw_inactive) sub_wait_active = 1'b0;
+    end
+  end
+
   always @(posedge fab_clk) begin
     if (fab_rst_n) begin
       if (first_after_fab == 1 && (s_awready || s_wready || s_arready || ti_ready || s_bvalid ||
                                    s_rvalid || to_valid || m_awvalid || m_wvalid || m_arvalid))
         fail("a fabric port is open in the first cycle after the fabric reset");
+      if (sub_mark_due && !u_dut.fab_up) begin
+        sub_mark_loss();
+        sub_mark_due = 1'b0;
+      end
+      if (sub_wait_active && (s_awvalid || s_arvalid)) sub_waits++;
       if (s_awvalid && s_awready) begin
         automatic txn_t t = aw_cur;
+        sub_check_accept(1'b1);
         t.reset_flag = new_txn_flag();
         wr_exp[t.id].push_back(t);
         mgr_aw_exp.push_back(t);
@@ -387,6 +447,7 @@ module tb_proto;
       if (s_bvalid && s_bready) check_b();
       if (s_arvalid && s_arready) begin
         automatic txn_t t = new();
+        sub_check_accept(1'b0);
         t.serial = s_araddr[63:32];
         t.id = s_arid;
         t.addr = s_araddr;
@@ -447,6 +508,15 @@ module tb_proto;
   int unsigned b_delay = 0;
   int unsigned r_beat = 0;
 
+  // Old responses wait until a new request is queued behind them, so that the
+  // hold-back at the manager port is exercised.
+  int unsigned old_rsp_wait = 0;
+  bit r_start;
+
+  function automatic bit old_rsp_held(txn_t t);
+    return t.mgr_old && !(u_dut.m_aw_valid || u_dut.m_ar_valid) && old_rsp_wait < 400;
+  endfunction
+
   always @(negedge fab_clk) begin
     #0.1ns;
     if (!fab_rst_n) begin
@@ -459,12 +529,14 @@ module tb_proto;
       m_awready = long_bursts || chance(ready_pct);
       m_wready  = long_bursts || chance(ready_pct);
       m_arready = long_bursts || chance(ready_pct);
-      if (!m_bvalid && slv_b.size() != 0 && chance(50)) begin
+      if (!m_bvalid && slv_b.size() != 0 && !old_rsp_held(slv_b[0]) && chance(50)) begin
         m_bvalid = 1'b1;
         m_bid = slv_b[0].id;
         m_bresp = resp_of(slv_b[0]);
       end
-      if (slv_r.size() != 0 && (m_rvalid || long_bursts || chance(80))) begin
+      r_start = !m_rvalid && slv_r.size() != 0 && !old_rsp_held(slv_r[0]) &&
+          (long_bursts || chance(80));
+      if (slv_r.size() != 0 && (m_rvalid || r_start)) begin
         m_rvalid = 1'b1;
         m_rid = slv_r[0].id;
         m_rdata = rdata_of(slv_r[0], r_beat);
@@ -493,14 +565,50 @@ module tb_proto;
     return queue.pop_front();
   endfunction
 
+  function automatic bit mgr_old_due();
+    foreach (slv_w[j]) if (slv_w[j].mgr_old) return 1'b1;
+    foreach (slv_b[j]) if (slv_b[j].mgr_old) return 1'b1;
+    foreach (slv_r[j]) if (slv_r[j].mgr_old) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // An address still presented when the port sees the loss is an old request too.
+  task automatic mgr_mark_loss();
+    foreach (slv_w[j]) slv_w[j].mgr_old = 1'b1;
+    foreach (slv_b[j]) slv_b[j].mgr_old = 1'b1;
+    foreach (slv_r[j]) slv_r[j].mgr_old = 1'b1;
+    mgr_aw_old_presented = m_awvalid;
+    mgr_ar_old_presented = m_arvalid;
+  endtask
+
+  task automatic mgr_check_issue(bit write, txn_t t);
+    if (write ? mgr_aw_old_presented : mgr_ar_old_presented) begin
+      t.mgr_old = 1'b1;
+      if (write) mgr_aw_old_presented = 1'b0;
+      else mgr_ar_old_presented = 1'b0;
+    end else if (mgr_old_due()) begin
+      fail(
+          $sformatf(
+          "manager %s issued while responses from before the link loss are due", write ? "AW" : "AR"
+          ));
+    end
+  endtask
+
   always @(posedge fab_clk) begin
     if (fab_rst_n) begin
+      if (mgr_mark_due && !u_dut.fab_up) begin
+        mgr_mark_loss();
+        mgr_mark_due = 1'b0;
+      end
+      if (mgr_old_due() && (u_dut.m_aw_valid || u_dut.m_ar_valid)) mgr_waits++;
+      old_rsp_wait = mgr_old_due() ? old_rsp_wait + 1 : 0;
       if (m_awvalid && m_awready) begin
         automatic txn_t t = match_request(mgr_aw_exp, m_awaddr, m_awid, m_awlen);
         if (t == null) begin
           t = new();
           t.len = m_awlen;
         end
+        mgr_check_issue(1'b1, t);
         t.mgr_beats = 0;
         slv_w.push_back(t);
       end
@@ -533,7 +641,12 @@ module tb_proto;
       end
       if (m_arvalid && m_arready) begin
         automatic txn_t t = match_request(mgr_ar_exp, m_araddr, m_arid, m_arlen);
-        if (t != null) slv_r.push_back(t);
+        if (t == null) begin
+          t = new();
+          t.len = m_arlen;
+        end
+        mgr_check_issue(1'b0, t);
+        slv_r.push_back(t);
       end
       if (m_rvalid && m_rready) begin
         if (m_rlast) begin
@@ -640,7 +753,8 @@ module tb_proto;
   logic [NUM_CH-1:0][1:0] write_count;
 
   function automatic bit link_running();
-    return link_rst_n && !ll_ctrl.link_reset && !ll_ctrl.failed && link_quiet == 0;
+    return link_rst_n && !ll_ctrl.link_reset && !ll_ctrl.failed && ll_ctrl.active &&
+        link_quiet == 0;
   endfunction
 
   function automatic int unsigned credit(int ch);
@@ -799,6 +913,20 @@ module tb_proto;
     end
   end
 
+  // training after every link reset, and a retrain on request
+  int unsigned train_left = 0;
+
+  always @(posedge link_clk) begin
+    if (!link_rst_n || ll_ctrl.link_reset || ll_ctrl.failed || retrain) begin
+      ll_ctrl.active <= 1'b0;
+      train_left = $urandom_range(20, 150);
+    end else if (train_left != 0) begin
+      train_left--;
+    end else begin
+      ll_ctrl.active <= 1'b1;
+    end
+  end
+
   // phases
   task automatic run_fab(int unsigned cycles);
     repeat (cycles) @(posedge fab_clk);
@@ -897,7 +1025,6 @@ module tb_proto;
     link_rst_n = 1'b1;
     repeat (40) @(posedge link_clk);
     ll_ctrl.link_reset <= 1'b0;
-    ll_ctrl.active <= 1'b1;
 
     // mixed traffic with backpressure
     run_fab(6000);
@@ -941,14 +1068,19 @@ module tb_proto;
     mark_event();
     in_failed = 1'b1;
     ll_ctrl.failed <= 1'b1;
-    ll_ctrl.active <= 1'b0;
     run_fab(3000);
     @(posedge link_clk);
     ll_ctrl.failed <= 1'b0;
-    in_failed = 1'b0;
     link_reset_event(60);
-    ll_ctrl.active <= 1'b1;
+    in_failed = 1'b0;
     run_fab(4000);
+
+    // retrain that keeps the link layer
+    @(posedge link_clk);
+    retrain = 1'b1;
+    repeat (300) @(posedge link_clk);
+    retrain = 1'b0;
+    run_fab(3000);
 
     // saturated single channels
     drain(3000);
@@ -985,6 +1117,10 @@ module tb_proto;
     $display("tb_proto: link losses met %0d open bursts and %0d partly delivered reads",
              open_bursts, partial_reads);
     $display("tb_proto: largest commit step %0d entries", max_commit_step);
+    $display("tb_proto: requests held after a link loss for %0d subordinate and %0d manager cycles",
+             sub_waits, mgr_waits);
+    if (sub_waits == 0 || mgr_waits == 0)
+      fail("no request was held back after a link loss at one of the ports");
     if (max_commit_step < 4) fail("commits never jumped by several entries");
     $display(
         "tb_proto: %s, %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d stream beats, %0d fills, %0d closures, %0d drops counted",
