@@ -6,6 +6,7 @@ FLIST := rtl/rd2d.f
 BUILD := build
 
 include tools/tools.mk
+include tools/synth.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean
 
@@ -36,6 +37,17 @@ elab:
 mutants:
 	python3 dv/mutants/run.py
 
+# slow-corner synthesis and timing of each unit and of the top, outside continuous integration
+SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_sweep rd2d_deskew \
+	rd2d_lane_map rd2d_flit_tx rd2d_retry rd2d_flit_rx rd2d_proto
+
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
+	$(call SYNTH_RUN,$(TOP),syn/rd2d.sdc)
+	cat $(BUILD)/synth/*.summary.txt
+
 # protocol models, outside continuous integration
 MODELS := $(wildcard model/*.m)
 
@@ -48,6 +60,21 @@ $(BUILD)/model/%.done: model/%.m
 	timeout 300 $(BUILD)/model/$* | tee $(BUILD)/model/$*.log
 	grep -q "No error found" $(BUILD)/model/$*.log
 	touch $@
+
+# proofs at small sizes, each in its own folder with its log beside it
+PROOFS := $(wildcard formal/*.sby)
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for proof in $(PROOFS); do \
+		name=$$(basename $$proof .sby); \
+		if sby -f $$proof -d $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; then \
+			echo "PASS $$name"; \
+		else \
+			echo "FAIL $$name, see $(BUILD)/formal/$$name.log"; status=1; \
+		fi; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
