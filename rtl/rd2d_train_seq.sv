@@ -1,81 +1,868 @@
 module rd2d_train_seq
   import rd2d_pkg::*;
 (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_ref_pulse,
-  input  link_cfg_t        i_cfg_pending,
-  input  logic             i_sw_retrain,
-  output link_cfg_t        o_cfg,
-  output logic [MF_W-1:0]  o_mf_cnt,
-  output logic             o_sb_msg_valid,
-  output sb_msg_t          o_sb_msg,
-  input  logic             i_sb_msg_ready,
-  input  logic             i_sb_msg_valid,
-  input  sb_msg_t          i_sb_msg,
-  output logic             o_sb_msg_ready,
-  input  logic             i_sb_up,
-  input  logic             i_sb_partner_new,
-  output logic [1:0]       o_phy_rate,
-  output logic             o_phy_cal_req,
-  input  logic             i_phy_cal_done,
-  input  logic             i_phy_ready,
-  output logic             o_cal_start,
-  input  logic             i_cal_done,
-  input  logic             i_cal_fail,
-  output logic             o_track_enable,
-  output logic             o_eye_start,
-  input  logic             i_eye_done,
-  input  logic [LANES-1:0] i_eye_fail,
-  output logic             o_dsk_start,
-  input  logic             i_dsk_done,
-  input  logic [LANES-1:0] i_dsk_fail,
-  input  logic             i_dsk_headroom_low,
-  output tx_mode_e         o_tx_mode,
-  output lane_map_t        o_tx_map,
-  output lane_map_t        o_rx_map,
-  output ll_ctrl_t         o_ll_ctrl,
-  output logic             o_rx_enable,
-  output credit_vec_t      o_credit_init,
-  output logic             o_credit_load,
-  output logic             o_marker_req,
-  input  logic             i_marker_sent,
-  input  logic             i_marker_seen,
-  input  logic [MF_W-1:0]  i_marker_latency,
-  input  logic             i_retry_retrain,
-  input  logic             i_retry_empty,
-  output train_state_e     o_state,
-  output logic             o_active,
-  output logic             o_failed,
-  output rate_e            o_rate,
-  output logic             o_ev_retrain,
-  output logic [31:0]      o_linkup_cycles
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_ref_pulse,
+    input  link_cfg_t                i_cfg_pending,
+    input  logic                     i_sw_retrain,
+    output link_cfg_t                o_cfg,
+    output logic         [ MF_W-1:0] o_mf_cnt,
+    output logic                     o_sb_msg_valid,
+    output sb_msg_t                  o_sb_msg,
+    input  logic                     i_sb_msg_ready,
+    input  logic                     i_sb_msg_valid,
+    input  sb_msg_t                  i_sb_msg,
+    output logic                     o_sb_msg_ready,
+    input  logic                     i_sb_up,
+    input  logic                     i_sb_partner_new,
+    output logic         [      1:0] o_phy_rate,
+    output logic                     o_phy_cal_req,
+    input  logic                     i_phy_cal_done,
+    input  logic                     i_phy_ready,
+    output logic                     o_cal_start,
+    input  logic                     i_cal_done,
+    input  logic                     i_cal_fail,
+    output logic                     o_track_enable,
+    output logic                     o_eye_start,
+    input  logic                     i_eye_done,
+    input  logic         [LANES-1:0] i_eye_fail,
+    output logic                     o_dsk_start,
+    input  logic                     i_dsk_done,
+    input  logic         [LANES-1:0] i_dsk_fail,
+    input  logic                     i_dsk_headroom_low,
+    output tx_mode_e                 o_tx_mode,
+    output lane_map_t                o_tx_map,
+    output lane_map_t                o_rx_map,
+    output ll_ctrl_t                 o_ll_ctrl,
+    output logic                     o_rx_enable,
+    output credit_vec_t              o_credit_init,
+    output logic                     o_credit_load,
+    output logic                     o_marker_req,
+    input  logic                     i_marker_sent,
+    input  logic                     i_marker_seen,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the latency goes straight to the register file, and a retrain never waits for the replay buffer
+    input  logic         [ MF_W-1:0] i_marker_latency,
+    input  logic                     i_retry_empty,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     i_retry_retrain,
+    output train_state_e             o_state,
+    output logic                     o_active,
+    output logic                     o_failed,
+    output rate_e                    o_rate,
+    output logic                     o_ev_retrain,
+    output logic         [     31:0] o_linkup_cycles
 );
 
-  assign o_cfg = '0;
-  assign o_mf_cnt = '0;
-  assign o_sb_msg_valid = '0;
-  assign o_sb_msg = '0;
-  assign o_sb_msg_ready = '0;
-  assign o_phy_rate = '0;
-  assign o_phy_cal_req = '0;
-  assign o_cal_start = '0;
-  assign o_track_enable = '0;
-  assign o_eye_start = '0;
-  assign o_dsk_start = '0;
-  assign o_tx_mode = TXM_PRBS;
-  assign o_tx_map = '0;
-  assign o_rx_map = '0;
-  assign o_ll_ctrl = '0;
-  assign o_rx_enable = '0;
-  assign o_credit_init = '0;
-  assign o_credit_load = '0;
-  assign o_marker_req = '0;
-  assign o_state = TS_RESET;
-  assign o_active = '0;
-  assign o_failed = '0;
-  assign o_rate = RATE_17G07;
-  assign o_ev_retrain = '0;
-  assign o_linkup_cycles = '0;
+  localparam int unsigned EPOCH_W = 3;
+  localparam int unsigned STEPS = 5;
+  localparam int unsigned TIMER_W = 22;
+  localparam int unsigned TIMER_SHIFT = 6;
+  localparam int unsigned SETTLE_CYCLES = 16;
+  localparam int unsigned LINK_RESET_CYCLES = 16;
+  localparam int unsigned START_HOLDOFF = 4;
+  localparam int unsigned MAP_MAX_FAILED = 4;
+  localparam int unsigned MAP_IDX_LSB = 5;
+  localparam int unsigned EPOCH_LSB = SB_PAYLOAD_W - EPOCH_W;
+  localparam int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W;
+  localparam int unsigned CAPS_CREDIT_LSB = 11;
+  localparam int unsigned CAPS_CREDIT_W = 6;
+  localparam int unsigned PHASE_W = 3;
+
+  // fail reasons, bit 3 marks the last attempt
+  localparam logic [3:0] FAIL_TIMEOUT = 4'd1;
+  localparam logic [3:0] FAIL_CLK_CAL = 4'd2;
+  localparam logic [3:0] FAIL_LANE_MAP = 4'd3;
+  localparam logic [3:0] FAIL_ECHO = 4'd4;
+  localparam logic [3:0] FAIL_FINAL = 4'd8;
+
+  // retrain sources
+  localparam int unsigned RT_SOFTWARE = 0;
+  localparam int unsigned RT_RATE = 1;
+  localparam int unsigned RT_REPLAY = 2;
+  localparam int unsigned RT_HEADROOM = 3;
+
+  localparam lane_map_t MAP_DEFAULT = '{width: WIDTH_X64, failed: '0};
+
+  // receive buffer depths announced in the capabilities
+  localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
+      RXB_DEPTH_AW,
+      RXB_DEPTH_W,
+      RXB_DEPTH_B,
+      RXB_DEPTH_AR,
+      RXB_DEPTH_R,
+      RXB_DEPTH_S
+  };
+
+  // multiframe counter
+  logic [MF_W-1:0] mf_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mf_cnt_r <= '0;
+    end else if (i_ref_pulse) begin
+      mf_cnt_r <= '0;
+    end else begin
+      mf_cnt_r <= mf_cnt_r + 1'b1;
+    end
+  end
+
+  assign o_mf_cnt = mf_cnt_r;
+
+  // sequencer state
+  train_state_e                                      state_r;
+  logic         [       PHASE_W-1:0]                 phase_r;
+  logic         [       TIMER_W-1:0]                 timer_r;
+  logic         [               3:0]                 attempts_r;
+  logic                                              fresh_r;
+  link_cfg_t                                         cfg_r;
+  logic         [              31:0]                 linkup_cnt_r;
+  logic         [              31:0]                 linkup_cycles_r;
+  logic                                              ev_retrain_r;
+
+  // capability handshake
+  logic         [       EPOCH_W-1:0]                 epoch_r;
+  logic         [       EPOCH_W-1:0]                 peer_epoch_r;
+  logic                                              peer_epoch_valid_r;
+  logic                                              caps_rx_r;
+  logic                                              caps_ok_r;
+  logic                                              caps_resend_r;
+  logic         [       EPOCH_W-1:0]                 caps_seen_r;
+  logic                                              caps_seen_valid_r;
+  rate_e                                             peer_rate_r;
+  logic                                              peer_x32_r;
+  logic                                              peer_fresh_r;
+  credit_vec_t                                       peer_credit_r;
+
+  // messages recorded from the partner's current attempt
+  logic         [           STEPS:1]                 step_rx_r;
+  logic                                              map_rx_r;
+  logic         [    MSG_BODY_W-1:0]                 map_payload_r;
+  logic                                              echo_rx_r;
+  logic         [    MSG_BODY_W-1:0]                 echo_payload_r;
+
+  // outgoing message and a pending fail
+  logic                                              tx_valid_r;
+  sb_msg_t                                           tx_msg_r;
+  logic                                              fail_pend_r;
+  logic         [               3:0]                 fail_reason_r;
+
+  // lane repair
+  logic         [         LANES-1:0]                 lane_failed_r;
+  logic         [         LANES-1:0]                 lane_scan_r;
+  logic         [               2:0]                 fail_count_r;
+  logic                                              fail_many_r;
+  logic         [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
+  logic         [    MSG_BODY_W-1:0]                 map_sent_r;
+
+  // outputs held in registers
+  logic         [               1:0]                 phy_rate_r;
+  logic                                              cal_req_r;
+  logic                                              cal_start_r;
+  logic                                              eye_start_r;
+  logic                                              dsk_start_r;
+  logic                                              track_enable_r;
+  tx_mode_e                                          tx_mode_r;
+  lane_map_t                                         tx_map_r;
+  lane_map_t                                         rx_map_r;
+  logic                                              rx_enable_r;
+  logic                                              credit_load_r;
+  logic                                              marker_req_r;
+  logic                                              marker_seen_r;
+  logic                                              link_reset_r;
+  logic                                              resume_r;
+
+  // decode of the received message
+  logic                                              rx_msg;
+  logic         [     SB_CODE_W-1:0]                 rx_code;
+  logic         [  SB_PAYLOAD_W-1:0]                 rx_payload;
+  logic         [       EPOCH_W-1:0]                 rx_epoch;
+  logic                                              rx_current;
+  logic                                              rx_caps;
+  logic         [       EPOCH_W-1:0]                 rx_caps_epoch;
+  logic                                              rx_caps_new;
+  logic                                              rx_caps_seen_valid;
+  logic         [       EPOCH_W-1:0]                 rx_caps_seen;
+  logic                                              rx_fail;
+  logic                                              rx_fail_final;
+
+  assign o_sb_msg_ready = 1'b1;
+  assign rx_msg = i_sb_msg_valid;
+  assign rx_code = i_sb_msg.code;
+  assign rx_payload = i_sb_msg.payload;
+  assign rx_epoch = rx_payload[EPOCH_LSB+:EPOCH_W];
+  assign rx_current = peer_epoch_valid_r && (rx_epoch == peer_epoch_r);
+  assign rx_caps = rx_msg && (rx_code == SBM_CAPS);
+  assign rx_caps_epoch = rx_payload[4+:EPOCH_W];
+  assign rx_caps_seen = rx_payload[7+:EPOCH_W];
+  assign rx_caps_seen_valid = rx_payload[10];
+  assign rx_caps_new = !peer_epoch_valid_r || (rx_caps_epoch != peer_epoch_r);
+  assign rx_fail = rx_msg && (rx_code == SBM_FAIL);
+  assign rx_fail_final = rx_payload[3];
+
+  // state groups
+  logic training;
+  logic caps_phase;
+  logic timed_out;
+  logic tx_free;
+  logic retrain_local;
+  logic [3:0] retrain_sources;
+  logic sb_lost;
+
+  assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
+  assign caps_phase = (state_r == TS_SB_UP) || (state_r == TS_CAPS);
+  // a step timeout of zero disables the timeouts
+  assign timed_out = training && (cfg_r.step_timeout != '0)
+                  && (timer_r[TIMER_W-1:TIMER_SHIFT] >= cfg_r.step_timeout);
+  assign tx_free = !tx_valid_r && !fail_pend_r;
+
+  // zero attempts behaves as one
+  logic last_attempt;
+  assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
+  assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
+
+  always_comb begin
+    retrain_sources = '0;
+    retrain_sources[RT_SOFTWARE] = i_sw_retrain;
+    retrain_sources[RT_RATE] = (i_cfg_pending.rate != cfg_r.rate);
+    retrain_sources[RT_REPLAY] = i_retry_retrain;
+    retrain_sources[RT_HEADROOM] = i_dsk_headroom_low;
+  end
+
+  assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
+
+  // capabilities and map payloads
+  logic      [SB_PAYLOAD_W-1:0] caps_payload;
+  logic      [  MSG_BODY_W-1:0] map_payload;
+  lane_map_t                    map_from_partner;
+  width_e                       map_width;
+  logic                         force_x32;
+
+  always_comb begin
+    caps_payload = '0;
+    caps_payload[1:0] = cfg_r.rate;
+    caps_payload[2] = cfg_r.force_x32;
+    caps_payload[3] = fresh_r;
+    caps_payload[4+:EPOCH_W] = epoch_r + 1'b1;
+    caps_payload[7+:EPOCH_W] = peer_epoch_r;
+    caps_payload[10] = peer_epoch_valid_r;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      caps_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W] = CAPS_CREDIT_W'(RXB_DEPTHS[ch] - 1);
+    end
+  end
+
+  assign force_x32 = cfg_r.force_x32 || peer_x32_r;
+
+  // lane repair decision and map messages
+  logic [LANE_IDX_W-1:0] scan_first;
+  logic                  scan_any;
+
+  rd2d_train_seq_map #(
+      .MAX_FAILED(MAP_MAX_FAILED),
+      .IDX_LSB   (MAP_IDX_LSB),
+      .MSG_BODY_W(MSG_BODY_W)
+  ) u_map (
+      .i_lane_failed(lane_failed_r[LOG_LANES-1:0]),
+      .i_lane_scan  (lane_scan_r),
+      .i_fail_many  (fail_many_r),
+      .i_force_x32  (force_x32),
+      .i_fail_count (fail_count_r),
+      .i_fail_index (fail_index_r),
+      .i_partner_map(map_payload_r),
+      .o_width      (map_width),
+      .o_map_payload(map_payload),
+      .o_partner_map(map_from_partner),
+      .o_scan_first (scan_first),
+      .o_scan_any   (scan_any)
+  );
+
+  // sequencer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r            <= TS_RESET;
+      phase_r            <= '0;
+      timer_r            <= '0;
+      attempts_r         <= '0;
+      fresh_r            <= 1'b1;
+      cfg_r              <= LINK_CFG_DEFAULT;
+      linkup_cnt_r       <= '0;
+      linkup_cycles_r    <= '0;
+      ev_retrain_r       <= 1'b0;
+      epoch_r            <= '0;
+      peer_epoch_r       <= '0;
+      peer_epoch_valid_r <= 1'b0;
+      caps_rx_r          <= 1'b0;
+      caps_ok_r          <= 1'b0;
+      caps_resend_r      <= 1'b0;
+      caps_seen_r        <= '0;
+      caps_seen_valid_r  <= 1'b0;
+      peer_rate_r        <= RATE_4G27;
+      peer_x32_r         <= 1'b0;
+      peer_fresh_r       <= 1'b0;
+      peer_credit_r      <= '0;
+      step_rx_r          <= '0;
+      map_rx_r           <= 1'b0;
+      echo_rx_r          <= 1'b0;
+      tx_valid_r         <= 1'b0;
+      tx_msg_r           <= '0;
+      fail_pend_r        <= 1'b0;
+      fail_reason_r      <= '0;
+      fail_count_r       <= '0;
+      fail_many_r        <= 1'b0;
+      phy_rate_r         <= RATE_17G07;
+      cal_req_r          <= 1'b0;
+      cal_start_r        <= 1'b0;
+      eye_start_r        <= 1'b0;
+      dsk_start_r        <= 1'b0;
+      track_enable_r     <= 1'b0;
+      tx_mode_r          <= TXM_PRBS;
+      tx_map_r           <= MAP_DEFAULT;
+      rx_map_r           <= MAP_DEFAULT;
+      rx_enable_r        <= 1'b0;
+      credit_load_r      <= 1'b0;
+      marker_req_r       <= 1'b0;
+      marker_seen_r      <= 1'b0;
+      link_reset_r       <= 1'b0;
+      resume_r           <= 1'b0;
+    end else begin
+      cal_start_r   <= 1'b0;
+      eye_start_r   <= 1'b0;
+      dsk_start_r   <= 1'b0;
+      credit_load_r <= 1'b0;
+      resume_r      <= 1'b0;
+      ev_retrain_r  <= 1'b0;
+
+      if (training && timer_r != '1) begin
+        timer_r <= timer_r + 1'b1;
+      end
+      if (linkup_cnt_r != '1) begin
+        linkup_cnt_r <= linkup_cnt_r + 1'b1;
+      end
+
+      // outgoing message handshake; a message still waiting when the sideband drops is void
+      if (tx_valid_r && (i_sb_msg_ready || !i_sb_up)) begin
+        tx_valid_r <= 1'b0;
+      end else if (!tx_valid_r && fail_pend_r) begin
+        tx_valid_r       <= 1'b1;
+        tx_msg_r.code    <= SBM_FAIL;
+        tx_msg_r.payload <= {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 4)'(0), fail_reason_r};
+        fail_pend_r      <= 1'b0;
+      end
+
+      if (rx_enable_r && i_marker_seen) begin
+        marker_seen_r <= 1'b1;
+      end
+
+      // main sequence
+      unique case (state_r)
+        TS_RESET: begin
+          begin_training(1'b0);
+        end
+
+        TS_SB_UP: begin
+          if (i_sb_up && tx_free) begin
+            epoch_r       <= epoch_r + 1'b1;
+            caps_ok_r     <= caps_rx_r && caps_seen_valid_r && (caps_seen_r == epoch_r + 1'b1);
+            caps_resend_r <= 1'b0;
+            send(SBM_CAPS, caps_payload);
+            go(TS_CAPS);
+          end
+        end
+
+        TS_CAPS: begin
+          if (caps_resend_r && tx_free) begin
+            caps_resend_r <= 1'b0;
+            send(SBM_CAPS, caps_payload_now());
+          end else if (caps_ok_r && !caps_resend_r && tx_free) begin
+            tx_idle();
+            caps_rx_r  <= 1'b0;
+            caps_ok_r  <= 1'b0;
+            phy_rate_r <= (peer_rate_r < cfg_r.rate) ? peer_rate_r : cfg_r.rate;
+            if (peer_fresh_r) begin
+              fresh_r <= 1'b1;
+            end
+            go(TS_PHY_RATE);
+          end
+        end
+
+        TS_PHY_RATE: begin
+          unique case (phase_r)
+            3'd0: begin
+              if (timer_r == TIMER_W'(SETTLE_CYCLES)) begin
+                cal_req_r <= 1'b1;
+                next_phase(3'd1);
+              end
+            end
+            3'd1: begin
+              if (i_phy_cal_done) begin
+                cal_req_r <= 1'b0;
+                next_phase(3'd2);
+              end
+            end
+            3'd2: begin
+              if (!i_phy_cal_done && i_phy_ready && tx_free) begin
+                send(SBM_STEP, step_payload(3'd1));
+                next_phase(3'd3);
+              end
+            end
+            default: begin
+              if (step_rx_r[1]) begin
+                step_rx_r[1] <= 1'b0;
+                cal_start_r  <= 1'b1;
+                go(TS_CLK_CAL);
+              end
+            end
+          endcase
+        end
+
+        TS_CLK_CAL: begin
+          if (timer_r >= TIMER_W'(START_HOLDOFF)) begin
+            if (i_cal_fail) begin
+              fail_attempt(FAIL_CLK_CAL);
+            end else if (i_cal_done) begin
+              track_enable_r <= 1'b1;
+              eye_start_r    <= 1'b1;
+              go(TS_EYE);
+            end
+          end
+        end
+
+        TS_EYE: begin
+          unique case (phase_r)
+            3'd0: begin
+              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_eye_done && tx_free) begin
+                send(SBM_STEP, step_payload(3'd2));
+                next_phase(3'd1);
+              end
+            end
+            default: begin
+              // the partner's receiver is ready, so switch our pattern and confirm
+              if (step_rx_r[2] && tx_free) begin
+                step_rx_r[2] <= 1'b0;
+                tx_mode_r    <= TXM_DESKEW;
+                send(SBM_STEP, step_payload(3'd3));
+                go(TS_DESKEW);
+              end
+            end
+          endcase
+        end
+
+        TS_DESKEW: begin
+          unique case (phase_r)
+            3'd0: begin
+              if (step_rx_r[3]) begin
+                step_rx_r[3] <= 1'b0;
+                dsk_start_r  <= 1'b1;
+                next_phase(3'd1);
+              end
+            end
+            default: begin
+              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_dsk_done) begin
+                lane_failed_r <= i_eye_fail | i_dsk_fail;
+                lane_scan_r   <= i_eye_fail | i_dsk_fail;
+                fail_count_r  <= '0;
+                fail_many_r   <= 1'b0;
+                go(TS_REPAIR);
+              end
+            end
+          endcase
+        end
+
+        // up to four failed lanes are listed, one per cycle
+        TS_REPAIR: begin
+          unique case (phase_r)
+            3'd0: begin
+              if (scan_any) begin
+                if (fail_count_r == 3'(MAP_MAX_FAILED)) begin
+                  fail_many_r <= 1'b1;
+                  next_phase(3'd1);
+                end else begin
+                  fail_index_r[fail_count_r[1:0]] <= scan_first;
+                  fail_count_r                    <= fail_count_r + 1'b1;
+                  lane_scan_r[scan_first]         <= 1'b0;
+                end
+              end else begin
+                next_phase(3'd1);
+              end
+            end
+            3'd1: begin
+              if (map_width == WIDTH_NONE) begin
+                fail_attempt(FAIL_LANE_MAP);
+              end else if (tx_free) begin
+                rx_map_r.width  <= map_width;
+                rx_map_r.failed <= (map_width == WIDTH_X64) ? lane_failed_r : '0;
+                map_sent_r      <= map_payload;
+                send(SBM_STEP, step_payload(3'd4));
+                next_phase(3'd2);
+              end
+            end
+            default: begin
+              if (tx_free) begin
+                send(SBM_MAP, {epoch_r, map_sent_r});
+                go(TS_AGREE);
+              end
+            end
+          endcase
+        end
+
+        // a fresh link layer is reset before our flits start, that is before the echo
+        TS_AGREE: begin
+          if (step_rx_r[4] && tx_mode_r == TXM_DESKEW) begin
+            tx_mode_r <= TXM_PRBS;
+          end
+          unique case (phase_r)
+            3'd0: begin
+              if (map_rx_r) begin
+                link_reset_r <= fresh_r;
+                next_phase(3'd1);
+              end
+            end
+            3'd1: begin
+              if (timer_r >= TIMER_W'(LINK_RESET_CYCLES) && tx_free) begin
+                link_reset_r  <= 1'b0;
+                credit_load_r <= fresh_r;
+                tx_map_r      <= map_from_partner;
+                tx_mode_r     <= TXM_FLIT;
+                send(SBM_MAP_ECHO, {epoch_r, map_payload_r});
+                next_phase(3'd2);
+              end
+            end
+            default: begin
+              if (step_rx_r[4] && echo_rx_r) begin
+                if (echo_payload_r != map_sent_r) begin
+                  fail_attempt(FAIL_ECHO);
+                end else begin
+                  step_rx_r[4] <= 1'b0;
+                  map_rx_r     <= 1'b0;
+                  echo_rx_r    <= 1'b0;
+                  go(TS_LL_INIT);
+                end
+              end
+            end
+          endcase
+        end
+
+        // the partner's echo means its link layer is ready and its flits are running
+        TS_LL_INIT: begin
+          if (tx_free) begin
+            rx_enable_r <= 1'b1;
+            send(SBM_STEP, step_payload(3'd5));
+            go(TS_MARKER);
+          end
+        end
+
+        TS_MARKER: begin
+          unique case (phase_r)
+            3'd0: begin
+              if (step_rx_r[5]) begin
+                step_rx_r[5] <= 1'b0;
+                marker_req_r <= 1'b1;
+                next_phase(3'd1);
+              end
+            end
+            3'd1: begin
+              if (i_marker_sent) begin
+                marker_req_r <= 1'b0;
+                next_phase(3'd2);
+              end
+            end
+            default: begin
+              if (marker_seen_r) begin
+                resume_r        <= !fresh_r;
+                fresh_r         <= 1'b0;
+                attempts_r      <= '0;
+                linkup_cycles_r <= linkup_cnt_r;
+                go(TS_ACTIVE);
+              end
+            end
+          endcase
+        end
+
+        TS_ACTIVE: begin
+          if (retrain_local) begin
+            send(SBM_RETRAIN, SB_PAYLOAD_W'(retrain_sources));
+            begin_training(1'b1);
+          end
+        end
+
+        TS_FAILED: begin
+          if (i_sw_retrain) begin
+            begin_training(1'b0);
+          end
+        end
+
+        default: begin
+          begin_training(1'b0);
+        end
+      endcase
+
+      // waits that run out and a sideband that drops
+      if (timed_out) begin
+        fail_attempt(FAIL_TIMEOUT);
+      end else if (sb_lost) begin
+        if (state_r == TS_CAPS) begin
+          back_to_sb_up();
+        end else begin
+          restart_attempt();
+        end
+      end
+
+      // partner's sideband restarted; what it sent before is void
+      if (i_sb_partner_new) begin
+        peer_epoch_valid_r <= 1'b0;
+        if (caps_phase) begin
+          back_to_sb_up();
+        end else if (training) begin
+          restart_attempt();
+        end
+      end else if (rx_msg) begin
+        receive();
+      end
+    end
+  end
+
+  // helpers for the sequencer; each only schedules register updates
+
+  function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [2:0] step);
+    step_payload = {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 3)'(0), step};
+  endfunction
+
+  function automatic logic [SB_PAYLOAD_W-1:0] caps_payload_now();
+    caps_payload_now = caps_payload;
+    caps_payload_now[4+:EPOCH_W] = epoch_r;
+  endfunction
+
+  task automatic send(input logic [SB_CODE_W-1:0] code, input logic [SB_PAYLOAD_W-1:0] payload);
+    tx_valid_r       <= 1'b1;
+    tx_msg_r.code    <= code;
+    tx_msg_r.payload <= payload;
+  endtask
+
+  task automatic next_phase(input logic [PHASE_W-1:0] phase);
+    phase_r <= phase;
+    timer_r <= '0;
+  endtask
+
+  task automatic go(input train_state_e state);
+    state_r <= state;
+    phase_r <= '0;
+    timer_r <= '0;
+  endtask
+
+  task automatic clear_recorded();
+    caps_rx_r     <= 1'b0;
+    caps_ok_r     <= 1'b0;
+    caps_resend_r <= 1'b0;
+    step_rx_r     <= '0;
+    map_rx_r      <= 1'b0;
+    echo_rx_r     <= 1'b0;
+  endtask
+
+  task automatic clear_attempt();
+    clear_recorded();
+    cal_req_r      <= 1'b0;
+    track_enable_r <= 1'b0;
+    rx_map_r       <= MAP_DEFAULT;
+    rx_enable_r    <= 1'b0;
+    marker_req_r   <= 1'b0;
+    marker_seen_r  <= 1'b0;
+    link_reset_r   <= 1'b0;
+  endtask
+
+  task automatic tx_idle();
+    tx_mode_r <= TXM_PRBS;
+    tx_map_r  <= MAP_DEFAULT;
+  endtask
+
+  task automatic back_to_sb_up();
+    clear_recorded();
+    go(TS_SB_UP);
+  endtask
+
+  task automatic enter_failed(input logic tell_partner);
+    clear_attempt();
+    tx_idle();
+    fresh_r <= 1'b1;
+    if (tell_partner) begin
+      fail_pend_r   <= 1'b1;
+      fail_reason_r <= FAIL_FINAL;
+    end
+    go(TS_FAILED);
+  endtask
+
+  // what the partner sent for the abandoned attempt is stale until its next CAPS
+  task automatic restart_attempt();
+    clear_attempt();
+    tx_idle();
+    peer_epoch_valid_r <= 1'b0;
+    if (last_attempt) begin
+      enter_failed(1'b1);
+    end else begin
+      attempts_r <= attempts_r + 1'b1;
+      go(TS_SB_UP);
+    end
+  endtask
+
+  task automatic fail_attempt(input logic [3:0] reason);
+    if (!last_attempt) begin
+      fail_pend_r   <= 1'b1;
+      fail_reason_r <= reason;
+    end
+    restart_attempt();
+  endtask
+
+  // a retrain keeps sending idle flits on the old map until the partner has left ACTIVE
+  task automatic begin_training(input logic retrain);
+    clear_attempt();
+    peer_epoch_valid_r <= 1'b0;
+    if (!retrain) begin
+      tx_idle();
+    end
+    attempts_r   <= '0;
+    cfg_r        <= i_cfg_pending;
+    linkup_cnt_r <= '0;
+    ev_retrain_r <= retrain;
+    go(TS_SB_UP);
+  endtask
+
+  task automatic take_caps();
+    caps_rx_r         <= 1'b1;
+    caps_seen_r       <= rx_caps_seen;
+    caps_seen_valid_r <= rx_caps_seen_valid;
+    caps_ok_r         <= (state_r == TS_CAPS) && rx_caps_seen_valid && (rx_caps_seen == epoch_r);
+    peer_rate_r       <= rate_e'(rx_payload[1:0]);
+    peer_x32_r        <= rx_payload[2];
+    peer_fresh_r      <= rx_payload[3];
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      peer_credit_r[ch] <= CREDIT_W'(rx_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
+    end
+  endtask
+
+  task automatic receive();
+    if (rx_caps) begin
+      if (caps_phase) begin
+        if (rx_caps_new) begin
+          clear_recorded();
+          caps_resend_r <= (state_r == TS_CAPS);
+        end
+        take_caps();
+      end else if (state_r == TS_ACTIVE) begin
+        begin_training(1'b1);
+        take_caps();
+      end else if (state_r == TS_FAILED) begin
+        begin_training(1'b0);
+        take_caps();
+      end else if (rx_caps_new && training) begin
+        restart_attempt();
+        if (!last_attempt) begin
+          take_caps();
+        end
+      end
+      peer_epoch_r       <= rx_caps_epoch;
+      peer_epoch_valid_r <= 1'b1;
+    end else if (rx_fail) begin
+      if (rx_fail_final) begin
+        if (state_r != TS_FAILED) begin
+          enter_failed(1'b0);
+        end
+      end else if (rx_current && state_r == TS_ACTIVE) begin
+        begin_training(1'b1);
+      end else if (rx_current && training) begin
+        restart_attempt();
+      end
+    end else if (rx_code == SBM_RETRAIN) begin
+      if (state_r == TS_ACTIVE) begin
+        begin_training(1'b1);
+      end
+    end else if (rx_current && state_r != TS_FAILED) begin
+      if (rx_code == SBM_STEP && rx_payload[2:0] >= 3'd1 && rx_payload[2:0] <= 3'(STEPS)) begin
+        step_rx_r[rx_payload[2:0]] <= 1'b1;
+      end else if (rx_code == SBM_MAP) begin
+        map_rx_r      <= 1'b1;
+        map_payload_r <= rx_payload[MSG_BODY_W-1:0];
+      end else if (rx_code == SBM_MAP_ECHO) begin
+        echo_rx_r      <= 1'b1;
+        echo_payload_r <= rx_payload[MSG_BODY_W-1:0];
+      end
+    end
+  endtask
+
+  // outputs
+  assign o_cfg = cfg_r;
+  assign o_sb_msg_valid = tx_valid_r;
+  assign o_sb_msg = tx_msg_r;
+  assign o_phy_rate = phy_rate_r;
+  assign o_phy_cal_req = cal_req_r;
+  assign o_cal_start = cal_start_r;
+  assign o_track_enable = track_enable_r;
+  assign o_eye_start = eye_start_r;
+  assign o_dsk_start = dsk_start_r;
+  assign o_tx_mode = tx_mode_r;
+  assign o_tx_map = tx_map_r;
+  assign o_rx_map = rx_map_r;
+  assign o_rx_enable = rx_enable_r;
+  assign o_credit_init = peer_credit_r;
+  assign o_credit_load = credit_load_r;
+  assign o_marker_req = marker_req_r;
+  assign o_state = state_r;
+  assign o_active = (state_r == TS_ACTIVE);
+  assign o_failed = (state_r == TS_FAILED);
+  assign o_rate = rate_e'(phy_rate_r);
+  assign o_ev_retrain = ev_retrain_r;
+  assign o_linkup_cycles = linkup_cycles_r;
+
+  always_comb begin
+    o_ll_ctrl = '0;
+    o_ll_ctrl.link_reset = link_reset_r;
+    o_ll_ctrl.failed = (state_r == TS_FAILED);
+    o_ll_ctrl.active = (state_r == TS_ACTIVE);
+    o_ll_ctrl.resume = resume_r;
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  function automatic logic legal_step(input train_state_e from, input train_state_e to);
+    unique case (from)
+      TS_RESET: legal_step = (to == TS_SB_UP);
+      TS_SB_UP: legal_step = (to == TS_CAPS) || (to == TS_FAILED);
+      TS_CAPS: legal_step = (to == TS_PHY_RATE) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_PHY_RATE: legal_step = (to == TS_CLK_CAL) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_CLK_CAL: legal_step = (to == TS_EYE) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_EYE: legal_step = (to == TS_DESKEW) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_DESKEW: legal_step = (to == TS_REPAIR) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_REPAIR: legal_step = (to == TS_AGREE) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_AGREE: legal_step = (to == TS_LL_INIT) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_LL_INIT: legal_step = (to == TS_MARKER) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_MARKER: legal_step = (to == TS_ACTIVE) || (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_ACTIVE: legal_step = (to == TS_SB_UP) || (to == TS_FAILED);
+      TS_FAILED: legal_step = (to == TS_SB_UP);
+      default: legal_step = 1'b0;
+    endcase
+  endfunction
+
+  a_legal_transition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != $past(
+      state_r
+  ) |-> legal_step(
+      $past(state_r), state_r
+  ));
+  a_msg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sb_msg_valid && !i_sb_msg_ready && i_sb_up |=> o_sb_msg_valid && $stable(
+      o_sb_msg
+  ));
+  a_cal_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_phy_cal_req && !i_phy_cal_done |=> o_phy_cal_req || state_r != TS_PHY_RATE);
+  a_active_has_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_active |-> o_rx_map.width != WIDTH_NONE && o_tx_map.width != WIDTH_NONE);
+  a_resume_not_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ll_ctrl.resume |-> o_ll_ctrl.active && !o_ll_ctrl.link_reset);
+  a_flit_mode_when_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_enable |-> o_tx_mode == TXM_FLIT);
+`endif
 
 endmodule

@@ -1,0 +1,419 @@
+`timescale 1ns / 1ps
+
+// one direction of the serial wire, with whole-frame drops and single-bit flips
+module tb_sideband_wire (
+    input  logic i_clk,
+    input  logic i_clk_in,
+    input  logic i_data_in,
+    output logic o_clk_out,
+    output logic o_data_out,
+    input  int   i_drop_pct,
+    input  int   i_flip_pct,
+    input  logic i_cut
+);
+
+  int   edges;
+  int   idle;
+  logic clk_prev;
+  logic drop_frame;
+  int   flip_bit;
+  int   drops;
+  int   flips;
+
+  initial begin
+    edges = 0;
+    idle = 0;
+    clk_prev = 0;
+    drop_frame = 0;
+    flip_bit = -1;
+    drops = 0;
+    flips = 0;
+  end
+
+  always @(posedge i_clk) begin
+    clk_prev <= i_clk_in;
+    if (i_clk_in && !clk_prev) begin
+      if (edges == 0) begin
+        drop_frame = ($urandom_range(99) < i_drop_pct) || i_cut;
+        flip_bit   = ($urandom_range(99) < i_flip_pct) ? $urandom_range(63) : -1;
+        if (drop_frame) drops++;
+        else if (flip_bit >= 0) flips++;
+      end
+      edges <= edges + 1;
+      idle  <= 0;
+    end else begin
+      idle <= idle + 1;
+      if (idle > 20) edges <= 0;
+    end
+  end
+
+  assign o_clk_out  = drop_frame ? 1'b0 : i_clk_in;
+  assign o_data_out = i_data_in ^ (edges == flip_bit);
+
+endmodule
+
+module tb_sideband;
+  import rd2d_pkg::*;
+
+  localparam int unsigned MSGS = 60;
+  localparam int unsigned TIMEOUT = 1024;
+
+  // clocks and resets per die
+  logic [1:0] sb_clk;
+  logic [1:0] link_clk;
+  logic [1:0] sb_rst_n;
+  logic [1:0] link_rst_n;
+
+  initial begin
+    sb_clk   = '0;
+    link_clk = '0;
+  end
+  always #3.75 sb_clk[0] = !sb_clk[0];
+  always #3.77 sb_clk[1] = !sb_clk[1];
+  always #0.94 link_clk[0] = !link_clk[0];
+  always #1.41 link_clk[1] = !link_clk[1];
+
+  // dut ports
+  logic [1:0] tx_clk;
+  logic [1:0] tx_data;
+  logic [1:0] rx_clk;
+  logic [1:0] rx_data;
+  logic [1:0] sb_up;
+  logic [1:0][31:0] cnt_retx;
+  logic [1:0] rra_valid;
+  rra_req_t [1:0] rra_req;
+  logic [1:0] rra_ready;
+  logic [1:0] rra_rsp_valid;
+  rra_rsp_t [1:0] rra_rsp;
+  logic [1:0] rri_valid;
+  rra_req_t [1:0] rri_req;
+  logic [1:0] rri_rsp_valid;
+  logic [1:0][31:0] rri_rdata;
+  logic [1:0] msg_in_valid;
+  sb_msg_t [1:0] msg_in;
+  logic [1:0] msg_in_ready;
+  logic [1:0] msg_out_valid;
+  sb_msg_t [1:0] msg_out;
+  logic [1:0] msg_out_ready;
+  logic [1:0] link_up;
+  logic [1:0] partner_new;
+
+  int drop_pct;
+  int flip_pct;
+  logic cut;
+
+  for (genvar die = 0; die < 2; die++) begin : g_die
+    rd2d_sideband u_dut (
+        .i_sb_clk       (sb_clk[die]),
+        .i_sb_rst_n     (sb_rst_n[die]),
+        .i_link_clk     (link_clk[die]),
+        .i_link_rst_n   (link_rst_n[die]),
+        .o_sb_tx_clk    (tx_clk[die]),
+        .o_sb_tx_data   (tx_data[die]),
+        .i_sb_rx_clk    (rx_clk[die]),
+        .i_sb_rx_data   (rx_data[die]),
+        .i_timeout      (16'(TIMEOUT)),
+        .o_sb_up        (sb_up[die]),
+        .o_cnt_retx     (cnt_retx[die]),
+        .i_rra_valid    (rra_valid[die]),
+        .i_rra_req      (rra_req[die]),
+        .o_rra_ready    (rra_ready[die]),
+        .o_rra_rsp_valid(rra_rsp_valid[die]),
+        .o_rra_rsp      (rra_rsp[die]),
+        .o_rri_valid    (rri_valid[die]),
+        .o_rri_req      (rri_req[die]),
+        .i_rri_rsp_valid(rri_rsp_valid[die]),
+        .i_rri_rdata    (rri_rdata[die]),
+        .i_msg_valid    (msg_in_valid[die]),
+        .i_msg          (msg_in[die]),
+        .o_msg_ready    (msg_in_ready[die]),
+        .o_msg_valid    (msg_out_valid[die]),
+        .o_msg          (msg_out[die]),
+        .i_msg_ready    (msg_out_ready[die]),
+        .o_link_up      (link_up[die]),
+        .o_partner_new  (partner_new[die])
+    );
+
+    tb_sideband_wire u_wire (
+        .i_clk     (sb_clk[die]),
+        .i_clk_in  (tx_clk[die]),
+        .i_data_in (tx_data[die]),
+        .o_clk_out (rx_clk[1-die]),
+        .o_data_out(rx_data[1-die]),
+        .i_drop_pct(drop_pct),
+        .i_flip_pct(flip_pct),
+        .i_cut     (cut)
+    );
+  end
+
+  // link-side senders and receivers; payload carries a running number per die
+  int sent_count[2];
+  int last_rx[2];
+  int rx_count[2];
+  int gaps[2];
+  bit loss_allowed[2];
+  int partner_new_count[2];
+  int quota;
+  int epoch[2];
+  int last_epoch[2];
+
+  for (genvar die = 0; die < 2; die++) begin : g_link
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        msg_in_valid[die]  <= 1'b0;
+        msg_out_ready[die] <= 1'b0;
+      end else begin
+        msg_out_ready[die] <= ($urandom_range(3) != 0);
+
+        if (msg_in_valid[die] && msg_in_ready[die]) begin
+          msg_in_valid[die] <= 1'b0;
+          sent_count[die]++;
+        end else if (!msg_in_valid[die] && sent_count[die] < quota && $urandom_range(7) == 0) begin
+          msg_in_valid[die] <= 1'b1;
+          msg_in[die].code <= SBM_CAPS + 6'($urandom_range(5));
+          msg_in[die].payload <= {8'(die), 8'(epoch[die]), 32'(sent_count[die] + 1)};
+        end
+
+        if (partner_new[die]) begin
+          partner_new_count[die]++;
+        end
+
+        if (msg_out_valid[die] && msg_out_ready[die]) begin
+          int number;
+          number = int'(msg_out[die].payload[31:0]);
+          if (msg_out[die].payload[47:40] != 8'(1 - die)) begin
+            $error("die %0d: message from the wrong die", die);
+          end
+          if (int'(msg_out[die].payload[39:32]) != last_epoch[die]) begin
+            last_epoch[die] = int'(msg_out[die].payload[39:32]);
+            last_rx[die] = 0;
+          end
+          if (number <= last_rx[die]) begin
+            $error("die %0d: message %0d after %0d, duplicate or reordered", die, number,
+                   last_rx[die]);
+          end else if (number != last_rx[die] + 1) begin
+            if (!loss_allowed[die]) begin
+              $error("die %0d: message %0d after %0d, lost without a reset", die, number,
+                     last_rx[die]);
+            end
+            gaps[die]++;
+          end
+          if ($test$plusargs("trace")) $display("%0t die %0d took %0d", $time, die, number);
+          last_rx[die] = number;
+          rx_count[die]++;
+        end
+      end
+    end
+  end
+
+  // register file of each die, answering the partner after a random delay
+  logic [31:0] regs[2][1024];
+
+  for (genvar die = 0; die < 2; die++) begin : g_regs
+    int delay;
+    logic pending;
+    rra_req_t req;
+
+    always @(posedge sb_clk[die]) begin
+      if (!sb_rst_n[die]) begin
+        pending <= 1'b0;
+        rri_rsp_valid[die] <= 1'b0;
+      end else begin
+        rri_rsp_valid[die] <= 1'b0;
+        if (rri_valid[die]) begin
+          if (pending) $error("die %0d: register request while one is open", die);
+          pending <= 1'b1;
+          req   = rri_req[die];
+          delay = $urandom_range(1, 6);
+        end else if (pending) begin
+          delay--;
+          if (delay == 0) begin
+            pending <= 1'b0;
+            rri_rsp_valid[die] <= 1'b1;
+            rri_rdata[die] <= regs[die][req.addr[11:2]];
+            if (req.write) regs[die][req.addr[11:2]] = req.wdata;
+          end
+        end
+      end
+    end
+  end
+
+  // remote access from die 0 to die 1
+  task automatic remote(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                        output rra_rsp_t rsp);
+    @(posedge sb_clk[0]);
+    rra_valid[0] <= 1'b1;
+    rra_req[0]   <= '{write: write, addr: addr, wdata: wdata};
+    do @(posedge sb_clk[0]); while (!rra_ready[0]);
+    rra_valid[0] <= 1'b0;
+    while (!rra_rsp_valid[0]) @(posedge sb_clk[0]);
+    rsp = rra_rsp[0];
+  endtask
+
+  int remote_ok;
+
+  task automatic remote_check(input int count);
+    rra_rsp_t rsp;
+    logic [11:0] addr;
+    logic [31:0] value;
+    for (int index = 0; index < count; index++) begin
+      addr  = {$urandom_range(1023), 2'b00};
+      value = $urandom;
+      remote(1'b1, addr, value, rsp);
+      if (rsp.timeout || rsp.error)
+        $error("remote write %0h: timeout %0b error %0b", addr, rsp.timeout, rsp.error);
+      remote(1'b0, addr, 32'h0, rsp);
+      if (rsp.timeout || rsp.error || rsp.rdata != value) begin
+        $error("remote read %0h: got %0h timeout %0b error %0b, expected %0h", addr, rsp.rdata,
+               rsp.timeout, rsp.error, value);
+      end else begin
+        remote_ok++;
+      end
+    end
+  endtask
+
+  task automatic wait_up();
+    fork
+      begin
+        wait (sb_up == 2'b11 && link_up == 2'b11);
+      end
+      begin
+        repeat (200000) @(posedge sb_clk[0]);
+        $fatal(1, "sideband did not come up");
+      end
+    join_any
+    disable fork;
+  endtask
+
+  task automatic wait_traffic(input int target);
+    fork
+      begin
+        wait (sent_count[0] >= target && sent_count[1] >= target
+              && last_rx[1] == sent_count[0] && last_rx[0] == sent_count[1]
+              && !msg_in_valid[0] && !msg_in_valid[1]);
+      end
+      begin
+        repeat (400000) @(posedge sb_clk[0]);
+        $fatal(1, "traffic stalled: sent %0d %0d, last received %0d %0d", sent_count[0],
+               sent_count[1], last_rx[1], last_rx[0]);
+      end
+    join_any
+    disable fork;
+  endtask
+
+  // frame trace for debugging
+  for (genvar die = 0; die < 2; die++) begin : g_trace
+    always @(posedge sb_clk[die]) begin
+      if ($test$plusargs("trace") && msg_out_valid[die])
+        $display(
+            "%0t die %0d link valid %0h ready %0b", $time, die, msg_out[die], msg_out_ready[die]
+        );
+      if ($test$plusargs("trace") && g_die[die].u_dut.rx_valid) begin
+        $display("%0t die %0d rx ack %0b seq %0b code %0h payload %0h", $time, die,
+                 g_die[die].u_dut.rx_frame.ack, g_die[die].u_dut.rx_frame.seq,
+                 g_die[die].u_dut.rx_frame.code, g_die[die].u_dut.rx_frame.payload);
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    #20ms;
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    rra_rsp_t rsp;
+    int limit;
+
+    for (int die = 0; die < 2; die++) begin
+      sent_count[die] = 0;
+      last_rx[die] = 0;
+      rx_count[die] = 0;
+      gaps[die] = 0;
+      loss_allowed[die] = 0;
+      partner_new_count[die] = 0;
+      epoch[die] = 0;
+      last_epoch[die] = 0;
+      for (int index = 0; index < 1024; index++) regs[die][index] = $urandom;
+    end
+    remote_ok = 0;
+    quota = 0;
+    drop_pct = 0;
+    flip_pct = 0;
+    cut = 0;
+    rra_valid = '0;
+    rra_req = '0;
+    sb_rst_n = '0;
+    link_rst_n = '0;
+    repeat (10) @(posedge sb_clk[0]);
+    sb_rst_n   = 2'b11;
+    link_rst_n = 2'b11;
+
+    // clean start, then lossy traffic
+    wait_up();
+    remote_check(2);
+    drop_pct = 5;
+    flip_pct = 5;
+    quota = MSGS / 3;
+    wait_traffic(MSGS / 3);
+    remote_check(4);
+
+    // sideband-only reset of die 0 under traffic, remote access right after it
+    loss_allowed = '{1, 1};
+    @(posedge sb_clk[0]);
+    sb_rst_n[0] = 1'b0;
+    repeat (5) @(posedge sb_clk[0]);
+    sb_rst_n[0] = 1'b1;
+    remote(1'b0, 12'h010, 32'h0, rsp);
+    if (!rsp.timeout && !rsp.error && rsp.rdata != regs[1][4]) begin
+      $error("remote read after reset returned %0h, expected %0h", rsp.rdata, regs[1][4]);
+    end
+    wait_up();
+    remote_check(2);
+    loss_allowed = '{0, 0};
+    quota = 2 * MSGS / 3;
+    wait_traffic(2 * MSGS / 3);
+
+    // full reset of die 1 under traffic
+    loss_allowed = '{1, 1};
+    @(posedge sb_clk[1]);
+    sb_rst_n[1]   = 1'b0;
+    link_rst_n[1] = 1'b0;
+    repeat (5) @(posedge sb_clk[1]);
+    sent_count[1] = 0;
+    epoch[1]++;
+    sb_rst_n[1]   = 1'b1;
+    link_rst_n[1] = 1'b1;
+    wait_up();
+    remote_check(2);
+    quota = MSGS;
+    wait_traffic(MSGS / 3);
+    loss_allowed = '{0, 0};
+    wait_traffic(MSGS);
+
+    // remote access times out while the wire is cut
+    cut = 1;
+    remote(1'b0, 12'h020, 32'h0, rsp);
+    if (!rsp.timeout) $error("remote read with the wire cut did not time out");
+    cut   = 0;
+    limit = 0;
+    while (!sb_up[0] && limit < 100000) begin
+      @(posedge sb_clk[0]);
+      limit++;
+    end
+    remote_check(2);
+
+    if (partner_new_count[1] < 2 || partner_new_count[0] < 2) begin
+      $error("partner_new seen %0d and %0d times, expected at least 2 each", partner_new_count[0],
+             partner_new_count[1]);
+    end
+
+    $display(
+        "tb_sideband: PASS messages %0d/%0d received, %0d remote checks, retransmissions %0d/%0d, drops %0d/%0d, flips %0d/%0d, gaps after resets %0d/%0d",
+        rx_count[0], rx_count[1], remote_ok, cnt_retx[0], cnt_retx[1], g_die[0].u_wire.drops,
+        g_die[1].u_wire.drops, g_die[0].u_wire.flips, g_die[1].u_wire.flips, gaps[0], gaps[1]);
+    $finish;
+  end
+
+endmodule

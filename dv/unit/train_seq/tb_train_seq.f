@@ -1,0 +1,9 @@
+rtl/rd2d_pkg.sv
+rtl/lib/rd2d_sync.sv
+rtl/lib/rd2d_cdc_bundle.sv
+rtl/rd2d_sideband_phy.sv
+rtl/rd2d_sideband_engine.sv
+rtl/rd2d_sideband.sv
+rtl/rd2d_train_seq_map.sv
+rtl/rd2d_train_seq.sv
+dv/unit/train_seq/tb_train_seq.sv

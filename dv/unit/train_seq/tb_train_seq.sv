@@ -1,0 +1,446 @@
+`timescale 1ns / 1ps
+
+module tb_train_seq;
+  import rd2d_pkg::*;
+
+  // clocks and resets per die
+  logic [1:0] sb_clk;
+  logic [1:0] link_clk;
+  logic [1:0] sb_rst_n;
+  logic [1:0] link_rst_n;
+  logic [1:0] ref_pulse;
+
+  initial begin
+    sb_clk   = '0;
+    link_clk = '0;
+  end
+  always #3.75 sb_clk[0] = !sb_clk[0];
+  always #3.76 sb_clk[1] = !sb_clk[1];
+  always #0.9375 link_clk[0] = !link_clk[0];
+  always #0.9375 link_clk[1] = !link_clk[1];
+
+  // sideband wires with frame drops
+  logic [1:0] sb_tx_clk;
+  logic [1:0] sb_tx_data;
+  logic [1:0] drop_now;
+  int drop_pct;
+  int drops;
+
+  for (genvar die = 0; die < 2; die++) begin : g_wire
+    logic prev;
+    int   idle;
+    always @(posedge sb_clk[die]) begin
+      prev <= sb_tx_clk[die];
+      if (sb_tx_clk[die] && !prev && idle > 20) begin
+        drop_now[die] <= ($urandom_range(99) < drop_pct);
+        if ($urandom_range(99) < drop_pct) drops++;
+      end
+      idle <= (sb_tx_clk[die] && !prev) ? 0 : idle + 1;
+    end
+  end
+
+  // per-die signals
+  link_cfg_t [1:0] cfg_pending;
+  logic [1:0] sw_retrain;
+  link_cfg_t [1:0] cfg;
+  logic [1:0][MF_W-1:0] mf_cnt;
+  logic [1:0] msg_tx_valid;
+  sb_msg_t [1:0] msg_tx;
+  logic [1:0] msg_tx_ready;
+  logic [1:0] msg_rx_valid;
+  sb_msg_t [1:0] msg_rx;
+  logic [1:0] msg_rx_ready;
+  logic [1:0] link_up;
+  logic [1:0] partner_new;
+  logic [1:0][1:0] phy_rate;
+  logic [1:0] phy_cal_req;
+  logic [1:0] phy_cal_done;
+  logic [1:0] phy_ready;
+  logic [1:0] cal_start;
+  logic [1:0] cal_done;
+  logic [1:0] track_enable;
+  logic [1:0] eye_start;
+  logic [1:0] eye_done;
+  logic [1:0][LANES-1:0] eye_fail;
+  logic [1:0] dsk_start;
+  logic [1:0] dsk_done;
+  logic [1:0][LANES-1:0] dsk_fail;
+  tx_mode_e [1:0] tx_mode;
+  lane_map_t [1:0] tx_map;
+  lane_map_t [1:0] rx_map;
+  ll_ctrl_t [1:0] ll_ctrl;
+  logic [1:0] rx_enable;
+  credit_vec_t [1:0] credit_init;
+  logic [1:0] credit_load;
+  logic [1:0] marker_req;
+  logic [1:0] marker_sent;
+  logic [1:0] marker_seen;
+  logic [1:0] retry_retrain;
+  train_state_e [1:0] state;
+  logic [1:0] active;
+  logic [1:0] failed;
+  rate_e [1:0] rate;
+  logic [1:0] ev_retrain;
+  logic [1:0][31:0] linkup_cycles;
+
+  for (genvar die = 0; die < 2; die++) begin : g_die
+    rd2d_sideband u_sideband (
+        .i_sb_clk       (sb_clk[die]),
+        .i_sb_rst_n     (sb_rst_n[die]),
+        .i_link_clk     (link_clk[die]),
+        .i_link_rst_n   (link_rst_n[die]),
+        .o_sb_tx_clk    (sb_tx_clk[die]),
+        .o_sb_tx_data   (sb_tx_data[die]),
+        .i_sb_rx_clk    (sb_tx_clk[1-die] && !drop_now[1-die]),
+        .i_sb_rx_data   (sb_tx_data[1-die]),
+        .i_timeout      (16'd1024),
+        .o_sb_up        (),
+        .o_cnt_retx     (),
+        .i_rra_valid    (1'b0),
+        .i_rra_req      ('0),
+        .o_rra_ready    (),
+        .o_rra_rsp_valid(),
+        .o_rra_rsp      (),
+        .o_rri_valid    (),
+        .o_rri_req      (),
+        .i_rri_rsp_valid(1'b0),
+        .i_rri_rdata    ('0),
+        .i_msg_valid    (msg_tx_valid[die]),
+        .i_msg          (msg_tx[die]),
+        .o_msg_ready    (msg_tx_ready[die]),
+        .o_msg_valid    (msg_rx_valid[die]),
+        .o_msg          (msg_rx[die]),
+        .i_msg_ready    (msg_rx_ready[die]),
+        .o_link_up      (link_up[die]),
+        .o_partner_new  (partner_new[die])
+    );
+
+    rd2d_train_seq u_seq (
+        .i_clk             (link_clk[die]),
+        .i_rst_n           (link_rst_n[die]),
+        .i_ref_pulse       (ref_pulse[die]),
+        .i_cfg_pending     (cfg_pending[die]),
+        .i_sw_retrain      (sw_retrain[die]),
+        .o_cfg             (cfg[die]),
+        .o_mf_cnt          (mf_cnt[die]),
+        .o_sb_msg_valid    (msg_tx_valid[die]),
+        .o_sb_msg          (msg_tx[die]),
+        .i_sb_msg_ready    (msg_tx_ready[die]),
+        .i_sb_msg_valid    (msg_rx_valid[die]),
+        .i_sb_msg          (msg_rx[die]),
+        .o_sb_msg_ready    (msg_rx_ready[die]),
+        .i_sb_up           (link_up[die]),
+        .i_sb_partner_new  (partner_new[die]),
+        .o_phy_rate        (phy_rate[die]),
+        .o_phy_cal_req     (phy_cal_req[die]),
+        .i_phy_cal_done    (phy_cal_done[die]),
+        .i_phy_ready       (phy_ready[die]),
+        .o_cal_start       (cal_start[die]),
+        .i_cal_done        (cal_done[die]),
+        .i_cal_fail        (1'b0),
+        .o_track_enable    (track_enable[die]),
+        .o_eye_start       (eye_start[die]),
+        .i_eye_done        (eye_done[die]),
+        .i_eye_fail        (eye_fail[die]),
+        .o_dsk_start       (dsk_start[die]),
+        .i_dsk_done        (dsk_done[die]),
+        .i_dsk_fail        (dsk_fail[die]),
+        .i_dsk_headroom_low(1'b0),
+        .o_tx_mode         (tx_mode[die]),
+        .o_tx_map          (tx_map[die]),
+        .o_rx_map          (rx_map[die]),
+        .o_ll_ctrl         (ll_ctrl[die]),
+        .o_rx_enable       (rx_enable[die]),
+        .o_credit_init     (credit_init[die]),
+        .o_credit_load     (credit_load[die]),
+        .o_marker_req      (marker_req[die]),
+        .i_marker_sent     (marker_sent[die]),
+        .i_marker_seen     (marker_seen[die]),
+        .i_marker_latency  ('0),
+        .i_retry_retrain   (retry_retrain[die]),
+        .i_retry_empty     (1'b1),
+        .o_state           (state[die]),
+        .o_active          (active[die]),
+        .o_failed          (failed[die]),
+        .o_rate            (rate[die]),
+        .o_ev_retrain      (ev_retrain[die]),
+        .o_linkup_cycles   (linkup_cycles[die])
+    );
+  end
+
+  // stand-ins for the phy and the training units of each die
+  logic [1:0][LANES-1:0] sweep_fail_plan;
+  logic [1:0][LANES-1:0] corr_fail_plan;
+  int link_resets[2];
+  int deskew_errors;
+
+  for (genvar die = 0; die < 2; die++) begin : g_units
+    int cal_wait;
+    int unit_wait;
+    int eye_wait;
+    int dsk_wait;
+    logic [1:0] rate_seen;
+    int ready_wait;
+    logic marker_fly;
+    int marker_delay;
+
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        phy_cal_done[die] <= 1'b0;
+        phy_ready[die] <= 1'b1;
+        cal_done[die] <= 1'b0;
+        eye_done[die] <= 1'b0;
+        dsk_done[die] <= 1'b0;
+        eye_fail[die] <= '0;
+        dsk_fail[die] <= '0;
+        marker_sent[die] <= 1'b0;
+        cal_wait   = 0;
+        unit_wait  = 0;
+        eye_wait   = 0;
+        dsk_wait   = 0;
+        ready_wait = 0;
+        rate_seen  = phy_rate[die];
+      end else begin
+        // ready drops for a while after a rate change
+        if (phy_rate[die] != rate_seen) begin
+          rate_seen  = phy_rate[die];
+          ready_wait = $urandom_range(100, 500);
+        end
+        if (ready_wait > 0) ready_wait--;
+        phy_ready[die] <= (ready_wait == 0);
+
+        if (phy_cal_req[die] && !phy_cal_done[die]) begin
+          if (cal_wait == 0) cal_wait = $urandom_range(200, 1500);
+          else if (--cal_wait == 0) phy_cal_done[die] <= 1'b1;
+        end
+        if (!phy_cal_req[die]) phy_cal_done[die] <= 1'b0;
+
+        if (cal_start[die]) begin
+          cal_done[die] <= 1'b0;
+          unit_wait = $urandom_range(300, 600);
+        end else if (unit_wait > 0 && --unit_wait == 0) begin
+          cal_done[die] <= 1'b1;
+        end
+
+        if (eye_start[die]) begin
+          eye_done[die] <= 1'b0;
+          eye_wait = $urandom_range(2000, 3000);
+        end else if (eye_wait > 0 && --eye_wait == 0) begin
+          eye_done[die] <= 1'b1;
+          eye_fail[die] <= sweep_fail_plan[die];
+        end
+
+        // correlation needs the partner's deskew pattern the whole time
+        if (dsk_start[die]) begin
+          dsk_done[die] <= 1'b0;
+          dsk_wait = $urandom_range(300, 500);
+        end else if (dsk_wait > 0) begin
+          if (tx_mode[1-die] != TXM_DESKEW) begin
+            deskew_errors++;
+            $error("die %0d correlates while the partner sends %s", die, tx_mode[1-die].name());
+          end
+          if (--dsk_wait == 0) begin
+            dsk_done[die] <= 1'b1;
+            dsk_fail[die] <= corr_fail_plan[die];
+          end
+        end
+
+        // marker goes out on the multiframe boundary
+        marker_sent[die] <= marker_req[die] && !marker_sent[die] && mf_cnt[die] == '1;
+
+        if (ll_ctrl[die].link_reset && !$past(ll_ctrl[die].link_reset)) begin
+          link_resets[die]++;
+        end
+      end
+    end
+
+    // the partner sees our marker a fixed number of cycles later
+    always @(posedge link_clk[1-die]) begin
+      if (!link_rst_n[1-die]) begin
+        marker_fly <= 1'b0;
+        marker_seen[1-die] <= 1'b0;
+      end else begin
+        marker_seen[1-die] <= 1'b0;
+        if (marker_sent[die] && tx_mode[die] == TXM_FLIT) begin
+          marker_fly <= 1'b1;
+          marker_delay = 12;
+        end else if (marker_fly && --marker_delay == 0) begin
+          marker_fly <= 1'b0;
+          marker_seen[1-die] <= rx_enable[1-die];
+        end
+      end
+    end
+  end
+
+  // message trace for debugging
+  for (genvar die = 0; die < 2; die++) begin : g_trace
+    always @(posedge link_clk[die]) begin
+      if ($test$plusargs("trace")) begin
+        if (msg_tx_valid[die] && msg_tx_ready[die])
+          $display(
+              "%0t die %0d sends %0h %0h state %s",
+              $time,
+              die,
+              msg_tx[die].code,
+              msg_tx[die].payload,
+              state[die].name()
+          );
+        if (msg_rx_valid[die] && msg_rx_ready[die])
+          $display(
+              "%0t die %0d gets %0h %0h state %s",
+              $time,
+              die,
+              msg_rx[die].code,
+              msg_rx[die].payload,
+              state[die].name()
+          );
+        if (partner_new[die]) $display("%0t die %0d partner_new", $time, die);
+        if (state[die] != $past(state[die]))
+          $display("%0t die %0d -> %s", $time, die, state[die].name());
+      end
+    end
+  end
+
+  // reference pulse every 1024 cycles
+  int ref_count[2];
+  for (genvar die = 0; die < 2; die++) begin : g_ref
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        ref_count[die] = 0;
+        ref_pulse[die] <= 1'b0;
+      end else begin
+        ref_count[die]++;
+        ref_pulse[die] <= (ref_count[die] % 1024 == 0);
+      end
+    end
+  end
+
+  // checks while both are active
+  always @(posedge link_clk[0]) begin
+    if (active == 2'b11) begin
+      if (rx_map[0] != tx_map[1] || rx_map[1] != tx_map[0]) begin
+        $error("lane maps differ: rx0 %0h tx1 %0h rx1 %0h tx0 %0h", rx_map[0], tx_map[1],
+               rx_map[1], tx_map[0]);
+      end
+      if (credit_init[0] != credit_init[1]) begin
+        $error("credits differ between the dies");
+      end
+    end
+  end
+
+  task automatic wait_active(input string what, input int limit_cycles);
+    int cycles;
+    cycles = 0;
+    while (active != 2'b11 || (state[0] != TS_ACTIVE || state[1] != TS_ACTIVE)) begin
+      @(posedge link_clk[0]);
+      cycles++;
+      if (cycles > limit_cycles)
+        $fatal(
+            1,
+            "%s: not active after %0d cycles, states %s %s",
+            what,
+            cycles,
+            state[0].name(),
+            state[1].name()
+        );
+    end
+    repeat (200) @(posedge link_clk[0]);
+    if (active != 2'b11) $fatal(1, "%s: active did not hold", what);
+    $display("%s: active after %0d cycles, linkup %0d %0d, rx maps %0h %0h", what, cycles,
+             linkup_cycles[0], linkup_cycles[1], rx_map[0], rx_map[1]);
+  endtask
+
+  initial begin
+    #30ms;
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    int resets_before[2];
+    lane_map_t expect_map;
+
+    drop_pct = 3;
+    drops = 0;
+    deskew_errors = 0;
+    link_resets = '{0, 0};
+    drop_now = '0;
+    sw_retrain = '0;
+    retry_retrain = '0;
+    sweep_fail_plan = '0;
+    corr_fail_plan = '0;
+    for (int die = 0; die < 2; die++) begin
+      cfg_pending[die] = LINK_CFG_DEFAULT;
+    end
+    cfg_pending[1].rate = RATE_12G8;
+    sb_rst_n = '0;
+    link_rst_n = '0;
+    repeat (20) @(posedge sb_clk[0]);
+    sb_rst_n   = '1;
+    link_rst_n = '1;
+
+    // first training, die 1 asks for a lower rate
+    wait_active("start", 200000);
+    if (rate[0] != RATE_12G8 || rate[1] != RATE_12G8) $error("rate not the lower of the two");
+    if (link_resets[0] == 0 || link_resets[1] == 0) $error("fresh link without link reset");
+
+    // three failed lanes on die 0's receiver are repaired at x64
+    sweep_fail_plan[0] = 68'h1 << 5;
+    corr_fail_plan[0] = (68'h1 << 40) | (68'h1 << 66);
+    resets_before = link_resets;
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b1;
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b0;
+    wait_active("repair", 200000);
+    expect_map = '{width: WIDTH_X64, failed: (68'h1 << 5) | (68'h1 << 40) | (68'h1 << 66)};
+    if (rx_map[0] != expect_map) $error("die 0 map %0h, expected %0h", rx_map[0], expect_map);
+    if (link_resets[0] != resets_before[0] || link_resets[1] != resets_before[1]) begin
+      $error("retrain reset the link layer");
+    end
+
+    // six failures with a clean lower half go to x32 low, retrain from the partner side
+    sweep_fail_plan[1] = (68'h3f << 33);
+    @(posedge link_clk[1]);
+    retry_retrain[1] = 1'b1;
+    @(posedge link_clk[1]);
+    retry_retrain[1] = 1'b0;
+    wait_active("x32", 200000);
+    if (rx_map[1].width != WIDTH_X32_LO)
+      $error("die 1 width %s, expected x32 low", rx_map[1].width.name());
+
+    // full reset of die 1 while active: both discard the link layer
+    sweep_fail_plan = '0;
+    corr_fail_plan  = '0;
+    resets_before   = link_resets;
+    @(posedge sb_clk[1]);
+    sb_rst_n[1]   = 1'b0;
+    link_rst_n[1] = 1'b0;
+    repeat (10) @(posedge sb_clk[1]);
+    sb_rst_n[1]   = 1'b1;
+    link_rst_n[1] = 1'b1;
+    repeat (100) @(posedge link_clk[0]);
+    if (active[0]) begin
+      wait (!active[0]);
+    end
+    wait_active("partner reset", 300000);
+    if (link_resets[0] == resets_before[0])
+      $error("die 0 kept its link layer after the partner reset");
+
+    // sideband-only reset of die 0 leaves the link active
+    @(posedge sb_clk[0]);
+    sb_rst_n[0] = 1'b0;
+    repeat (10) @(posedge sb_clk[0]);
+    sb_rst_n[0] = 1'b1;
+    for (int cycle = 0; cycle < 30000; cycle++) begin
+      @(posedge link_clk[0]);
+      if (active != 2'b11) $error("sideband-only reset took the link down");
+    end
+    if (!link_up[0] || !link_up[1]) $error("sideband did not come back");
+
+    if (deskew_errors != 0) $error("deskew pattern errors %0d", deskew_errors);
+    $display("tb_train_seq: PASS link resets %0d/%0d, frame drops %0d", link_resets[0],
+             link_resets[1], drops);
+    $finish;
+  end
+
+endmodule
