@@ -122,6 +122,7 @@ module rd2d_sideband_engine
   logic                        drop_lmsg;
   logic                        take_rra;
   logic                        rra_expired;
+  logic     [SB_PAYLOAD_W-1:0] rra_payload;
 
   // received frame decode
   logic                        rx_req;
@@ -206,6 +207,8 @@ module rd2d_sideband_engine
   assign take_rra = rra_queued_r && sb_up && !out_valid_r && !rx_hello_new;
   assign take_lmsg = lmsg_valid_r && sb_up && !out_valid_r && !rx_hello_new && !rra_queued_r;
   assign rra_expired = rra_busy_r && (rra_wait_r >= {i_timeout, 4'b0});
+  assign rra_payload = rra_req_r.write ? SB_PAYLOAD_W'({rra_req_r.wdata, rra_req_r.addr})
+                                       : SB_PAYLOAD_W'(rra_req_r.addr);
 
   // session and request state
   always_ff @(posedge i_clk) begin
@@ -269,7 +272,7 @@ module rd2d_sideband_engine
         out_valid_r   <= 1'b1;
         out_src_r     <= SRC_RRA;
         out_code_r    <= rra_req_r.write ? SBM_REG_WRITE : SBM_REG_READ;
-        out_payload_r <= SB_PAYLOAD_W'({rra_req_r.wdata, rra_req_r.addr});
+        out_payload_r <= rra_payload;
         out_sent_r    <= 1'b0;
         out_orphan_r  <= 1'b0;
       end
@@ -481,6 +484,11 @@ module rd2d_sideband_engine
           rra_busy_r      <= 1'b0;
           rra_rsp_valid_r <= 1'b1;
           rra_rsp_r       <= '{timeout: 1'b0, error: 1'b1, rdata: '0};
+        end else if (rra_queued_r && !sb_up) begin
+          rra_busy_r      <= 1'b0;
+          rra_queued_r    <= 1'b0;
+          rra_rsp_valid_r <= 1'b1;
+          rra_rsp_r       <= '{timeout: 1'b0, error: 1'b1, rdata: '0};
         end else if (rra_expired) begin
           rra_busy_r      <= 1'b0;
           rra_queued_r    <= 1'b0;
@@ -516,6 +524,9 @@ module rd2d_sideband_engine
   a_up_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r == SS_UP && out_valid_r |-> out_src_r != SRC_MGMT);
+  a_rra_error_when_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rra_queued_r && !sb_up |=> !rra_queued_r && o_rra_rsp_valid && o_rra_rsp.error);
   a_rri_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_take_reg |-> !rri_pend_r);
 `endif
