@@ -1,0 +1,456 @@
+class rd2d_ax_item;
+  rand bit [ID_W-1:0] id;
+  rand bit [LEN_W-1:0] len;
+  rand bit [ADDR_W-1:0] addr;
+  rand bit [3:0] qos;
+  rand bit [3:0] region;
+  rand bit [3:0] cache;
+  rand bit [2:0] prot;
+  int unsigned id_count = 16;
+  int unsigned min_beats = 2;
+  int unsigned max_beats = 32;
+
+  constraint c_id {id < id_count;}
+  constraint c_len {
+    len + 1 >= min_beats;
+    len + 1 <= max_beats;
+  }
+  // incr bursts of 128-byte beats stay inside a 4 KiB page
+  constraint c_addr {
+    addr[6:0] == 0;
+    addr[63:40] == 0;
+    {1'b0, addr[11:7]} + {1'b0, len[4:0]} < 32;
+  }
+
+  function ax_req_t request();
+    ax_req_t req;
+    req.addr = addr;
+    req.id = id;
+    req.len = len;
+    req.size = 3'd7;
+    req.burst = 2'b01;
+    req.lock = 1'b0;
+    req.cache = cache;
+    req.prot = prot;
+    req.qos = qos;
+    req.region = region;
+    return req;
+  endfunction
+endclass
+
+// drives the subordinate port of one die
+class rd2d_axi_manager;
+  string name;
+  int die;
+  virtual rd2d_axi_if vif;
+  rd2d_ax_item item;
+
+  int unsigned writes_left = 0;
+  int unsigned reads_left = 0;
+  int unsigned valid_pct = 100;
+  int unsigned ready_pct = 100;
+  int unsigned partial_strb_pct = 10;
+  int unsigned max_outstanding = MAX_OUTSTANDING;
+
+  int outstanding_w = 0;
+  int outstanding_r = 0;
+  int accepted_w = 0;
+  int accepted_r = 0;
+  int errors = 0;
+  bit aw_busy = 1'b0;
+  bit w_busy = 1'b0;
+  bit ar_busy = 1'b0;
+  int unsigned w_bursts[$];
+  int unsigned w_beat = 0;
+  int unsigned beat_key = 0;
+
+  // per-id bookkeeping for response checks
+  int writes_by_id[int];
+  int unsigned reads_by_id[int][$];
+  int unsigned r_beat_by_id[int];
+
+  function new(string name, int die, virtual rd2d_axi_if vif);
+    this.name = name;
+    this.die = die;
+    this.vif = vif;
+    item = new();
+    beat_key = die << 24;
+  endfunction
+
+  // a fabric reset takes the agent down with the port, so nothing outstanding is answered
+  function void forget();
+    outstanding_w = 0;
+    outstanding_r = 0;
+    accepted_w = 0;
+    accepted_r = 0;
+    aw_busy = 1'b0;
+    w_busy = 1'b0;
+    ar_busy = 1'b0;
+    w_bursts.delete();
+    w_beat = 0;
+    writes_by_id.delete();
+    reads_by_id.delete();
+    r_beat_by_id.delete();
+  endfunction
+
+  function bit idle();
+    return writes_left == 0 && reads_left == 0 && outstanding_w == 0 && outstanding_r == 0 && !aw_busy && !ar_busy &&
+        !w_busy && w_bursts.size() == 0;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= 10) $error("%s: %s at %0t", name, text, $time);
+  endfunction
+
+  task run();
+    vif.awvalid <= 1'b0;
+    vif.wvalid  <= 1'b0;
+    vif.arvalid <= 1'b0;
+    vif.bready  <= 1'b0;
+    vif.rready  <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        vif.awvalid <= 1'b0;
+        vif.wvalid  <= 1'b0;
+        vif.arvalid <= 1'b0;
+        forget();
+        continue;
+      end
+      step();
+    end
+  endtask
+
+  function void step();
+    // handshakes of the cycle that just ended
+    if (aw_busy && vif.awready) begin
+      aw_busy = 1'b0;
+      w_bursts.push_back(vif.aw.len);
+      accepted_w++;
+      if (accepted_w > MAX_OUTSTANDING)
+        fail($sformatf("write %0d accepted, expected at most %0d outstanding", accepted_w, MAX_OUTSTANDING));
+    end
+    if (w_busy && vif.wready) begin
+      w_busy = 1'b0;
+      if (w_beat == w_bursts[0]) begin
+        void'(w_bursts.pop_front());
+        w_beat = 0;
+      end else w_beat++;
+    end
+    if (ar_busy && vif.arready) begin
+      ar_busy = 1'b0;
+      accepted_r++;
+      if (accepted_r > MAX_OUTSTANDING)
+        fail($sformatf("read %0d accepted, expected at most %0d outstanding", accepted_r, MAX_OUTSTANDING));
+    end
+    if (vif.bvalid && vif.bready) response_b(vif.b);
+    if (vif.rvalid && vif.rready) response_r(vif.r);
+
+    // new requests
+    if (!aw_busy && writes_left > 0 && outstanding_w < max_outstanding && chance(valid_pct * 10)) begin
+      ax_req_t req;
+      if (!item.randomize()) fail("write request randomization failed");
+      req = item.request();
+      vif.aw <= req;
+      aw_busy = 1'b1;
+      writes_left--;
+      outstanding_w++;
+      writes_by_id[req.id] = writes_by_id.exists(req.id) ? writes_by_id[req.id] + 1 : 1;
+    end
+    if (!w_busy && w_bursts.size() > 0 && chance(valid_pct * 10)) begin
+      w_beat_t beat;
+      beat.data = pattern_data(beat_key++);
+      beat.strb = chance(partial_strb_pct * 10) ? {$urandom, $urandom, $urandom, $urandom} : '1;
+      beat.last = w_beat == w_bursts[0];
+      vif.w <= beat;
+      w_busy = 1'b1;
+    end
+    if (!ar_busy && reads_left > 0 && outstanding_r < max_outstanding && chance(valid_pct * 10)) begin
+      ax_req_t req;
+      if (!item.randomize()) fail("read request randomization failed");
+      req = item.request();
+      vif.ar <= req;
+      ar_busy = 1'b1;
+      reads_left--;
+      outstanding_r++;
+      reads_by_id[req.id].push_back(req.len);
+    end
+
+    vif.awvalid <= aw_busy;
+    vif.wvalid  <= w_busy;
+    vif.arvalid <= ar_busy;
+    vif.bready  <= chance(ready_pct * 10);
+    vif.rready  <= chance(ready_pct * 10);
+  endfunction
+
+  function void response_b(b_rsp_t rsp);
+    if (!writes_by_id.exists(rsp.id) || writes_by_id[rsp.id] == 0) begin
+      fail($sformatf("B with id %0h, expected none for that id", rsp.id));
+      return;
+    end
+    writes_by_id[rsp.id]--;
+    outstanding_w--;
+    accepted_w--;
+  endfunction
+
+  function void response_r(r_beat_t beat);
+    int unsigned expected_len;
+    if (!reads_by_id.exists(beat.id) || reads_by_id[beat.id].size() == 0) begin
+      fail($sformatf("R beat with id %0h, expected none for that id", beat.id));
+      return;
+    end
+    if (!r_beat_by_id.exists(beat.id)) r_beat_by_id[beat.id] = 0;
+    expected_len = reads_by_id[beat.id][0];
+    if (beat.last != (r_beat_by_id[beat.id] == expected_len))
+      fail($sformatf(
+           "R id %0h beat %0d of len %0d: expected RLAST %0b, seen %0b",
+           beat.id,
+           r_beat_by_id[beat.id],
+           expected_len,
+           r_beat_by_id[beat.id] == expected_len,
+           beat.last
+           ));
+    if (beat.last) begin
+      void'(reads_by_id[beat.id].pop_front());
+      r_beat_by_id[beat.id] = 0;
+      outstanding_r--;
+      accepted_r--;
+    end else r_beat_by_id[beat.id]++;
+  endfunction
+endclass
+
+// memory subordinate at the manager port of one die
+class rd2d_axi_memory;
+  string name;
+  int die;
+  virtual rd2d_axi_if vif;
+
+  int unsigned ready_pct = 100;
+  int unsigned valid_pct = 100;
+  int unsigned error_pct = 3;
+  int unsigned reorder = 1;
+
+  rd2d_scoreboard sb;
+
+  // requests with the time they were accepted, so that answers to requests
+  // from before a link reset are known to be dropped by the port
+  ax_req_t writes[$];
+  realtime write_at[$];
+  int unsigned w_beats = 0;
+  b_rsp_t b_pending[$];
+  bit b_stale[$];
+  ax_req_t reads[$];
+  realtime read_at[$];
+  bit b_busy = 1'b0;
+  bit r_busy = 1'b0;
+  bit r_open = 1'b0;
+  b_rsp_t b_current;
+  bit b_current_stale;
+  r_beat_t r_current;
+  ax_req_t r_req;
+  bit r_stale;
+  int unsigned r_beat = 0;
+  bit [1:0] r_resp;
+  int errors = 0;
+  longint unsigned w_total = 0;
+
+  function new(string name, int die, virtual rd2d_axi_if vif);
+    this.name = name;
+    this.die  = die;
+    this.vif  = vif;
+  endfunction
+
+  function void forget();
+    writes.delete();
+    write_at.delete();
+    w_beats = 0;
+    b_pending.delete();
+    b_stale.delete();
+    reads.delete();
+    read_at.delete();
+    b_busy = 1'b0;
+    r_busy = 1'b0;
+    r_open = 1'b0;
+  endfunction
+
+  function bit idle();
+    return writes.size() == 0 && b_pending.size() == 0 && reads.size() == 0 && !b_busy && !r_busy && !r_open;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= 10) $error("%s: %s at %0t", name, text, $time);
+  endfunction
+
+  task run();
+    vif.awready <= 1'b0;
+    vif.wready  <= 1'b0;
+    vif.arready <= 1'b0;
+    vif.bvalid  <= 1'b0;
+    vif.rvalid  <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        vif.bvalid <= 1'b0;
+        vif.rvalid <= 1'b0;
+        forget();
+        continue;
+      end
+      step();
+    end
+  endtask
+
+  // the oldest request of a random id among those waiting
+  function int pick(const ref ax_req_t list[$]);
+    int candidates[$];
+    bit [ID_W-1:0] seen[$];
+    foreach (list[i]) begin
+      bit older = 1'b0;
+      foreach (seen[k]) if (seen[k] == list[i].id) older = 1'b1;
+      if (!older) begin
+        candidates.push_back(i);
+        seen.push_back(list[i].id);
+      end
+      if (candidates.size() >= 8) break;
+    end
+    if (!reorder) return 0;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function int pick_b();
+    int candidates[$];
+    bit [ID_W-1:0] seen[$];
+    foreach (b_pending[i]) begin
+      bit older = 1'b0;
+      foreach (seen[k]) if (seen[k] == b_pending[i].id) older = 1'b1;
+      if (!older) begin
+        candidates.push_back(i);
+        seen.push_back(b_pending[i].id);
+      end
+      if (candidates.size() >= 8) break;
+    end
+    if (!reorder) return 0;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function void step();
+    if (vif.awvalid && vif.awready) begin
+      writes.push_back(vif.aw);
+      write_at.push_back($realtime);
+    end
+    if (vif.wvalid && vif.wready) begin
+      w_total++;
+      if (writes.size() == 0) fail("W beat presented before its AW handshake");
+      else begin
+        bit expect_last = w_beats == writes[0].len;
+        if (vif.w.last != expect_last)
+          fail($sformatf(
+               "W beat %0d of id %0h len %0d: expected WLAST %0b, seen %0b",
+               w_beats,
+               writes[0].id,
+               writes[0].len,
+               expect_last,
+               vif.w.last
+               ));
+        if (vif.w.last || expect_last) begin
+          b_rsp_t rsp;
+          rsp.id   = writes[0].id;
+          rsp.resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
+          b_pending.push_back(rsp);
+          b_stale.push_back(sb.model.before_cut(write_at[0]));
+          void'(writes.pop_front());
+          void'(write_at.pop_front());
+          w_beats = 0;
+        end else w_beats++;
+      end
+    end
+    if (vif.arvalid && vif.arready) begin
+      reads.push_back(vif.ar);
+      read_at.push_back($realtime);
+    end
+    if (b_busy && vif.bready) begin
+      b_busy = 1'b0;
+      sb.b_in(die, b_current, b_current_stale);
+    end
+    if (r_busy && vif.rready) begin
+      r_busy = 1'b0;
+      sb.r_in(die, r_current, r_stale);
+      if (r_beat == r_req.len) r_open = 1'b0;
+      else r_beat++;
+    end
+
+    if (!b_busy && b_pending.size() > 0 && chance(valid_pct * 10)) begin
+      int index = pick_b();
+      b_current = b_pending[index];
+      b_current_stale = b_stale[index];
+      vif.b <= b_current;
+      b_pending.delete(index);
+      b_stale.delete(index);
+      b_busy = 1'b1;
+    end
+    if (!r_open && reads.size() > 0) begin
+      int index = pick(reads);
+      r_req   = reads[index];
+      r_stale = sb.model.before_cut(read_at[index]);
+      reads.delete(index);
+      read_at.delete(index);
+      r_open = 1'b1;
+      r_beat = 0;
+      r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
+    end
+    if (r_open && !r_busy && chance(valid_pct * 10)) begin
+      r_beat_t beat;
+      beat.id   = r_req.id;
+      beat.resp = r_resp;
+      beat.last = r_beat == r_req.len;
+      beat.data = pattern_data(int'(r_req.addr[31:0]) + r_beat * BEAT_BYTES + die);
+      r_current = beat;
+      vif.r <= beat;
+      r_busy = 1'b1;
+    end
+
+    vif.bvalid  <= b_busy;
+    vif.rvalid  <= r_busy;
+    vif.awready <= chance(ready_pct * 10);
+    vif.wready  <= chance(ready_pct * 10);
+    vif.arready <= chance(ready_pct * 10);
+  endfunction
+endclass
+
+// every handshake at both AXI ports and the stream ports of one die, except
+// the memory's own answers, which it reports with the age of their request
+class rd2d_port_monitor;
+  int die;
+  virtual rd2d_axi_if s_axi;
+  virtual rd2d_axi_if m_axi;
+  virtual rd2d_axis_if s_axis;
+  virtual rd2d_axis_if m_axis;
+  rd2d_scoreboard sb;
+
+  function new(int die, virtual rd2d_axi_if s_axi, virtual rd2d_axi_if m_axi, virtual rd2d_axis_if s_axis,
+               virtual rd2d_axis_if m_axis, rd2d_scoreboard sb);
+    this.die = die;
+    this.s_axi = s_axi;
+    this.m_axi = m_axi;
+    this.s_axis = s_axis;
+    this.m_axis = m_axis;
+    this.sb = sb;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge s_axi.clk);
+      if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) sb.aw_in(die, s_axi.aw);
+      if (s_axi.wvalid === 1'b1 && s_axi.wready === 1'b1) sb.w_in(die, s_axi.w);
+      if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) sb.ar_in(die, s_axi.ar);
+      if (s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1) sb.b_out(die, s_axi.b);
+      if (s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1) sb.r_out(die, s_axi.r);
+      if (m_axi.awvalid === 1'b1 && m_axi.awready === 1'b1) sb.aw_out(die, m_axi.aw);
+      if (m_axi.wvalid === 1'b1 && m_axi.wready === 1'b1) sb.w_out(die, m_axi.w);
+      if (m_axi.arvalid === 1'b1 && m_axi.arready === 1'b1) sb.ar_out(die, m_axi.ar);
+      if (s_axis.tvalid === 1'b1 && s_axis.tready === 1'b1) sb.s_in(die, s_axis.t);
+      if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1) sb.s_out(die, m_axis.t);
+    end
+  endtask
+endclass

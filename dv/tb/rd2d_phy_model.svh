@@ -1,0 +1,385 @@
+class rd2d_phy_model;
+  string name;
+  virtual rd2d_phy_if vif;
+  rd2d_phy_cfg cfg;
+
+  lane_word_t hist[LANES][HIST_WORDS];
+  longint unsigned cycle = 0;
+  dcode_t code_ring[5][LANES];
+  ccode_t ccode_ring[5];
+  int drift = 0;
+  int drift_count = 0;
+  int unsigned ber_threshold;
+  int unsigned flit_threshold;
+  int unsigned tag_threshold;
+
+  // rate and calibrate handshake
+  int rate = -1;
+  int ready_wait;
+  bit ready = 1'b0;
+  bit cal_req_prev = 1'b0;
+  int cal_wait = 0;
+  bit cal_done = 1'b0;
+
+  // flit monitor on the transmit side
+  logic [PRBS_W-1:0] prbs_state[LANES];
+  bit flit_lane[LANES];
+  int pattern_run[LANES];
+  bit [FLIT_W-1:0] last_flit;
+  bit last_flit_valid = 1'b0;
+  bit last_half = 1'b0;
+  int last_lane_count = 0;
+  int flit_lanes[LOG_LANES];
+  bit x64_now = 1'b0;
+  bit [HALF_FLIT_W-1:0] first_half;
+  bit half_valid = 1'b0;
+  bit x32_locked = 1'b0;
+  bit x32_second = 1'b0;
+  bit crc_check_en = 1'b0;
+  int last_credit_ch = -1;
+  int last_data_seq = -1;
+
+  // statistics
+  longint unsigned flits_checked = 0;
+  longint unsigned crc_errors = 0;
+  longint unsigned format_errors = 0;
+  longint unsigned kind_count[4];
+  longint unsigned naks = 0;
+  longint unsigned tag_count[16];
+  longint unsigned injected = 0;
+  longint unsigned tx_unknown = 0;
+  longint unsigned x64_cycles = 0;
+  longint unsigned down_crossings = 0;
+  int pattern_lanes = 0;
+  int error_prints = 0;
+  int errors = 0;
+
+  function new(string name, virtual rd2d_phy_if vif, rd2d_phy_cfg cfg);
+    this.name = name;
+    this.vif  = vif;
+    this.cfg  = cfg;
+    foreach (prbs_state[l]) begin
+      prbs_state[l]  = '0;
+      flit_lane[l]   = 1'b0;
+      pattern_run[l] = 0;
+    end
+    foreach (kind_count[k]) kind_count[k] = 0;
+    foreach (tag_count[k]) tag_count[k] = 0;
+    ready_wait = $urandom_range(500, 100);
+  endfunction
+
+  function int true_centre(int lane);
+    return mod(int'(cfg.centre[lane]) + drift, DCODES);
+  endfunction
+
+  function void report_error(string text);
+    errors++;
+    if (error_prints < 10) $error("%s: %s", name, text);
+    else if (error_prints == 10) $display("%s: further flit errors not printed", name);
+    error_prints++;
+  endfunction
+
+  task run();
+    ber_threshold  = rate_threshold(cfg.ber * WORD_W);
+    flit_threshold = rate_threshold(cfg.flit_error_rate);
+    tag_threshold  = rate_threshold(cfg.tag_error_rate);
+    vif.rx_data <= '0;
+    vif.rx_track <= '0;
+    vif.rx_edge <= '0;
+    vif.cal_done <= 1'b0;
+    vif.ready <= 1'b0;
+    forever begin
+      @(posedge vif.rx_clk);
+      step();
+    end
+  endtask
+
+  function void step();
+    lane_word_t tx[LANES];
+    int slot = int'(cycle % 5);
+
+    for (int l = 0; l < LANES; l++) begin
+      if ($isunknown(vif.tx_data[l])) begin
+        tx[l] = '0;
+        tx_unknown++;
+      end else tx[l] = vif.tx_data[l];
+    end
+
+    monitor(tx);
+    inject(tx);
+    for (int l = 0; l < LANES; l++) hist[l][cycle%HIST_WORDS] = tx[l];
+
+    for (int l = 0; l < LANES; l++) code_ring[slot][l] = vif.dcode[l];
+    ccode_ring[slot] = vif.ccode;
+
+    receive();
+    track();
+    control();
+
+    if (cfg.drift_period > 0) drift_count++;
+    if (cfg.drift_period > 0 && drift_count >= cfg.drift_period) begin
+      drift_count = 0;
+      drift += cfg.drift_sign;
+    end
+    cycle++;
+  endfunction
+
+  // received words
+  function void receive();
+    logic [LANES-1:0][WORD_W-1:0] rx;
+    int applied = int'((cycle + 2) % 5);
+    int previous = int'((cycle + 1) % 5);
+    bit codes_valid = cycle >= 4;
+
+    for (int l = 0; l < LANES; l++) begin
+      int source = l;
+      int unwrapped = int'(cfg.centre[l]) + drift;
+      int c = mod(unwrapped, DCODES);
+      int d = codes_valid ? int'(code_ring[applied][l]) : 0;
+      int w = int'(cfg.width[l]);
+      int low = c - w / 2;
+      int pos = mod(d - low, DCODES);
+      int r = d - c < -32 ? -1 : (d - c > 32 ? 1 : 0);
+      int delay;
+      int words;
+      int bits;
+      lane_word_t word;
+      bit in_eye;
+
+      if (l == cfg.cross_a) source = cfg.cross_b;
+      else if (l == cfg.cross_b) source = cfg.cross_a;
+
+      delay = PHY_LAT_WORDS * WORD_W + int'(cfg.skew[l]) + floor_div(unwrapped, DCODES) - r;
+      words = delay / WORD_W;
+      bits  = delay % WORD_W;
+      if (cycle < longint'(words + 1) || delay < 0) word = $urandom;
+      else begin
+        logic [2*WORD_W-1:0] pair = {hist[source][(cycle-words)%HIST_WORDS], hist[source][(cycle-words-1)%HIST_WORDS]};
+        word = pair[WORD_W-bits+:WORD_W];
+      end
+
+      // window with jitter on its edge codes
+      if (pos >= 1 && pos <= w - 2) in_eye = 1'b1;
+      else if (pos >= w + 1 && pos <= DCODES - 2) in_eye = 1'b0;
+      else if (cfg.jitter) in_eye = mod(pos + int'($urandom_range(2, 0)) - 1, DCODES) < w;
+      else in_eye = pos < w;
+
+      // a code moved down across 0 leaves one bit out, which costs that word
+      if (crc_check_en && codes_valid && d == DCODES - 1 && code_ring[previous][l] == 0) down_crossings++;
+
+      if (cfg.dead[l] || !ready) word = $urandom;
+      else begin
+        if (!in_eye) word ^= $urandom;
+        if (codes_valid && circ_dist(d, int'(code_ring[previous][l]), DCODES) > 1) word ^= $urandom;
+        if (ber_threshold != 0 && $urandom < ber_threshold) word[$urandom%WORD_W] ^= 1'b1;
+      end
+      rx[l] = word;
+    end
+    vif.rx_data <= rx;
+  endfunction
+
+  // track lane sampled at the clock code
+  function void track();
+    int applied = int'((cycle + 2) % 5);
+    int cc = cycle >= 4 ? int'(ccode_ring[applied]) : 0;
+    int jitter = cfg.jitter ? int'($urandom_range(2, 0)) - 1 : 0;
+    int phase = mod(cc - int'(cfg.track_phase) - drift + jitter, CCODES);
+    int edge_phase = mod(phase + DCODES / 2, CCODES);
+    vif.rx_track <= track_samples(phase);
+    vif.rx_edge  <= track_samples(edge_phase);
+  endfunction
+
+  function lane_word_t track_samples(int phase);
+    if (!ready) return $urandom;
+    if (phase % DCODES == 0) return $urandom;
+    return phase >= DCODES ? 32'hAAAA_AAAA : 32'h5555_5555;
+  endfunction
+
+  function void control();
+    int selected = $isunknown(vif.rate) ? int'(RATE_17G07) : int'(vif.rate);
+    bit req = vif.cal_req === 1'b1;
+
+    if (rate >= 0 && selected != rate) begin
+      ready = 1'b0;
+      ready_wait = $urandom_range(500, 100);
+    end
+    rate = selected;
+    if (ready_wait > 0) begin
+      ready_wait--;
+      if (ready_wait == 0) ready = 1'b1;
+    end
+
+    if (req && !cal_req_prev) begin
+      if (cal_done) report_error("calibrate request raised while done is still high");
+      cal_wait = $urandom_range(1500, 200);
+    end
+    if (!req) begin
+      cal_done = 1'b0;
+      cal_wait = 0;
+    end else if (cal_wait > 0) begin
+      cal_wait--;
+      if (cal_wait == 0) cal_done = 1'b1;
+    end
+    if (cal_req_prev && !req && !cal_done && cal_wait != 0) report_error("calibrate request dropped before done");
+    cal_req_prev = req;
+
+    vif.ready <= ready;
+    vif.cal_done <= cal_done;
+  endfunction
+
+  // lane modes, flit assembly and the crc check
+  function void monitor(const ref lane_word_t tx[LANES]);
+    int count = 0;
+    int lanes_now[LANES];
+    bit pattern_now[LANES];
+    bit clean_next = 1'b1;
+
+    for (int l = 0; l < LANES; l++) begin
+      logic [PRBS_W+WORD_W-1:0] window = {tx[l], prbs_state[l]};
+      bit follows = window[PRBS_W+:WORD_W] == (window[PRBS_W-PRBS_TAP+:WORD_W] ^ window[0+:WORD_W]);
+      pattern_now[l] = (tx[l] != '0 && follows) || tx[l] == LANE_HEAD[l];
+      prbs_state[l]  = window[WORD_W+:PRBS_W];
+      if (!pattern_now[l]) begin
+        pattern_run[l] = 0;
+        flit_lane[l]   = 1'b1;
+      end else begin
+        pattern_run[l]++;
+        if (pattern_run[l] >= 4) flit_lane[l] = 1'b0;
+      end
+      if (flit_lane[l]) begin
+        lanes_now[count] = l;
+        count++;
+      end
+    end
+
+    pattern_lanes = LANES - count;
+
+    // the word after a flit must not be the first of a pattern
+    if (last_flit_valid) begin
+      for (int i = 0; i < last_lane_count; i++) if (pattern_now[flit_lanes[i]]) clean_next = 1'b0;
+      if (!clean_next) last_credit_ch = -1;
+      else if (check_flit(last_flit, last_half && !x32_locked) && last_half && !x32_locked) begin
+        x32_locked = 1'b1;
+        x32_second = 1'b0;
+      end
+    end
+
+    last_flit_valid = 1'b0;
+    x64_now = count == LOG_LANES;
+    if (x64_now) begin
+      x64_cycles++;
+      x32_locked = 1'b0;
+      half_valid = 1'b0;
+      for (int i = 0; i < LOG_LANES; i++) begin
+        flit_lanes[i] = lanes_now[i];
+        last_flit[WORD_W*i+:WORD_W] = tx[lanes_now[i]];
+      end
+      last_lane_count = LOG_LANES;
+      last_half = 1'b0;
+      last_flit_valid = 1'b1;
+    end else if (count == HALF_LANES) begin
+      // x32 halves pair up once one pair has passed its crc
+      bit [HALF_FLIT_W-1:0] half;
+      for (int i = 0; i < HALF_LANES; i++) begin
+        flit_lanes[i] = lanes_now[i];
+        half[WORD_W*i+:WORD_W] = tx[lanes_now[i]];
+      end
+      if (half_valid && (!x32_locked || x32_second)) begin
+        last_flit = {half, first_half};
+        last_lane_count = HALF_LANES;
+        last_half = 1'b1;
+        last_flit_valid = 1'b1;
+      end
+      first_half = half;
+      half_valid = 1'b1;
+      x32_second = !x32_second;
+    end else begin
+      half_valid = 1'b0;
+      x32_locked = 1'b0;
+      last_credit_ch = -1;
+    end
+  endfunction
+
+  // every flit in x64 flit mode is checked while the sender reports ACTIVE.
+  // sequence and credit rotation are followed on every good flit, so that
+  // flits sent before the status poll sees ACTIVE keep the history intact.
+  function bit check_flit(bit [FLIT_W-1:0] flit, bit probe);
+    flit_hdr_t hdr = flit[HDR_W-1:0];
+    int unsigned expected = rd2d_flit_crc(flit[CRC_COVER_W-1:0]);
+    int unsigned seen = flit[FLIT_W-1-:CRC_W];
+    bit any_tag = 1'b0;
+
+    if (expected != seen) begin
+      last_credit_ch = -1;
+      if (!crc_check_en || probe) return 1'b0;
+      flits_checked++;
+      crc_errors++;
+      report_error($sformatf(
+                   "flit CRC expected %08h (zlib crc32 of bytes 0..251), seen %08h, kind %0d seq %0d",
+                   expected,
+                   seen,
+                   hdr.kind,
+                   hdr.seq
+                   ));
+      return 1'b0;
+    end
+
+    if (crc_check_en && last_credit_ch >= 0 && int'(hdr.credit_ch) != (last_credit_ch + 1) % NUM_CH)
+      format_error($sformatf(
+                   "credit report channel expected %0d, seen %0d", (last_credit_ch + 1) % NUM_CH, hdr.credit_ch), hdr);
+    last_credit_ch = int'(hdr.credit_ch);
+    if (hdr.kind == KIND_DATA) begin
+      if (crc_check_en && last_data_seq >= 0 && int'(hdr.seq) != (last_data_seq + 1) % 256)
+        format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_data_seq + 1) % 256, hdr.seq), hdr);
+      last_data_seq = int'(hdr.seq);
+    end
+    if (!crc_check_en) return 1'b1;
+
+    flits_checked++;
+    kind_count[hdr.kind]++;
+    if (hdr.nak) naks++;
+    for (int s = 0; s < SLOTS; s++) begin
+      tag_count[hdr.tags[s]]++;
+      if (hdr.tags[s] != TAG_EMPTY) any_tag = 1'b1;
+    end
+    if (hdr.rsvd != '0) format_error("reserved header bits set", hdr);
+    if ((hdr.kind == KIND_IDLE || hdr.kind == KIND_MARKER) && (any_tag || hdr.seq != '0 || flit[HDR_W+:BODY_W] != '0))
+      format_error("IDLE or MARKER flit with a tag, a slot or a sequence number", hdr);
+    if (hdr.kind == KIND_DATA && !any_tag) format_error("DATA flit with every slot EMPTY", hdr);
+    return 1'b1;
+  endfunction
+
+  function void format_error(string what, flit_hdr_t hdr);
+    format_errors++;
+    report_error($sformatf("%s (kind %0d seq %0d credit_ch %0d) at %0t", what, hdr.kind, hdr.seq, hdr.credit_ch, $time
+                 ));
+  endfunction
+
+  // faults injected on flit lanes before the channel, after the monitor
+  function void inject(ref lane_word_t tx[LANES]);
+    bit [FLIT_W-1:0] flit;
+    flit_hdr_t hdr;
+    bit has_hdr_tag = 1'b0;
+
+    if (!x64_now || !crc_check_en) return;
+    if (flit_threshold != 0 && $urandom < flit_threshold) begin
+      int lane = flit_lanes[$urandom%LOG_LANES];
+      tx[lane][$urandom%WORD_W] ^= 1'b1;
+      injected++;
+    end
+    if (tag_threshold == 0) return;
+    flit = last_flit;
+    hdr  = flit[HDR_W-1:0];
+    if (hdr.kind != KIND_DATA && hdr.kind != KIND_REPLAY) return;
+    for (int s = 0; s < SLOTS; s++) if (hdr.tags[s] == TAG_R_HDR || hdr.tags[s] == TAG_S_HDR) has_hdr_tag = 1'b1;
+    if (cfg.tag_error_hdr_only && !has_hdr_tag) return;
+    if ($urandom < tag_threshold) begin
+      int flips = $urandom_range(3, 1);
+      for (int i = 0; i < flips; i++) begin
+        int bit_index = 30 + int'($urandom % (SLOTS * TAG_W));
+        tx[flit_lanes[bit_index/WORD_W]][bit_index%WORD_W] ^= 1'b1;
+      end
+      injected++;
+    end
+  endfunction
+endclass

@@ -1,0 +1,97 @@
+module rd2d_sb_channel
+  import rd2d_pkg::*;
+#(
+    parameter string NAME = "sb"
+) (
+    input  logic sb_clk,
+    input  logic in_clk,
+    input  logic in_data,
+    output logic out_clk,
+    output logic out_data
+);
+
+  // per-frame faults, drawn when the previous frame ends
+  int unsigned drop_per_mille = 0;
+  int unsigned flip_per_mille = 0;
+  int unsigned drop_at_frame = '1;
+  bit drop_next = 1'b0;
+
+  int unsigned frames = 0;
+  int unsigned dropped = 0;
+  int unsigned flipped = 0;
+  int unsigned bad_frames = 0;
+  int unsigned short_gaps = 0;
+
+  bit drop_frame = 1'b0;
+  int flip_bit = -1;
+  int unsigned rises;
+  int unsigned falls;
+  int unsigned idle = 1000;
+  logic [SB_FRAME_W-1:0] shift;
+
+  // the receiver drops a partial frame after four quiet bit times
+  localparam int unsigned END_IDLE = 5 * SB_OVERSAMPLE;
+  localparam int unsigned MIN_GAP = 8 * SB_OVERSAMPLE;
+
+  assign out_clk  = in_clk & !drop_frame;
+  assign out_data = drop_frame ? 1'b0 : in_data ^ (flip_bit >= 0 && falls == flip_bit);
+
+  function automatic logic [SB_CRC_W-1:0] frame_crc(logic [SB_FRAME_W-1:0] frame);
+    logic [SB_CRC_W-1:0] crc = '0;
+    for (int i = 0; i < SB_FRAME_W - SB_CRC_W; i++) begin
+      logic feedback = crc[SB_CRC_W-1] ^ frame[i];
+      crc = {crc[SB_CRC_W-2:0], 1'b0} ^ (feedback ? SB_CRC_POLY : '0);
+    end
+    return crc;
+  endfunction
+
+  function automatic void draw_faults();
+    drop_frame = drop_next || frames + 1 == drop_at_frame || ($urandom % 1000) < drop_per_mille;
+    drop_next  = 1'b0;
+    flip_bit   = -1;
+    if (!drop_frame && ($urandom % 1000) < flip_per_mille) flip_bit = int'($urandom % SB_FRAME_W);
+  endfunction
+
+  int unsigned rise_total = 0;
+  int unsigned fall_total = 0;
+  int unsigned rise_base = 0;
+  int unsigned fall_base = 0;
+  int unsigned last_rise = 0;
+
+  assign rises = rise_total - rise_base;
+  assign falls = fall_total - fall_base;
+
+  always @(posedge in_clk) begin
+    if (rises == 0 && idle < MIN_GAP && frames > 0) begin
+      short_gaps++;
+      tb_top.test_errors++;
+      $error("%s: frame gap expected at least 8 idle bit times, seen %0d sideband clocks", NAME, idle);
+    end
+    if (rises < SB_FRAME_W) shift[rises] <= in_data;
+    rise_total <= rise_total + 1;
+  end
+
+  always @(negedge in_clk) fall_total <= fall_total + 1;
+
+  // frame end
+  always @(posedge sb_clk) begin
+    if (rise_total != last_rise) idle <= 0;
+    else if (idle < 1000) idle <= idle + 1;
+    last_rise <= rise_total;
+    if (idle == END_IDLE && rises != 0) begin
+      if (rises != SB_FRAME_W || shift[SB_FRAME_W-1-:SB_CRC_W] != frame_crc(shift)) begin
+        bad_frames++;
+        tb_top.test_errors++;
+        $error("%s: frame %0d expected 64 bits with a good CRC-8, seen %0d bits, CRC %02h against %02h", NAME, frames,
+               rises, shift[SB_FRAME_W-1-:SB_CRC_W], frame_crc(shift));
+      end
+      if (drop_frame) dropped++;
+      if (flip_bit >= 0) flipped++;
+      frames <= frames + 1;
+      rise_base <= rise_total;
+      fall_base <= fall_total;
+      draw_faults();
+    end
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+-f rtl/rd2d.f
++incdir+dv/tb
+dv/tb/rd2d_tb_if.sv
+dv/tb/rd2d_hs_check.sv
+dv/tb/rd2d_sb_channel.sv
+dv/tb/rd2d_tb_pkg.sv
+dv/top/tb_top.sv
