@@ -335,10 +335,14 @@ module rd2d_flit_tx_pack
   logic anything;
   logic advance;
   logic load;
+  logic load_run;
 
+  // State that the reset clears anyway is loaded on load_run, without the reset
+  // term, which keeps the reset port off the credit and slot count paths.
   assign anything = carry_len_r != '0 || aw_ok[0] || ar_ok[0] || pick1_found || b_ok;
   assign advance  = i_flit_en && (!pack_valid_r || i_pack_ready);
-  assign load     = advance && i_rst_n && i_active && !i_clear && anything;
+  assign load_run = advance && i_active && !i_clear && anything;
+  assign load     = load_run && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -378,13 +382,15 @@ module rd2d_flit_tx_pack
   assign o_b_take = load && (b_early || b_late);
 
   always_comb begin
-    o_consume        = '0;
-    o_consume[CH_AW] = B_CNT_W'(o_aw_pop);
-    o_consume[CH_AR] = B_CNT_W'(o_ar_pop);
-    o_consume[CH_W]  = B_CNT_W'(o_w_pop);
-    o_consume[CH_R]  = B_CNT_W'(o_r_pop);
-    o_consume[CH_S]  = B_CNT_W'(o_s_pop);
-    o_consume[CH_B]  = o_b_take ? i_b_count : '0;
+    o_consume = '0;
+    if (load_run) begin
+      o_consume[CH_AW] = B_CNT_W'(aw_count);
+      o_consume[CH_AR] = B_CNT_W'(ar_count);
+      o_consume[CH_W]  = B_CNT_W'(w_count);
+      o_consume[CH_R]  = B_CNT_W'(r_count);
+      o_consume[CH_S]  = B_CNT_W'(s_count);
+      o_consume[CH_B]  = b_early || b_late ? i_b_count : '0;
+    end
   end
 
   // straddle and contexts
@@ -429,60 +435,109 @@ module rd2d_flit_tx_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (load_run) begin
       carry_data_r <= pick2_take ? pick2_data : pick1_data;
     end
   end
 
-  // deficit round robin, settled from the tags of the flit packed a cycle earlier
-  logic        [    POS_W-1:0] axi_slots;
-  logic        [    POS_W-1:0] stream_slots;
-  logic signed [DEFICIT_W-1:0] quantum_axi;
-  logic signed [DEFICIT_W-1:0] quantum_stream;
+  // slots per class of the flit being packed, each as one sum
+  logic [POS_W-1:0] pick1_len;
+  logic [POS_W-1:0] pick2_len;
+  logic [POS_W-1:0] carry_axi;
+  logic [POS_W-1:0] carry_stream;
+  logic [POS_W-1:0] axi_count;
+  logic [POS_W-1:0] stream_count;
+
+  assign pick1_len = pick2_pos < POS_W'(SLOTS) ? POS_W'(BEAT_SLOTS) + POS_W'(pick1_hdr)
+      : POS_W'(SLOTS) - pick1_pos;
+  assign pick2_len = POS_W'(SLOTS) - pick2_pos;
+  assign carry_axi = carry_ch_r == BEAT_S ? '0 : carry_len_r;
+  assign carry_stream = carry_ch_r == BEAT_S ? carry_len_r : '0;
+
+  assign axi_count = carry_axi + POS_W'(b_early) + POS_W'(aw_count) + POS_W'(ar_count)
+      + (pick1_take && pick1_ch != BEAT_S ? pick1_len : '0)
+      + (pick2_take && pick2_ch != BEAT_S ? pick2_len : '0) + POS_W'(b_late);
+  assign stream_count = carry_stream + (pick1_take && pick1_ch == BEAT_S ? pick1_len : '0)
+      + (pick2_take && pick2_ch == BEAT_S ? pick2_len : '0);
+
+  // deficit round robin, settled a cycle after packing
+  logic        [    POS_W-1:0] axi_slots_r;
+  logic        [    POS_W-1:0] stream_slots_r;
+  logic signed [DEFICIT_W-1:0] quantum_axi_r;
+  logic signed [DEFICIT_W-1:0] quantum_stream_r;
+  logic signed [DEFICIT_W-1:0] floor_axi_r;
+  logic signed [DEFICIT_W-1:0] floor_stream_r;
+  logic                        floor_axi_ready_r;
+  logic                        floor_stream_ready_r;
+  logic signed [DEFICIT_W-1:0] axi_spent;
+  logic signed [DEFICIT_W-1:0] stream_spent;
+  logic signed [DEFICIT_W-1:0] axi_refill;
+  logic signed [DEFICIT_W-1:0] stream_refill;
+  logic                        axi_debt_capped;
+  logic                        stream_debt_capped;
   logic signed [DEFICIT_W-1:0] axi_left;
   logic signed [DEFICIT_W-1:0] stream_left;
+  logic signed [DEFICIT_W-1:0] axi_topped;
+  logic signed [DEFICIT_W-1:0] stream_topped;
+  logic                        axi_ready;
+  logic                        stream_ready;
   logic                        packed_stream_turn_r;
   logic                        turn_idle;
   logic                        turn_spent;
   logic                        other_ready;
 
-  always_comb begin
-    axi_slots    = '0;
-    stream_slots = '0;
-    for (int j = 0; j < SLOTS; j++) begin
-      if (pack_tags_r[j] inside {TAG_S_HDR, TAG_S_DATA, TAG_S_DATA_LAST}) begin
-        stream_slots = stream_slots + POS_W'(1);
-      end else if (pack_tags_r[j] != TAG_EMPTY) begin
-        axi_slots = axi_slots + POS_W'(1);
-      end
+  always_ff @(posedge i_clk) begin
+    if (load_run) begin
+      axi_slots_r    <= axi_count;
+      stream_slots_r <= stream_count;
     end
   end
 
   // a weight counts beats of eight slots, and a zero weight still gets one beat per round
+  logic signed [DEFICIT_W-1:0] quantum_axi;
+  logic signed [DEFICIT_W-1:0] quantum_stream;
+
   assign quantum_axi    = DEFICIT_W'(i_weight_axi == '0 ? 8'd1 : i_weight_axi) <<< 3;
   assign quantum_stream = DEFICIT_W'(i_weight_stream == '0 ? 8'd1 : i_weight_stream) <<< 3;
 
-  // every slot is charged to its class, and debt is capped so a long light phase is not paid back later
-  function automatic logic signed [DEFICIT_W-1:0] charge(input logic signed [DEFICIT_W-1:0] deficit,
-                                                         input logic [POS_W-1:0] used);
-    logic signed [DEFICIT_W-1:0] left;
-    left = deficit - DEFICIT_W'(used);
-    return left < DEBT_LIMIT ? DEBT_LIMIT : left;
-  endfunction
+  always_ff @(posedge i_clk) begin
+    quantum_axi_r        <= quantum_axi;
+    quantum_stream_r     <= quantum_stream;
+    floor_axi_r          <= quantum_axi + DEBT_LIMIT;
+    floor_stream_r       <= quantum_stream + DEBT_LIMIT;
+    floor_axi_ready_r    <= quantum_axi + DEBT_LIMIT > 0;
+    floor_stream_ready_r <= quantum_stream + DEBT_LIMIT > 0;
+  end
 
-  assign axi_left    = charge(deficit_axi_r, axi_slots);
-  assign stream_left = charge(deficit_stream_r, stream_slots);
+  // Every slot is charged to its class and debt is capped, so a long light phase is
+  // not paid back later. The refilled value is summed beside the charge rather than
+  // after the cap to keep the turn test to one adder.
+  always_comb begin
+    axi_spent          = deficit_axi_r - DEFICIT_W'(axi_slots_r);
+    stream_spent       = deficit_stream_r - DEFICIT_W'(stream_slots_r);
+    axi_refill         = deficit_axi_r + quantum_axi_r - DEFICIT_W'(axi_slots_r);
+    stream_refill      = deficit_stream_r + quantum_stream_r - DEFICIT_W'(stream_slots_r);
+    axi_debt_capped    = axi_spent < DEBT_LIMIT;
+    stream_debt_capped = stream_spent < DEBT_LIMIT;
+
+    axi_left           = axi_debt_capped ? DEBT_LIMIT : axi_spent;
+    stream_left        = stream_debt_capped ? DEBT_LIMIT : stream_spent;
+    axi_topped         = axi_debt_capped ? floor_axi_r : axi_refill;
+    stream_topped      = stream_debt_capped ? floor_stream_r : stream_refill;
+    axi_ready          = axi_debt_capped ? floor_axi_ready_r : axi_refill > 0;
+    stream_ready       = stream_debt_capped ? floor_stream_ready_r : stream_refill > 0;
+  end
 
   // the turn is judged only on a flit that was packed under it
   always_comb begin
     if (turn_stream_r) begin
-      turn_idle   = stream_slots == '0;
-      turn_spent  = stream_left <= 0;
-      other_ready = axi_left + quantum_axi > 0;
+      turn_idle   = stream_slots_r == '0;
+      turn_spent  = stream_spent <= 0;
+      other_ready = axi_ready;
     end else begin
-      turn_idle   = axi_slots == '0;
-      turn_spent  = axi_left <= 0;
-      other_ready = stream_left + quantum_stream > 0;
+      turn_idle   = axi_slots_r == '0;
+      turn_spent  = axi_spent <= 0;
+      other_ready = stream_ready;
     end
   end
 
@@ -514,15 +569,15 @@ module rd2d_flit_tx_pack
             turn_stream_r <= !turn_stream_r;
             if (turn_stream_r) begin
               deficit_stream_r <= turn_idle ? '0 : stream_left;
-              deficit_axi_r    <= axi_left + quantum_axi;
+              deficit_axi_r    <= axi_topped;
             end else begin
               deficit_axi_r    <= turn_idle ? '0 : axi_left;
-              deficit_stream_r <= stream_left + quantum_stream;
+              deficit_stream_r <= stream_topped;
             end
           end else begin
             // the other class is still in debt, so it only collects its quantum this round
-            deficit_axi_r    <= axi_left + quantum_axi;
-            deficit_stream_r <= stream_left + quantum_stream;
+            deficit_axi_r    <= axi_topped;
+            deficit_stream_r <= stream_topped;
           end
         end
       end
@@ -546,6 +601,26 @@ module rd2d_flit_tx_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_len_r <= POS_W'(BEAT_SLOTS));
   a_one_straddle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick2_take |-> pick2_end > POS_W'(SLOTS));
+  function automatic logic [POS_W-1:0] class_slots(input logic [SLOTS-1:0][TAG_W-1:0] flit_tags,
+                                                   input logic stream);
+    logic [POS_W-1:0] count;
+    logic is_stream;
+    count = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      is_stream = flit_tags[j] inside {TAG_S_HDR, TAG_S_DATA, TAG_S_DATA_LAST};
+      if (flit_tags[j] != TAG_EMPTY && is_stream == stream) begin
+        count = count + POS_W'(1);
+      end
+    end
+    return count;
+  endfunction
+
+  a_slot_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) packed_r |-> axi_slots_r == class_slots(
+      pack_tags_r, 1'b0
+  ) && stream_slots_r == class_slots(
+      pack_tags_r, 1'b1
+  ));
   a_deficit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deficit_axi_r >= DEBT_LIMIT && deficit_stream_r >= DEBT_LIMIT);

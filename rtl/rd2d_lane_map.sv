@@ -35,16 +35,40 @@ module rd2d_lane_map
 
   typedef logic [LANES-1:0][SHIFT_W-1:0] lane_counts_t;
 
-  // failed lanes below each lane, saturating past the spares, as a log-depth prefix sum
-  function automatic lane_counts_t failed_below(input logic [LANES-1:0] failed);
+  // The prefix count of failed lanes is split across the first decode register.
+  // Spans below WINDOW_SPAN are summed from the input map and the rest from the
+  // registered window counts, so a map change still takes three cycles.
+  localparam int unsigned WINDOW_SPAN = 16;
+
+  function automatic logic [SHIFT_W-1:0] add_saturated(input logic [SHIFT_W-1:0] left,
+                                                       input logic [SHIFT_W-1:0] right);
+    int unsigned sum;
+    sum = int'(left) + int'(right);
+    return SHIFT_W'(sum > SPARE_LANES + 1 ? SPARE_LANES + 1 : sum);
+  endfunction
+
+  // failed lanes among the WINDOW_SPAN lanes ending at each lane
+  function automatic lane_counts_t failed_window(input logic [LANES-1:0] failed);
     lane_counts_t count;
-    lane_counts_t below;
     for (int p = 0; p < LANES; p++) begin
       count[p] = SHIFT_W'(failed[p]);
     end
-    for (int span = 1; span < LANES; span *= 2) begin
+    for (int span = 1; span < WINDOW_SPAN; span *= 2) begin
       for (int p = LANES - 1; p >= span; p--) begin
-        count[p] = SHIFT_W'(int'(count[p]) + int'(count[p-span]) > SPARE_LANES + 1 ? SPARE_LANES + 1 : int'(count[p]) + int'(count[p-span]));
+        count[p] = add_saturated(count[p], count[p-span]);
+      end
+    end
+    return count;
+  endfunction
+
+  // failed lanes below each lane, saturating past the spares
+  function automatic lane_counts_t failed_below(input lane_counts_t window);
+    lane_counts_t count;
+    lane_counts_t below;
+    count = window;
+    for (int span = WINDOW_SPAN; span < LANES; span *= 2) begin
+      for (int p = LANES - 1; p >= span; p--) begin
+        count[p] = add_saturated(count[p], count[p-span]);
       end
     end
     below[0] = '0;
@@ -54,11 +78,13 @@ module rd2d_lane_map
     return below;
   endfunction
 
-  // repair decode in two register stages, because the maps only change during training
+  // repair decode in two register stages
   lane_map_t                                 tx_map_r;
   lane_map_t                                 rx_map_r;
-  lane_counts_t                              tx_below_r;
-  lane_counts_t                              rx_below_r;
+  lane_counts_t                              tx_window_r;
+  lane_counts_t                              rx_window_r;
+  lane_counts_t                              tx_below;
+  lane_counts_t                              rx_below;
   width_e                                    tx_width_r;
   logic         [    LANES-1:0]              tx_use_r;
   logic         [    LANES-1:0][SHIFT_W-1:0] tx_shift_r;
@@ -67,17 +93,20 @@ module rd2d_lane_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tx_map_r   <= '{width: WIDTH_NONE, failed: '0};
-      rx_map_r   <= '{width: WIDTH_NONE, failed: '0};
-      tx_below_r <= '0;
-      rx_below_r <= '0;
+      tx_map_r <= '{width: WIDTH_NONE, failed: '0};
+      rx_map_r <= '{width: WIDTH_NONE, failed: '0};
+      tx_window_r <= '0;
+      rx_window_r <= '0;
     end else begin
-      tx_map_r   <= i_tx_map;
-      rx_map_r   <= i_rx_map;
-      tx_below_r <= failed_below(i_tx_map.failed);
-      rx_below_r <= failed_below(i_rx_map.failed);
+      tx_map_r <= i_tx_map;
+      rx_map_r <= i_rx_map;
+      tx_window_r <= failed_window(i_tx_map.failed);
+      rx_window_r <= failed_window(i_rx_map.failed);
     end
   end
+
+  assign tx_below = failed_below(tx_window_r);
+  assign rx_below = failed_below(rx_window_r);
 
   // logical lane i travels on the i-th good physical lane
   always_ff @(posedge i_clk) begin
@@ -92,11 +121,11 @@ module rd2d_lane_map
       rx_width_r <= rx_map_r.width;
 
       for (int p = 0; p < LANES; p++) begin
-        tx_shift_r[p] <= tx_below_r[p];
+        tx_shift_r[p] <= tx_below[p];
         unique case (tx_map_r.width)
           WIDTH_X64:
-          tx_use_r[p] <= !tx_map_r.failed[p] && tx_below_r[p] <= SHIFT_W'(SPARE_LANES)
-              && p - int'(tx_below_r[p]) < LOG_LANES;
+          tx_use_r[p] <= !tx_map_r.failed[p] && tx_below[p] <= SHIFT_W'(SPARE_LANES)
+              && p - int'(tx_below[p]) < LOG_LANES;
           WIDTH_X32_LO: tx_use_r[p] <= p < HALF_LANES;
           WIDTH_X32_HI: tx_use_r[p] <= p >= HALF_LANES && p < LOG_LANES;
           default: tx_use_r[p] <= 1'b0;
@@ -106,7 +135,7 @@ module rd2d_lane_map
       for (int i = 0; i < LOG_LANES; i++) begin
         rx_shift_r[i] <= '0;
         for (int k = 0; k <= SPARE_LANES; k++) begin
-          if (!rx_map_r.failed[i+k] && rx_below_r[i+k] == SHIFT_W'(k)) begin
+          if (!rx_map_r.failed[i+k] && rx_below[i+k] == SHIFT_W'(k)) begin
             rx_shift_r[i] <= SHIFT_W'(k);
           end
         end

@@ -50,7 +50,14 @@ module rd2d_proto_rxb
   );
 
   assign link_open = link_up && i_link_rst_n;
-  assign fab_open = fab_up && i_fab_rst_n;
+  assign fab_open  = fab_up && i_fab_rst_n;
+
+  // The entry writes are gated by link_up alone, which keeps the reset port off the
+  // write decode. A write in the first reset cycle lands on a free entry that is
+  // never committed, because the commit target is frozen by link_open.
+  logic write_open;
+
+  assign write_open = link_up;
 
   // commit target, frozen while the link half is held
   assign commit_target = link_open ? i_commit : commit_last_r;
@@ -102,7 +109,7 @@ module rd2d_proto_rxb
 
     always_ff @(posedge i_link_clk) begin
       for (int k = 0; k < WRITE_PORTS; k++) begin
-        if (i_we[k] && link_open) begin
+        if (i_we[k] && write_open) begin
           mem[ENTRY_W'(i_addr[k])] <= i_data[k];
         end
       end
@@ -141,7 +148,7 @@ module rd2d_proto_rxb
         bank_wdata[b] = i_data[0];
       end
       for (int k = 0; k < WRITE_PORTS; k++) begin
-        if (i_we[k] && link_open) begin
+        if (i_we[k] && write_open) begin
           bank_we[i_addr[k][0]] = 1'b1;
           bank_waddr[i_addr[k][0]] = ROW_W'(i_addr[k] >> 1);
           bank_wdata[i_addr[k][0]] = i_data[k];

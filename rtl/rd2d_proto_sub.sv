@@ -65,6 +65,8 @@ module rd2d_proto_sub
   // per-id answers not yet retired and beats of the open read
   logic [IDS-1:0][TAB_PTR_W-1:0] b_pend_r;
   logic [IDS-1:0][TAB_PTR_W-1:0] r_pend_r;
+  logic [IDS-1:0] b_owed_r;
+  logic [IDS-1:0] r_owed_r;
   logic [IDS-1:0][LEN_W-1:0] r_beats_r;
 
   logic wr_drain_r;
@@ -156,6 +158,9 @@ module rd2d_proto_sub
 
   // write completion
   logic [ID_W-1:0] wr_head_id;
+  logic [ID_W-1:0] wr_head_id_r;
+  tab_ptr_t wr_head_next;
+  logic wr_head_step;
   logic wr_head_answered;
   logic wr_retire_quiet;
   logic wr_err_valid_r;
@@ -164,8 +169,10 @@ module rd2d_proto_sub
   logic wr_err_done;
   logic b_link_done;
 
-  assign wr_head_id = wr_id_r[TAB_W'(wr_head_r)];
-  assign wr_head_answered = b_pend_r[wr_head_id] != '0;
+  assign wr_head_id = wr_head_id_r;
+  assign wr_head_next = wr_head_r + 1'b1;
+  assign wr_head_step = wr_retire_quiet || wr_err_done;
+  assign wr_head_answered = b_owed_r[wr_head_id];
   assign wr_retire_quiet = wr_busy && wr_head_answered && !wr_err_valid_r;
   assign wr_err_start = wr_drain_r && wr_busy && !wr_head_answered && !wr_err_valid_r &&
       !b_hold_valid && (wr_head_r != wr_data_r);
@@ -179,6 +186,9 @@ module rd2d_proto_sub
 
   // read completion
   logic [ID_W-1:0] rd_head_id;
+  logic [ID_W-1:0] rd_head_id_r;
+  tab_ptr_t rd_head_next;
+  logic rd_head_step;
   logic [LEN_W-1:0] rd_head_len;
   logic rd_head_answered;
   logic rd_retire_quiet;
@@ -190,9 +200,11 @@ module rd2d_proto_sub
   logic rd_err_done;
   logic r_link_done;
 
-  assign rd_head_id = rd_id_r[TAB_W'(rd_head_r)];
+  assign rd_head_id = rd_head_id_r;
+  assign rd_head_next = rd_head_r + 1'b1;
+  assign rd_head_step = rd_retire_quiet || rd_err_done;
   assign rd_head_len = rd_len_r[TAB_W'(rd_head_r)];
-  assign rd_head_answered = r_pend_r[rd_head_id] != '0;
+  assign rd_head_answered = r_owed_r[rd_head_id];
   assign rd_retire_quiet = rd_busy && rd_head_answered && !rd_err_valid_r;
   assign rd_err_start = rd_drain_r && rd_busy && !rd_head_answered && !rd_err_valid_r &&
       !r_hold_valid;
@@ -250,8 +262,8 @@ module rd2d_proto_sub
           wr_beat_r <= wr_beat_r + 1'b1;
         end
       end
-      if (wr_retire_quiet || wr_err_done) begin
-        wr_head_r <= wr_head_r + 1'b1;
+      if (wr_head_step) begin
+        wr_head_r <= wr_head_next;
       end
       if (wr_err_start) begin
         wr_err_valid_r <= 1'b1;
@@ -271,6 +283,19 @@ module rd2d_proto_sub
     end
   end
 
+  // The head id is kept in a register, loaded from the entry behind the head as
+  // it retires, or from the request when that entry is written in the same cycle.
+  // This takes the table read off the per-id counter path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_head_id_r <= '0;
+    end else if (aw_take && wr_tail_r == (wr_head_step ? wr_head_next : wr_head_r)) begin
+      wr_head_id_r <= i_s_axi_awid;
+    end else if (wr_head_step) begin
+      wr_head_id_r <= wr_id_r[TAB_W'(wr_head_next)];
+    end
+  end
+
   // read table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,8 +307,8 @@ module rd2d_proto_sub
       if (ar_take) begin
         rd_tail_r <= rd_tail_r + 1'b1;
       end
-      if (rd_retire_quiet || rd_err_done) begin
-        rd_head_r <= rd_head_r + 1'b1;
+      if (rd_head_step) begin
+        rd_head_r <= rd_head_next;
       end
       if (rd_err_start) begin
         rd_err_valid_r <= 1'b1;
@@ -306,20 +331,52 @@ module rd2d_proto_sub
     end
   end
 
-  // per-id counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_head_id_r <= '0;
+    end else if (ar_take && rd_tail_r == (rd_head_step ? rd_head_next : rd_head_r)) begin
+      rd_head_id_r <= i_s_axi_arid;
+    end else if (rd_head_step) begin
+      rd_head_id_r <= rd_id_r[TAB_W'(rd_head_next)];
+    end
+  end
+
+  // per-id counters, with a registered non-zero flag for the head test
+  logic [IDS-1:0] b_up;
+  logic [IDS-1:0] b_down;
+  logic [IDS-1:0] r_up;
+  logic [IDS-1:0] r_down;
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      b_up[id]   = b_link_done && (b_hold_rsp.id == ID_W'(id));
+      b_down[id] = wr_retire_quiet && (wr_head_id == ID_W'(id));
+      r_up[id]   = r_link_done && r_hold_beat.last && (r_hold_beat.id == ID_W'(id));
+      r_down[id] = rd_retire_quiet && (rd_head_id == ID_W'(id));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_pend_r  <= '0;
       r_pend_r  <= '0;
+      b_owed_r  <= '0;
+      r_owed_r  <= '0;
       r_beats_r <= '0;
     end else begin
       for (int id = 0; id < IDS; id++) begin
-        b_pend_r[id] <= b_pend_r[id] +
-            tab_ptr_t'(b_link_done && (b_hold_rsp.id == ID_W'(id))) -
-            tab_ptr_t'(wr_retire_quiet && (wr_head_id == ID_W'(id)));
-        r_pend_r[id] <= r_pend_r[id] +
-            tab_ptr_t'(r_link_done && r_hold_beat.last && (r_hold_beat.id == ID_W'(id))) -
-            tab_ptr_t'(rd_retire_quiet && (rd_head_id == ID_W'(id)));
+        b_pend_r[id] <= b_pend_r[id] + tab_ptr_t'(b_up[id]) - tab_ptr_t'(b_down[id]);
+        r_pend_r[id] <= r_pend_r[id] + tab_ptr_t'(r_up[id]) - tab_ptr_t'(r_down[id]);
+        if (b_up[id] && !b_down[id]) begin
+          b_owed_r[id] <= 1'b1;
+        end else if (b_down[id] && !b_up[id]) begin
+          b_owed_r[id] <= b_pend_r[id] != tab_ptr_t'(1);
+        end
+        if (r_up[id] && !r_down[id]) begin
+          r_owed_r[id] <= 1'b1;
+        end else if (r_down[id] && !r_up[id]) begin
+          r_owed_r[id] <= r_pend_r[id] != tab_ptr_t'(1);
+        end
         if (r_link_done && (r_hold_beat.id == ID_W'(id))) begin
           r_beats_r[id] <= r_hold_beat.last ? '0 : r_beats_r[id] + 1'b1;
         end else if (rd_err_done && (rd_err_id_r == ID_W'(id))) begin
@@ -368,6 +425,25 @@ module rd2d_proto_sub
   a_empty_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_empty_r |-> !wr_busy) and (rd_empty_r |-> !rd_busy));
+  a_wr_head_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_busy |-> wr_head_id_r == wr_id_r[TAB_W'(wr_head_r)]);
+  a_rd_head_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_busy |-> rd_head_id_r == rd_id_r[TAB_W'(rd_head_r)]);
+  logic [IDS-1:0] b_owed_check;
+  logic [IDS-1:0] r_owed_check;
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      b_owed_check[id] = b_pend_r[id] != '0;
+      r_owed_check[id] = r_pend_r[id] != '0;
+    end
+  end
+
+  a_owed_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_owed_r == b_owed_check && r_owed_r == r_owed_check);
   a_aw_after_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_take && wr_drain_r |-> i_failed && !wr_busy);
