@@ -3,3 +3,6 @@
 // every unit imports the whole package and uses only part of it
 lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_seed_pkg.sv"
+
+// the sequencer uses the rate, width and training fields of its own copy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_top.sv" -match "*Bits of signal are not used: 'cfg'*"

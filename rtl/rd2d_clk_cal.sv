@@ -93,6 +93,8 @@ module rd2d_clk_cal
   logic [CCODE_W-1:0] edge_code;
   logic [CCODE_W-1:0] move_diff;
   logic track_step;
+  logic dir_r;
+  logic dir_nxt;
 
   assign code_even = all_even_r & is_even_r;
   assign code_odd = all_odd_r & is_odd_r;
@@ -274,7 +276,6 @@ module rd2d_clk_cal
   logic signed [VOTE_W-1:0] votes_sum;
   logic signed [VOTE_W-1:0] hyst;
   logic pending_r, pending_nxt;
-  logic dir_r, dir_nxt;
   logic [BLANK_W-1:0] blank_r, blank_nxt;
 
   assign tracking = cal_ok_r & i_track_enable & (state_r == CAL_END);

@@ -168,6 +168,7 @@ module rd2d_top
   logic         [        MF_W-1:0]                mf_cnt;
   ll_ctrl_t                                       ll_ctrl;
   logic                                           rx_enable;
+  logic                                           fab_down;
 
   // sequencer status
   train_state_e                                   train_state;
@@ -411,6 +412,7 @@ module rd2d_top
       .i_ref_pulse       (i_ref_pulse),
       .i_cfg_pending     (cfg_pending),
       .i_sw_retrain      (sw_retrain),
+      .i_fab_down        (fab_down),
       .o_cfg             (cfg),
       .o_mf_cnt          (mf_cnt),
       .o_sb_msg_valid    (sbm_tx_valid),
@@ -784,7 +786,8 @@ module rd2d_top
       .i_rxb_s_data     (rxb_s_data),
       .i_rxb_commit     (rxb_commit),
       .o_rxb_rdptr      (rxb_rdptr),
-      .o_cnt_stream_drop(cnt_stream_drop)
+      .o_cnt_stream_drop(cnt_stream_drop),
+      .o_fab_down       (fab_down)
   );
 
 endmodule

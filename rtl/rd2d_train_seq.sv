@@ -6,6 +6,7 @@ module rd2d_train_seq
     input  logic                     i_ref_pulse,
     input  link_cfg_t                i_cfg_pending,
     input  logic                     i_sw_retrain,
+    input  logic                     i_fab_down,
     output link_cfg_t                o_cfg,
     output logic         [ MF_W-1:0] o_mf_cnt,
     output logic                     o_sb_msg_valid,
@@ -61,6 +62,7 @@ module rd2d_train_seq
   localparam int unsigned TIMER_SHIFT = 6;
   localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned LINK_RESET_CYCLES = 16;
+  localparam int unsigned RESET_CNT_W = $clog2(LINK_RESET_CYCLES + 1);
   localparam int unsigned START_HOLDOFF = 4;
   localparam int unsigned MAP_MAX_FAILED = 4;
   localparam int unsigned MAP_IDX_LSB = 5;
@@ -209,6 +211,9 @@ module rd2d_train_seq
   logic retrain_local;
   logic [3:0] retrain_sources;
   logic sb_lost;
+  logic flits_started;
+  logic fab_restart;
+  logic deskew_go;
 
   assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
   assign caps_phase = (state_r == TS_SB_UP) || (state_r == TS_CAPS);
@@ -222,15 +227,40 @@ module rd2d_train_seq
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
+  // a new RATE only names the cause of a software request and never starts a retrain itself
   always_comb begin
     retrain_sources = '0;
     retrain_sources[RT_SOFTWARE] = i_sw_retrain;
-    retrain_sources[RT_RATE] = (i_cfg_pending.rate != cfg_r.rate);
+    retrain_sources[RT_RATE] = i_sw_retrain && (i_cfg_pending.rate != cfg_r.rate);
     retrain_sources[RT_REPLAY] = i_retry_retrain;
     retrain_sources[RT_HEADROOM] = i_dsk_headroom_low;
   end
 
   assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
+
+  // At x32 a flit starts on an even transmit word count only, so the deskew pattern, which
+  // zeroes that count two cycles from here, starts when the multiframe count there is even.
+  assign deskew_go = !mf_cnt_r[0] && !i_ref_pulse;
+
+  // A fabric reset resets the link layer at once, because the fabric side's read pointers
+  // are already back at zero. A fresh attempt that has not reached its own link reset then
+  // carries on, and anything later restarts training so that the partner resets as well.
+  logic [RESET_CNT_W-1:0] fab_reset_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fab_reset_cnt_r <= '0;
+    end else if (i_fab_down && fab_reset_cnt_r == '0 && !link_reset_r) begin
+      fab_reset_cnt_r <= RESET_CNT_W'(LINK_RESET_CYCLES);
+    end else if (fab_reset_cnt_r != '0) begin
+      fab_reset_cnt_r <= fab_reset_cnt_r - 1'b1;
+    end
+  end
+
+  assign flits_started = (state_r == TS_LL_INIT) || (state_r == TS_MARKER)
+                      || (state_r == TS_AGREE && phase_r >= 3'd2);
+  assign fab_restart = i_fab_down
+                    && ((state_r == TS_ACTIVE) || (training && (!fresh_r || flits_started)));
 
   // capabilities and map payloads
   logic      [SB_PAYLOAD_W-1:0] caps_payload;
@@ -438,7 +468,7 @@ module rd2d_train_seq
             end
             default: begin
               // the partner's receiver is ready, so switch our pattern and confirm
-              if (step_rx_r[2] && tx_free) begin
+              if (step_rx_r[2] && tx_free && deskew_go) begin
                 step_rx_r[2] <= 1'b0;
                 tx_mode_r    <= TXM_DESKEW;
                 send(SBM_STEP, step_payload(3'd3));
@@ -618,6 +648,14 @@ module rd2d_train_seq
         end
       end else if (rx_msg) begin
         receive();
+      end
+
+      // flits from a reset link layer would confuse the partner's replay, so send PRBS
+      if (fab_restart) begin
+        begin_training(1'b0);
+        fresh_r      <= 1'b1;
+        ev_retrain_r <= 1'b0;
+        resume_r     <= 1'b0;
       end
     end
   end
@@ -814,7 +852,7 @@ module rd2d_train_seq
 
   always_comb begin
     o_ll_ctrl = '0;
-    o_ll_ctrl.link_reset = link_reset_r;
+    o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0);
     o_ll_ctrl.failed = (state_r == TS_FAILED);
     o_ll_ctrl.active = (state_r == TS_ACTIVE);
     o_ll_ctrl.resume = resume_r;
@@ -863,6 +901,12 @@ module rd2d_train_seq
     o_ll_ctrl.resume |-> o_ll_ctrl.active && !o_ll_ctrl.link_reset);
   a_flit_mode_when_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_enable |-> o_tx_mode == TXM_FLIT);
+  a_fab_down_leaves_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fab_down && o_active |=> !o_active);
+  a_deskew_even_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_tx_mode == TXM_DESKEW
+  ) |=> !o_mf_cnt[0]);
 `endif
 
 endmodule

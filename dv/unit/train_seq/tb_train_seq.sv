@@ -42,6 +42,8 @@ module tb_train_seq;
   // per-die signals
   link_cfg_t [1:0] cfg_pending;
   logic [1:0] sw_retrain;
+  logic [1:0] fab_down;
+  logic [1:0] fab_reset;
   link_cfg_t [1:0] cfg;
   logic [1:0][MF_W-1:0] mf_cnt;
   logic [1:0] msg_tx_valid;
@@ -121,6 +123,7 @@ module tb_train_seq;
         .i_ref_pulse       (ref_pulse[die]),
         .i_cfg_pending     (cfg_pending[die]),
         .i_sw_retrain      (sw_retrain[die]),
+        .i_fab_down        (fab_down[die]),
         .o_cfg             (cfg[die]),
         .o_mf_cnt          (mf_cnt[die]),
         .o_sb_msg_valid    (msg_tx_valid[die]),
@@ -172,7 +175,9 @@ module tb_train_seq;
   logic [1:0][LANES-1:0] sweep_fail_plan;
   logic [1:0][LANES-1:0] corr_fail_plan;
   int link_resets[2];
+  int retrains[2];
   int deskew_errors;
+  int parity_errors;
 
   for (genvar die = 0; die < 2; die++) begin : g_units
     int cal_wait;
@@ -183,6 +188,35 @@ module tb_train_seq;
     int ready_wait;
     logic marker_fly;
     int marker_delay;
+    tx_mode_e mode_seen;
+    logic deskew_first;
+
+    // fabric monitor of the protocol unit, high from a fabric reset until the next link reset
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        fab_down[die] <= 1'b0;
+      end else if (fab_reset[die]) begin
+        fab_down[die] <= 1'b1;
+      end else if (ll_ctrl[die].link_reset) begin
+        fab_down[die] <= 1'b0;
+      end
+    end
+
+    // the lane map drives the first deskew word one cycle after it sees the mode
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        mode_seen    <= TXM_PRBS;
+        deskew_first <= 1'b0;
+      end else begin
+        mode_seen    <= tx_mode[die];
+        deskew_first <= tx_mode[die] == TXM_DESKEW && mode_seen != TXM_DESKEW;
+        if (deskew_first && mf_cnt[die][0]) begin
+          parity_errors++;
+          $error("die %0d starts the deskew pattern at odd multiframe count %0d", die, mf_cnt[die]);
+        end
+        if (ev_retrain[die]) retrains[die]++;
+      end
+    end
 
     always @(posedge link_clk[die]) begin
       if (!link_rst_n[die]) begin
@@ -357,12 +391,16 @@ module tb_train_seq;
 
   initial begin
     int resets_before[2];
+    int retrains_before[2];
     lane_map_t expect_map;
 
     drop_pct = 3;
     drops = 0;
     deskew_errors = 0;
+    parity_errors = 0;
     link_resets = '{0, 0};
+    retrains = '{0, 0};
+    fab_reset = '0;
     drop_now = '0;
     sw_retrain = '0;
     retry_retrain = '0;
@@ -383,7 +421,15 @@ module tb_train_seq;
     if (rate[0] != RATE_12G8 || rate[1] != RATE_12G8) $error("rate not the lower of the two");
     if (link_resets[0] == 0 || link_resets[1] == 0) $error("fresh link without link reset");
 
-    // three failed lanes on die 0's receiver are repaired at x64
+    // a new rate alone changes nothing until software asks for a retrain
+    cfg_pending[0].rate = RATE_8G53;
+    for (int cycle = 0; cycle < 5000; cycle++) begin
+      @(posedge link_clk[0]);
+      if (active != 2'b11) $fatal(1, "a rate write alone started a retrain");
+    end
+    if (rate[0] != RATE_12G8) $error("rate changed without a retrain");
+
+    // three failed lanes on die 0's receiver are repaired at x64, at the new rate
     sweep_fail_plan[0] = 68'h1 << 5;
     corr_fail_plan[0] = (68'h1 << 40) | (68'h1 << 66);
     resets_before = link_resets;
@@ -397,6 +443,7 @@ module tb_train_seq;
     if (link_resets[0] != resets_before[0] || link_resets[1] != resets_before[1]) begin
       $error("retrain reset the link layer");
     end
+    if (rate[0] != RATE_8G53 || rate[1] != RATE_8G53) $error("rate not changed by the retrain");
 
     // six failures with a clean lower half go to x32 low, retrain from the partner side
     sweep_fail_plan[1] = (68'h3f << 33);
@@ -426,9 +473,10 @@ module tb_train_seq;
     if (link_resets[0] == resets_before[0])
       $error("die 0 kept its link layer after the partner reset");
 
-    // sideband-only reset of die 0 leaves the link active
+    // sideband-only reset of die 0 leaves the link active, with its mirror back at the defaults
     @(posedge sb_clk[0]);
     sb_rst_n[0] = 1'b0;
+    cfg_pending[0] = LINK_CFG_DEFAULT;
     repeat (10) @(posedge sb_clk[0]);
     sb_rst_n[0] = 1'b1;
     for (int cycle = 0; cycle < 30000; cycle++) begin
@@ -436,8 +484,39 @@ module tb_train_seq;
       if (active != 2'b11) $error("sideband-only reset took the link down");
     end
     if (!link_up[0] || !link_up[1]) $error("sideband did not come back");
+    if (rate[0] != RATE_8G53) $error("sideband-only reset changed the active rate");
+
+    // fabric reset of die 0 while active: both dies reset the link layer and train again
+    resets_before   = link_resets;
+    retrains_before = retrains;
+    @(posedge link_clk[0]);
+    fab_reset[0] = 1'b1;
+    @(posedge link_clk[0]);
+    fab_reset[0] = 1'b0;
+    wait (!active[0]);
+    wait_active("fabric reset", 300000);
+    if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+      $error("fabric reset while active kept a link layer");
+    if (retrains[0] != retrains_before[0]) $error("fabric reset counted as a retrain");
+    if (fab_down[0]) $error("fabric reset not cleared by a link reset");
+
+    // fabric reset of die 0 after its flits started in a retrain
+    resets_before = link_resets;
+    @(posedge link_clk[0]);
+    sw_retrain[1] = 1'b1;
+    @(posedge link_clk[0]);
+    sw_retrain[1] = 1'b0;
+    wait (state[0] == TS_MARKER);
+    @(posedge link_clk[0]);
+    fab_reset[0] = 1'b1;
+    @(posedge link_clk[0]);
+    fab_reset[0] = 1'b0;
+    wait_active("fabric reset in training", 300000);
+    if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+      $error("fabric reset in training kept a link layer");
 
     if (deskew_errors != 0) $error("deskew pattern errors %0d", deskew_errors);
+    if (parity_errors != 0) $error("deskew starts at odd multiframe counts %0d", parity_errors);
     $display("tb_train_seq: PASS link resets %0d/%0d, frame drops %0d", link_resets[0],
              link_resets[1], drops);
     $finish;
