@@ -41,6 +41,8 @@ module rd2d_deskew_lane
   localparam logic [EV_W-1:0] EV_NONE = 2'd0;
   localparam logic [EV_W-1:0] EV_UP = 2'd1;
   localparam logic [EV_W-1:0] EV_DOWN = 2'd2;
+  localparam int unsigned EVENTS = 2 ** EV_W;
+  localparam int unsigned MOVE_W = 3;
 
   // code wrap events, aligned to the raw word they first affect
   logic [DCODE_W-1:0] code_prev_r;
@@ -92,16 +94,42 @@ module rd2d_deskew_lane
     end
   end
 
+  // the tags as they will stand next cycle, so the tag at the next word delay
+  // can be read a cycle early and the wrap decision starts from a register
+  logic [TAP_SPAN-1:0][EV_W-1:0] tag_ahead;
+  logic [SLIP_W-1:0] words_add_r;
+
+  assign tag_ahead = {tag_tap[TAP_SPAN-2:0], event_pipe_r[PHY_CODE_LAT-2]};
+
+  // rotated views, so that every read below is indexed by the word delay alone
+  logic [  TAP_SPAN-1:0][EV_W-1:0] tag_down;
+  logic [  TAP_SPAN-1:0][EV_W-1:0] tag_up;
+  logic [2*TAP_SPAN-1:0][EV_W-1:0] tag_twice;
+  logic [  TAP_SPAN-1:0][EV_W-1:0] tag_added;
+  logic [  TAP_SPAN-1:0][EV_W-1:0] tag_added_down;
+  logic [  TAP_SPAN-1:0][EV_W-1:0] tag_added_up;
+
+  assign tag_down = {tag_ahead[TAP_SPAN-2:0], tag_ahead[TAP_SPAN-1]};
+  assign tag_up = {tag_ahead[0], tag_ahead[TAP_SPAN-1:1]};
+  assign tag_twice = {tag_ahead, tag_ahead};
+  assign tag_added = tag_twice[TAP_W'(words_add_r)+:TAP_SPAN];
+  assign tag_added_down = {tag_added[TAP_SPAN-2:0], tag_added[TAP_SPAN-1]};
+  assign tag_added_up = {tag_added[0], tag_added[TAP_SPAN-1:1]};
+
   // bit slip
   logic [COMP_W-1:0] comp_r, comp_nxt;
   logic [REVISIT_W-1:0] revisit_r, revisit_nxt;
+  logic [EV_W-1:0] tag_now_r, tag_now_nxt;
   logic [TAP_W-1:0] delay;
-  logic [SLIP_W-1:0] slip;
+  logic [TAP_SPAN-1:0] word_select_r;
+  logic [SLIP_W-1:0] slip_r;
+  logic apply_up_r;
+  logic apply_down_r;
   logic [WORD_W-1:0] upper;
   logic [WORD_W-1:0] lower;
-  logic [EV_W-1:0] tag;
   logic apply_up;
   logic apply_down;
+  logic [EV_W-1:0] applied;
   logic [WORD_W-1:0] upper_eff;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the low word of the shifted pair is the aligned word
@@ -111,25 +139,32 @@ module rd2d_deskew_lane
   logic match;
 
   assign delay = comp_r[COMP_W-1:SLIP_W];
-  assign slip = ~comp_r[SLIP_W-1:0];
-  assign upper = raw_tap[delay];
-  assign lower = raw_tap[delay+TAP_W'(1)];
-  assign tag = tag_tap[delay];
-  assign apply_up = tag == EV_UP && revisit_r == '0;
-  assign apply_down = tag == EV_DOWN && revisit_r == '0;
+
+  always_comb begin
+    upper = '0;
+    lower = '0;
+    for (int k = 0; k < TAPS; k++) begin
+      upper = upper | (word_select_r[k] ? raw_tap[k] : '0);
+      lower = lower | (word_select_r[k] ? raw_tap[k+1] : '0);
+    end
+  end
+
+  assign apply_up = tag_now_r == EV_UP && revisit_r == '0;
+  assign apply_down = tag_now_r == EV_DOWN && revisit_r == '0;
+  assign applied = apply_up ? EV_UP : apply_down ? EV_DOWN : EV_NONE;
 
   // on the wrap word the upper part already carries the new slip: a repeated
   // bit is dropped going up, and the bit the phy skipped going down is lost
   always_comb begin
     upper_eff = upper;
-    if (apply_up) begin
+    if (apply_up_r) begin
       upper_eff = {1'b0, upper[WORD_W-1:1]};
-    end else if (apply_down) begin
+    end else if (apply_down_r) begin
       upper_eff = {upper[WORD_W-2:0], 1'b0};
     end
   end
 
-  assign pair = {upper_eff, lower} >> slip;
+  assign pair = {upper_eff, lower} >> slip_r;
   assign aligned = pair[WORD_W-1:0];
   assign match = aligned == HEAD;
 
@@ -145,28 +180,62 @@ module rd2d_deskew_lane
   assign verify_hit = i_verify & match & locked_r & (i_phase == arrival_r);
   assign verify_bad = i_verify & match & !(locked_r & (i_phase == arrival_r));
 
-  // compensation update
-  logic [COMP_W-1:0] comp_event;
-  logic [SLIP_W-1:0] words_add;
-  logic [COMP_W:0] comp_adjusted;
-  logic adjust_ok;
-  logic signed [REVISIT_W+1:0] revisit_sum;
+  // compensation candidates, one per wrap event, so the tag picks a result
+  // instead of starting the arithmetic
+  logic adjusting;
+  logic scan_stepping;
+  logic [COMP_W-1:0] event_comp[EVENTS];
+  logic [COMP_W-1:0] scan_comp[EVENTS];
+  logic [COMP_W:0] adjusted_comp[EVENTS];
+  logic adjust_ok[EVENTS];
+  logic signed [MOVE_W-1:0] event_move[EVENTS];
+  logic signed [MOVE_W-1:0] scan_move[EVENTS];
 
-  assign words_add = i_target - arrival_r;
-  assign comp_adjusted = {1'b0, comp_event} + {words_add, SLIP_W'(0)};
-  assign adjust_ok = words_add <= SLIP_W'(ADJUST_MAX) && comp_adjusted <= (COMP_W + 1)'(COMP_MAX);
+  assign adjusting = i_adjust && locked_r && !fail_r;
+  assign scan_stepping = i_scan_step && !locked_r && !(i_scan && match);
 
   always_comb begin
-    comp_event = comp_r;
-    if (apply_up && comp_r != '0) begin
-      comp_event = comp_r - COMP_W'(1);
-    end else if (apply_down && comp_r != COMP_W'(COMP_MAX)) begin
-      comp_event = comp_r + COMP_W'(1);
+    for (int e = 0; e < EVENTS; e++) begin
+      event_comp[e] = comp_r;
+      event_move[e] = '0;
+    end
+    if (comp_r != '0) begin
+      event_comp[EV_UP] = comp_r - COMP_W'(1);
+      event_move[EV_UP] = comp_r[SLIP_W-1:0] == '0 ? -MOVE_W'(1) : '0;
+    end
+    if (comp_r != COMP_W'(COMP_MAX)) begin
+      event_comp[EV_DOWN] = comp_r + COMP_W'(1);
+      event_move[EV_DOWN] = comp_r[SLIP_W-1:0] == LOW_FULL ? MOVE_W'(1) : '0;
+    end
+
+    for (int e = 0; e < EVENTS; e++) begin
+      if (event_comp[e][SLIP_W-1:0] == LOW_FULL) begin
+        scan_comp[e] = event_comp[e] + COMP_W'(WORD_W - 1);
+        scan_move[e] = event_move[e] + MOVE_W'(1);
+      end else if (event_comp[e] == '0) begin
+        // wrap events can walk a scan that never locks down to no word
+        // delay, so it wraps within the word instead of leaving the range
+        scan_comp[e] = COMP_W'(WORD_W - 1);
+        scan_move[e] = event_move[e];
+      end else begin
+        scan_comp[e] = event_comp[e] - COMP_W'(1);
+        scan_move[e] = event_comp[e][SLIP_W-1:0] == '0 ? event_move[e] - MOVE_W'(1) : event_move[e];
+      end
+      adjusted_comp[e] = {1'b0, event_comp[e]} + {words_add_r, SLIP_W'(0)};
+      adjust_ok[e] = words_add_r <= SLIP_W'(ADJUST_MAX) && adjusted_comp[e] <= (COMP_W + 1)'(COMP_MAX);
     end
   end
 
+  // the scan step depends on a match late in the cycle, so both outcomes are
+  // prepared and it selects last
+  logic [COMP_W-1:0] comp_hold;
+  logic [COMP_W-1:0] comp_step;
+  logic [REVISIT_W-1:0] revisit_hold;
+  logic [REVISIT_W-1:0] revisit_step;
+  logic [EV_W-1:0] tag_hold;
+  logic [EV_W-1:0] tag_step;
+
   always_comb begin
-    comp_nxt = comp_event;
     locked_nxt = locked_r;
     arrival_nxt = arrival_r;
     seen_nxt = seen_r | verify_hit;
@@ -176,25 +245,17 @@ module rd2d_deskew_lane
     if (i_scan && !locked_r && match) begin
       locked_nxt  = 1'b1;
       arrival_nxt = i_phase;
-    end else if (i_scan_step && !locked_r) begin
-      comp_nxt = comp_event[SLIP_W-1:0] == LOW_FULL ? comp_event + COMP_W'(WORD_W - 1) :
-          comp_event - COMP_W'(1);
     end
 
     if (i_verify_end) begin
       fail_nxt = !locked_r | bad_nxt | !seen_nxt;
     end
 
-    if (i_adjust && locked_r && !fail_r) begin
-      if (adjust_ok) begin
-        comp_nxt = comp_adjusted[COMP_W-1:0];
-      end else begin
-        fail_nxt = 1'b1;
-      end
+    if (adjusting && !adjust_ok[applied]) begin
+      fail_nxt = 1'b1;
     end
 
     if (i_init) begin
-      comp_nxt = SCAN_INIT;
       locked_nxt = 1'b0;
       seen_nxt = 1'b0;
       bad_nxt = 1'b0;
@@ -202,17 +263,102 @@ module rd2d_deskew_lane
     end
   end
 
-  // a raised word delay shows words whose tags were already applied
+  // a raised word delay shows words whose tags were already applied, so the
+  // count and the next tag follow the word delay change of the case taken
+  logic [REVISIT_W-1:0] revisit_left;
+  logic [REVISIT_W-1:0] revisit_less;
+  logic [REVISIT_W-1:0] revisit_more;
+  logic [REVISIT_W-1:0] revisit_init;
+  logic [REVISIT_W-1:0] revisit_adjust[EVENTS];
+  logic signed [REVISIT_W+1:0] init_sum;
+  logic signed [REVISIT_W+1:0] adjust_base;
+  logic signed [REVISIT_W+1:0] adjust_sum[EVENTS];
+  logic [EV_W-1:0] adjust_tag[EVENTS];
+  logic signed [MOVE_W-1:0] hold_move;
+  logic [EV_W-1:0] tag_less;
+  logic [EV_W-1:0] tag_same;
+  logic [EV_W-1:0] tag_more;
+  logic signed [MOVE_W-1:0] step_move;
+
+  assign revisit_left = revisit_r == '0 ? '0 : revisit_r - REVISIT_W'(1);
+  assign revisit_less = revisit_left == '0 ? '0 : revisit_left - REVISIT_W'(1);
+  assign revisit_more = revisit_left + REVISIT_W'(1);
+  assign init_sum = (REVISIT_W + 2)'(revisit_left) - (REVISIT_W + 2)'(delay);
+  assign revisit_init = init_sum[REVISIT_W+1] ? '0 : init_sum[REVISIT_W-1:0];
+  assign adjust_base = (REVISIT_W + 2)'(revisit_left) + (REVISIT_W + 2)'(words_add_r);
+  assign hold_move = event_move[applied];
+  assign tag_less = tag_down[delay];
+  assign tag_same = tag_ahead[delay];
+  assign tag_more = tag_up[delay];
+  assign step_move = scan_move[applied];
+
   always_comb begin
-    revisit_sum = (REVISIT_W + 2)'(revisit_r == '0 ? REVISIT_W'(0) : REVISIT_W'(revisit_r - REVISIT_W'(1))) +
-        (REVISIT_W + 2)'(comp_nxt[COMP_W-1:SLIP_W]) - (REVISIT_W + 2)'(delay);
-    revisit_nxt = revisit_sum[REVISIT_W+1] ? '0 : revisit_sum[REVISIT_W-1:0];
+    for (int e = 0; e < EVENTS; e++) begin
+      adjust_sum[e] = adjust_base + (REVISIT_W + 2)'(event_move[e]);
+      revisit_adjust[e] = adjust_sum[e][REVISIT_W+1] ? '0 : adjust_sum[e][REVISIT_W-1:0];
+      adjust_tag[e] = event_move[e] < 0 ? tag_added_down[delay] :
+          event_move[e] > 0 ? tag_added_up[delay] : tag_added[delay];
+    end
   end
+
+  always_comb begin
+    comp_hold = event_comp[applied];
+    revisit_hold = hold_move < 0 ? revisit_less : hold_move > 0 ? revisit_more : revisit_left;
+    tag_hold = hold_move < 0 ? tag_less : hold_move > 0 ? tag_more : tag_same;
+
+    if (adjusting && adjust_ok[applied]) begin
+      comp_hold = adjusted_comp[applied][COMP_W-1:0];
+      revisit_hold = revisit_adjust[applied];
+      tag_hold = adjust_tag[applied];
+    end
+
+    if (i_init) begin
+      comp_hold = SCAN_INIT;
+      revisit_hold = revisit_init;
+      tag_hold = tag_ahead[0];
+    end
+
+    comp_step = scan_comp[applied];
+    revisit_step = step_move < 0 ? revisit_less : step_move > 0 ? revisit_more : revisit_left;
+    tag_step = step_move < 0 ? tag_less : step_move > 0 ? tag_more : tag_same;
+  end
+
+  // copies of the word delay (one-hot), slip and wrap decision for the 32-bit
+  // data path, left without reset so that synthesis keeps them apart from the
+  // control registers and their fan-out
+  logic [TAP_SPAN-1:0] select_hold;
+  logic [TAP_SPAN-1:0] select_step;
+
+  assign select_hold = TAP_SPAN'(1) << comp_hold[COMP_W-1:SLIP_W];
+  assign select_step = TAP_SPAN'(1) << comp_step[COMP_W-1:SLIP_W];
+
+  logic apply_up_hold;
+  logic apply_up_step;
+  logic apply_down_hold;
+  logic apply_down_step;
+
+  assign apply_up_hold   = tag_hold == EV_UP && revisit_hold == '0;
+  assign apply_up_step   = tag_step == EV_UP && revisit_step == '0;
+  assign apply_down_hold = tag_hold == EV_DOWN && revisit_hold == '0;
+  assign apply_down_step = tag_step == EV_DOWN && revisit_step == '0;
+
+  always_ff @(posedge i_clk) begin
+    words_add_r <= i_target - arrival_r;
+    word_select_r <= scan_stepping ? select_step : select_hold;
+    slip_r <= ~comp_nxt[SLIP_W-1:0];
+    apply_up_r <= scan_stepping ? apply_up_step : apply_up_hold;
+    apply_down_r <= scan_stepping ? apply_down_step : apply_down_hold;
+  end
+
+  assign comp_nxt = scan_stepping ? comp_step : comp_hold;
+  assign revisit_nxt = scan_stepping ? revisit_step : revisit_hold;
+  assign tag_now_nxt = scan_stepping ? tag_step : tag_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_r <= SCAN_INIT;
       revisit_r <= '0;
+      tag_now_r <= EV_NONE;
       locked_r <= 1'b0;
       arrival_r <= '0;
       seen_r <= 1'b0;
@@ -221,6 +367,7 @@ module rd2d_deskew_lane
     end else begin
       comp_r <= comp_nxt;
       revisit_r <= revisit_nxt;
+      tag_now_r <= tag_now_nxt;
       locked_r <= locked_nxt;
       arrival_r <= arrival_nxt;
       seen_r <= seen_nxt;
@@ -245,6 +392,22 @@ module rd2d_deskew_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     locked_r && !i_init && comp_nxt[COMP_W-1:SLIP_W] < delay |=>
       tag_tap[delay+TAP_W'(1)] == EV_NONE);
+
+  // the scan-step outcome ignores init and adjust
+  a_step_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_step |-> !i_init && !adjusting);
+
+  a_data_path_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_select_r == TAP_SPAN'(1) << delay && slip_r == ~comp_r[SLIP_W-1:0] &&
+      apply_up_r == apply_up && apply_down_r == apply_down);
+
+  a_words_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adjusting |-> words_add_r == i_target - arrival_r);
+
+  a_tag_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_now_r == tag_tap[delay]);
 
   a_revisit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) revisit_r <= REVISIT_W'(TAPS));

@@ -66,6 +66,8 @@ module rd2d_eye_sweep
   logic [WAIT_W-1:0] wait_load;
   logic early_step;
   logic [DWELL_W-1:0] dwell_last;
+  logic drift_step_r;
+  logic drift_dir_r;
   logic signed [NET_W-1:0] drift_signed;
   logic signed [NET_W-1:0] net_total;
   logic [LANES-1:0] lane_busy;
@@ -73,11 +75,23 @@ module rd2d_eye_sweep
   assign settle_load = i_settle == '0 ? WAIT_W'(1) : WAIT_W'(i_settle);
   assign wait_load = WAIT_W'(PHY_CODE_LAT) + settle_load;
   assign dwell_last = i_dwell == '0 ? '0 : i_dwell - DWELL_W'(1);
-  assign drift_signed = !i_drift_step ? '0 : i_drift_dir ? NET_ONE : -NET_ONE;
+  assign drift_signed = !drift_step_r ? '0 : drift_dir_r ? NET_ONE : -NET_ONE;
   assign net_total = net_r + drift_signed;
   assign busy_any = |lane_busy;
   assign early_step = state_r == EYE_DWELL && !early_r && dwell_r == DWELL_W'(PHY_CODE_LAT) &&
       net_total == '0 && index_r != DCODE_W'(DCODES - 1);
+
+  // drift step input register, so the codes move in the second cycle after
+  // i_drift_step, as rd2d_deskew expects
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drift_step_r <= 1'b0;
+      drift_dir_r  <= 1'b0;
+    end else begin
+      drift_step_r <= i_drift_step;
+      drift_dir_r  <= i_drift_dir;
+    end
+  end
 
   // sequencing
   always_comb begin
@@ -110,10 +124,10 @@ module rd2d_eye_sweep
       end
 
       EYE_WAIT: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
         wait_nxt  = wait_r - WAIT_W'(1);
-        if (i_drift_step && wait_r < WAIT_DRIFT_MIN) begin
+        if (drift_step_r && wait_r < WAIT_DRIFT_MIN) begin
           wait_nxt = WAIT_DRIFT_MIN - WAIT_W'(1);
         end else if (wait_r == WAIT_W'(1)) begin
           state_nxt = EYE_DWELL;
@@ -150,30 +164,30 @@ module rd2d_eye_sweep
       end
 
       EYE_DRAIN: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
         if (closes_r == CLOSE_W'(DCODES)) begin
           state_nxt = EYE_RESOLVE;
         end
       end
 
       EYE_RESOLVE: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
         resolve   = 1'b1;
         state_nxt = EYE_LOAD;
       end
 
       EYE_LOAD: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
         load      = 1'b1;
         state_nxt = EYE_CENTRE;
       end
 
       EYE_CENTRE: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
         centre    = 1'b1;
         if (!busy_any) begin
           state_nxt = EYE_IDLE;
@@ -182,8 +196,8 @@ module rd2d_eye_sweep
       end
 
       default: begin
-        move_up   = i_drift_step & i_drift_dir;
-        move_down = i_drift_step & !i_drift_dir;
+        move_up   = drift_step_r & drift_dir_r;
+        move_down = drift_step_r & !drift_dir_r;
       end
     endcase
 
@@ -287,6 +301,23 @@ module rd2d_eye_sweep
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  // outside a code's dwell every lane code takes each drift step at once
+  logic follow;
+  logic follow_r;
+  logic [LANES-1:0][DCODE_W-1:0] follow_code_r;
+
+  assign follow = drift_step_r && !i_start && !(state_r inside {EYE_MOVE, EYE_DWELL});
+
+  always_ff @(posedge i_clk) begin
+    follow_r <= i_rst_n && follow;
+    for (int l = 0; l < LANES; l++) begin
+      follow_code_r[l] <= o_dcode[l] + (drift_dir_r ? DCODE_W'(1) : -DCODE_W'(1));
+    end
+  end
+
+  a_codes_follow_drift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) follow_r |-> o_dcode == follow_code_r);
 `endif
 
 endmodule

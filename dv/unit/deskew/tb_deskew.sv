@@ -110,13 +110,14 @@ module tb_deskew;
     end
   end
 
-  // drift steps: every code moves one step in the cycle after the step
+  // drift steps: the eye sweep moves every code in the second cycle after the step
   task automatic drift_step(input bit up);
     logic [LANES-1:0][DCODE_W-1:0] next_codes;
     i_drift_step <= 1'b1;
     i_drift_dir  <= up;
     @(posedge i_clk);
     i_drift_step <= 1'b0;
+    @(posedge i_clk);
     for (int l = 0; l < LANES; l++) begin
       int next;
       next = (code[l] + (up ? 1 : 63)) % 64;
@@ -196,6 +197,13 @@ module tb_deskew;
     repeat (2) @(posedge i_clk);
   endtask
 
+  // done is a pulse and may come while a drift step is being driven
+  bit done_seen;
+
+  always @(posedge i_clk) begin
+    if (o_done) done_seen = 1'b1;
+  end
+
   // the pattern runs while the deskew correlates, then data follows
   task automatic run_deskew(input string name, input int dither_every, output int cycles);
     int max_arrival;
@@ -207,13 +215,14 @@ module tb_deskew;
     i_start <= 1'b1;
     @(posedge i_clk);
     i_start <= 1'b0;
+    done_seen = 1'b0;
     cycles = 1;
     dither = 0;
-    while (!o_done) begin
+    while (!done_seen) begin
       if (dither_every != 0 && cycles % dither_every == 0) begin
         drift_step(dither % 2 == 0);
         dither++;
-        cycles += 2;
+        cycles += 3;
       end else begin
         @(posedge i_clk);
         cycles++;
@@ -332,7 +341,7 @@ module tb_deskew;
       i_dcode <= codes;
     end
     foreach (lost_bit[l]) lost_bit[l].delete();
-    run_deskew("dither", 37, cycles);
+    run_deskew("dither", 36, cycles);
     settle_check(300);
 
     // headroom: every lane drifts later until the latest is about to run out

@@ -263,6 +263,36 @@ module tb_eye_sweep;
     @(posedge i_clk);
   endtask
 
+  // after the sweep every code takes each drift step in the second cycle after it
+  task automatic follow_drift(input string name, input int steps);
+    logic [LANES-1:0][DCODE_W-1:0] codes_before;
+    int misses;
+    misses = 0;
+    for (int n = 0; n < steps; n++) begin
+      bit up;
+      up = 1'($urandom_range(1, 0));
+      @(negedge i_clk);
+      codes_before = o_dcode;
+      @(posedge i_clk);
+      i_drift_step <= 1'b1;
+      i_drift_dir  <= up;
+      drift += up ? 1 : -1;
+      @(posedge i_clk);
+      i_drift_step <= 1'b0;
+      @(negedge i_clk);
+      if (o_dcode != codes_before) misses++;
+      @(negedge i_clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (o_dcode[l] != codes_before[l] + (up ? DCODE_W'(1) : -DCODE_W'(1))) misses++;
+      end
+      repeat ($urandom_range(3, 0)) @(posedge i_clk);
+    end
+    if (misses != 0) begin
+      $error("%s: %0d lane codes off the drift step", name, misses);
+      errors++;
+    end
+  endtask
+
   // compare every lane with its model eye
   // grow is the steps a window may gain when a drift step lands in a dwell
   // and that code is measured against the moved eye
@@ -380,6 +410,8 @@ module tb_eye_sweep;
     check_lanes("drift up", 2, 1'b0, 1);
     sweep(450, -1, cycles);
     check_lanes("drift down", 2, 1'b0, 1);
+    follow_drift("follow", 40);
+    check_lanes("follow", 2, 1'b0, 1);
 
     // default dwell and settle for the link-up budget
     i_dwell   = LINK_CFG_DEFAULT.dwell;
