@@ -89,7 +89,11 @@ Reset of one domain alone
        halves of every asynchronous FIFO through a handshake before traffic
        resumes. The partner die sees a link reset and performs the link-reset
        completions on its own ports. Training restarts with a fresh link
-       layer.
+       layer, and the new capabilities make the partner train again too. An
+       attempt that already announced a fresh link layer and has not reached
+       its link reset carries on instead. The restart is not counted as a
+       retrain. The transmit lanes send PRBS from the reset on, so the
+       partner may count flits with a bad CRC until it leaves ``TS_ACTIVE``.
    * - sideband domain
      - The register file returns to its reset values and the sideband
        re-initializes with the partner (see `Sessions`_). An active link keeps
@@ -765,9 +769,10 @@ Settings
 --------
 
 The settings are captured from the mirrored registers when training starts
-after reset, at every retrain and when leaving ``TS_FAILED``, but not when an
-attempt restarts. The requested rate and ``FORCE_X32`` go into the
-capabilities. ``REG_LINKUP_CYCLES`` holds the link clocks from the start of
+after reset, at every retrain, when a fabric-domain reset restarts training
+and when leaving ``TS_FAILED``, but not when an attempt restarts. The
+requested rate and ``FORCE_X32`` go into the capabilities.
+``REG_LINKUP_CYCLES`` holds the link clocks from the start of
 training (the end of reset or the retrain request) to ``TS_ACTIVE`` of the
 last completed training.
 
@@ -1299,11 +1304,11 @@ In ``TS_MARKER`` the transmitter launches a MARKER flit so that its first
 word is driven on ``o_phy_tx_data`` in a cycle where the sender's multiframe
 counter is 0 (the launch boundary). A MARKER never replaces a DATA or REPLAY
 flit, and waits for the next multiframe instead. At x32 the first half can
-start only on an even transmit word count, so the first deskew word must be
-driven in a cycle where the multiframe counter is even. Word count and
-multiframe counter then keep the same parity. The receiver records D, its own
-multiframe counter value in the cycle the MARKER reaches the receive check
-pipeline. D is reported in ``REG_LATENCY`` and is measured again at every
+start only on an even transmit word count, so the sequencer starts the deskew
+pattern such that its first word is driven in a cycle where the multiframe
+counter is even. Word count and multiframe counter then keep the same parity.
+The receiver records D, its own multiframe counter value in the cycle the
+MARKER reaches the receive check pipeline. D is reported in ``REG_LATENCY`` and is measured again at every
 training.
 
 Low-latency mode
@@ -1510,8 +1515,8 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
      - the payload of the ``SBM_MAP`` it answers
    * - ``SBM_RETRAIN``
      - 0x14
-     - cause: [0] software, [1] rate change, [2] replay timer, [3] deskew
-       headroom
+     - cause: [0] software, [1] software with a new ``RATE``, [2] replay
+       timer, [3] deskew headroom
    * - ``SBM_FAIL``
      - 0x15
      - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
@@ -1521,7 +1526,7 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
      - [11:0] register address
    * - ``SBM_REG_WRITE``
      - 0x21
-     - [11:0] register address, [47:16] write data
+     - [11:0] register address, [43:12] write data
    * - ``SBM_REG_RDATA``
      - 0x22
      - [31:0] read data
@@ -1539,9 +1544,15 @@ A remote access is started through the remote-access window (see
 `Registers`_). The sideband sends ``SBM_REG_READ`` or ``SBM_REG_WRITE``, and
 the partner performs the access on its own register file and answers with
 ``SBM_REG_RDATA`` or ``SBM_REG_WACK``. The access ends with ``DONE`` when the
-answer arrives and with ``ERROR`` when the sideband is down or the partner's
-session restarts. ``TIMEOUT`` is reserved for a sideband that abandons an
-access, and this sideband never does within a session.
+answer arrives. It ends with ``ERROR`` at once when it is started while the
+sideband is down, and when the sideband goes down or the partner's session
+restarts while it is in progress.
+
+An access that has no answer 16 x ``REG_CFG_SB.TIMEOUT`` sideband clocks after
+it started ends with ``TIMEOUT``, so a partner that stops answering does not
+hold the window busy. The request itself is not abandoned. It is retransmitted
+until its answer arrives, and that answer is then discarded. An access started
+meanwhile stays busy and is sent after that answer.
 
 At the partner a remote access behaves as an APB access with these
 differences. A read of an unmapped address returns 0. A write to an unmapped
