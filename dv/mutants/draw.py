@@ -51,7 +51,7 @@ def candidates(unit_files):
                                                     "logic", "localparam", "parameter", "module",
                                                     "import", "typedef", "end")):
                 continue
-            if "$" in code or not any(re.search(op, code) for op, _ in OPERATORS):
+            if "$" in code or mutate(text) is None:
                 continue
             entry = f"{path.relative_to(ROOT)}:{number}"
             (control if CONTROL.search(code) else data).append(entry)
@@ -67,12 +67,20 @@ def shuf(lines, count, seed):
     return out.stdout.split()
 
 
+NONBLOCKING = re.compile(r"^(\s*[\w.\[\]:+\-' ]+?<=)(.*)$")
+
+
 def mutate(text):
     code, sep, comment = text.partition("//")
+    # the target of a nonblocking assignment is kept; only its right side changes
+    head, body = "", code
+    match = NONBLOCKING.match(code)
+    if match and not re.search(r"\b(if|for|while|assert)\b", match.group(1)):
+        head, body = match.group(1), match.group(2)
     for pattern, replacement in OPERATORS:
-        changed, hits = re.subn(pattern, replacement, code, count=1)
-        if hits and changed != code:
-            return changed + sep + comment
+        changed, hits = re.subn(pattern, replacement, body, count=1)
+        if hits and changed != body:
+            return head + changed + sep + comment
     return None
 
 
