@@ -1003,18 +1003,19 @@ module tb_top;
     drain(400000);
   endtask
 
-  // FORCE_X32 on one die runs both directions x32
+  // FORCE_X32 on one die, taken at the next retrain, runs both directions x32
   task automatic test_force_x32();
     logic [31:0] value;
     for (int d = 0; d < DIES; d++) env.phy_cfg[d].randomize_lanes();
     use_random_streams();
-    fork
-      bring_up();
-      begin
-        read_reg(0, RI_CFG_LINK, value);
-        env.apb[0].write(RI_CFG_LINK, value | (32'h1 << rd2d_reg_map::field[RF_CFG_LINK_FORCE_X32]));
-      end
-    join
+    bring_up();
+    read_reg(0, RI_CFG_LINK, value);
+    env.apb[0].write(RI_CFG_LINK, value | (32'h1 << rd2d_reg_map::field[RF_CFG_LINK_FORCE_X32]));
+    env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
+    expect_within("die A to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
+    env.wait_not_active(0);
+    expect_within("both dies back in TS_ACTIVE after the retrain", 2 * LINKUP_LIMIT);
+    env.wait_active();
     for (int d = 0; d < DIES; d++) begin
       read_reg(d, RI_STATUS, value);
       if (value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2] != WIDTH_X32_LO || value[rd2d_reg_map::field[RF_STATUS_TX_WIDTH]+:2] != WIDTH_X32_LO)
