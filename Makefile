@@ -35,7 +35,7 @@ elab:
 
 # deliberate test bugs, applied to copies of rtl/
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py $(MUTANTS)
 
 # slow-corner synthesis and timing of each unit and of the top, outside continuous integration
 SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_sweep rd2d_deskew \

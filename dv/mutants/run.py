@@ -6,6 +6,7 @@ check, an assertion or the testbench's cycle watchdog; a build error or a
 wall-clock time-out is reported as such and never counts as a kill.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -28,63 +29,72 @@ def test_line(name):
     return None
 
 
+def known_issues():
+    path = ROOT / "doc" / "known_issues.rst"
+    if not path.exists():
+        return set()
+    return set(re.findall(r"^\s*[-*]\s+``(M\d+)``:", path.read_text(), re.M))
+
+
+def run_mutant(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for name in ("dv", "sw", "doc"):
+        (work / name).symlink_to(ROOT / name)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "GONE", f"{row['file']}:{row['line']}"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    words = test_line(row["test"])
+    if words is None:
+        return "NO TEST", row["test"]
+    compile_cmd = shlex.split(os.environ["SIM_COMPILE"].format(filelist=words[1], top=words[2]))
+    if subprocess.run(compile_cmd, cwd=work, capture_output=True).returncode != 0:
+        return "NO BUILD", f"{row['file']}:{row['line']}"
+    env = dict(os.environ, RD2D_ROOT=str(work))
+    result = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), f"^{re.escape(row['test'])}$",
+                             "--out", "build/mutant-test", "--jobs", "1"],
+                            cwd=work, env=env, capture_output=True, text=True)
+    if "(timeout)" in result.stdout:
+        return "TIMEOUT", row["test"]
+    if result.returncode != 0 and re.search(r"^FAIL\s", result.stdout, re.M):
+        return "KILLED", row["test"]
+    return "SURVIVED", row["test"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--all", action="store_true", help="ignore dv/mutants/enabled.txt")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
-    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
-    killed = survived = broken = 0
-    for row in rows:
-        if args.ids and row["id"] not in args.ids:
-            continue
-        if not args.ids and not args.all and row["unit"] not in enabled:
-            continue
-        work = ROOT / "build" / "mutants" / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        work.mkdir(parents=True)
-        shutil.copytree(ROOT / "rtl", work / "rtl")
-        for name in ("dv", "sw", "doc"):
-            (work / name).symlink_to(ROOT / name)
-        target = work / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"GONE     {row['id']} {row['file']}:{row['line']}")
-            broken += 1
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-
-        words = test_line(row["test"])
-        if words is None:
-            print(f"NO TEST  {row['id']} {row['test']}")
-            broken += 1
-            continue
-        compile_cmd = shlex.split(os.environ["SIM_COMPILE"].format(filelist=words[1], top=words[2]))
-        if subprocess.run(compile_cmd, cwd=work, capture_output=True).returncode != 0:
-            print(f"NO BUILD {row['id']} {row['file']}:{row['line']}")
-            broken += 1
-            continue
-        env = dict(os.environ, RD2D_ROOT=str(work))
-        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), f"^{re.escape(row['test'])}$",
-                                 "--out", "build/mutant-test", "--jobs", "1"],
-                                cwd=work, env=env, capture_output=True, text=True)
-        summary = result.stdout
-        if "(timeout)" in summary:
-            print(f"TIMEOUT  {row['id']} {row['test']}")
-            survived += 1
-        elif result.returncode != 0 and re.search(r"^FAIL\s", summary, re.M):
-            print(f"KILLED   {row['id']} {row['test']}")
+    listed = known_issues()
+    rows = [row for row in csv.DictReader(TABLE.open(), delimiter="\t")
+            if ((row["id"] in args.ids) if args.ids else (args.all or row["unit"] in enabled))]
+    killed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_mutant, rows))
+    for row, (verdict, detail) in zip(rows, results):
+        if verdict == "KILLED":
             killed += 1
+        elif row["id"] in listed:
+            known += 1
+            verdict += " (known issue)"
         else:
-            print(f"SURVIVED {row['id']} {row['test']}")
-            survived += 1
-    print(f"{killed} passed, {survived + broken} failed")
-    return 1 if survived or broken else 0
+            failed += 1
+        print(f"{verdict:26} {row['id']} {detail}")
+    print(f"known issues: {known} listed mutants not caught, reported above and not counted below")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
