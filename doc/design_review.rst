@@ -6,8 +6,9 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, and errors
 and resets in mid-operation. Each finding below was shown with a failing case
 and the plan was fixed. Rows DR1 to DR10 come from the first reading and rows
-A to D from a second reading of the fixed plan. A covering test marked
-"(planned)" has not run yet.
+A to D from a second reading of the fixed plan. Every covering test named
+below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
+under ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,8 @@ A to D from a second reading of the fixed plan. A covering test marked
      - Committed and speculative copies of the R and S contexts and of the
        straddle position. The speculative copy advances at unpack and is
        reloaded from the committed one when an unpacked flit is dropped.
-     - ``top_hdr_change`` and ``top_hdr_change_crc`` (planned)
+     - ``top_hdr_change``, ``top_hdr_change_crc``, ``flit_rx`` and the
+       receive pipeline model
    * - DR2
      - One flit completes two beats of a channel, so a committed Gray pointer
        steps by two and the fabric side can sample a false value. AW, AR and
@@ -36,15 +38,15 @@ A to D from a second reading of the fixed plan. A covering test marked
      - No Gray pointer moves more than one step per clock. W, R and stream
        buffers and send FIFOs are split into two banks by entry parity. AW,
        AR and B publish a pointer that chases the real one.
-     - Gray-step assertion on every asynchronous FIFO, ``top_sat_w``,
-       ``top_sat_r`` and ``top_sat_s`` (planned)
+     - Gray-step assertion on every asynchronous FIFO (``async_fifo`` and
+       every top-level test), ``top_sat_w``, ``top_sat_r`` and ``top_sat_s``
    * - DR3
      - Stream-only traffic at 12.8 GT/s offers 1.33 beats per link clock and
        every third flit completes two beats, but a receive RAM has one write
        port.
      - loss
      - The two-bank split of DR2 gives two write ports.
-     - ``top_sat_s_12g8`` and ``top_sat_s`` (planned)
+     - ``top_sat_s_12g8`` and ``top_sat_s``
    * - DR4
      - The fabric holds WREADY low until the W buffer is full. A retrain
        makes the partner replay flits already accepted, and their
@@ -54,7 +56,7 @@ A to D from a second reading of the fixed plan. A covering test marked
      - No speculative write for IDLE, MARKER or an unexpected sequence
        number, and every speculative write gated by real free space. An
        assertion checks that an accepted flit never meets the gate.
-     - ``top_rxb_full`` (planned)
+     - ``top_rxb_full``
    * - DR5
      - Drift carries the latest lane's code across 63/0 and it needs a word
        delay of -1, or a lane at the skew limit needs a ninth word. Flits
@@ -63,8 +65,8 @@ A to D from a second reading of the fixed plan. A covering test marked
      - Deskew to the latest lane plus one guard word, word FIFOs of the skew
        limit plus two words, headroom tracked per lane, and a state-keeping
        retrain before any lane leaves its headroom.
-     - ``top_drift`` at x64 and x32, with a word-aligned latest lane and the
-       skew corner (planned)
+     - ``deskew`` (the skew corner and drift crossings of 63/0 both ways) and
+       ``top_drift`` at x64. Drift at x32 has not been run
    * - DR6
      - The partner resets while this die's manager port has opened a 16-beat
        write and forwarded 6 beats. After link-up the next write's beats
@@ -74,7 +76,8 @@ A to D from a second reading of the fixed plan. A covering test marked
      - The manager port forwards W only after its AW and closes every opened
        burst with zero-strobe beats. The subordinate port completes only the
        undelivered read beats.
-     - ``top_partner_reset_traffic`` (planned)
+     - ``top_partner_reset``, ``proto_partial_read`` and
+       ``proto_open_write_burst``
    * - DR7
      - A die's sideband resets alone, or the die resets fully. Its first frame
        carries sequence bit 0, which the partner takes as a retransmission,
@@ -82,8 +85,9 @@ A to D from a second reading of the fixed plan. A covering test marked
      - hang, wrong data
      - A session number in the hello, which skips the duplicate check. A new
        session resets the expected bit and clears stored replies.
-     - Training handshake model with a one-sided reset, ``top_sb_reset`` and
-       ``top_partner_reset_remote_read`` (planned)
+     - Training handshake model with a one-sided reset, ``sideband``,
+       ``sideband_x`` (a remote access in the first cycle after each reset),
+       ``top_sideband_reset`` and ``top_partner_reset``
    * - DR8
      - A retrain under traffic fails every attempt and stops in FAILED. With
        completions only at a link reset, 60 outstanding requests hang, and a
@@ -91,14 +95,15 @@ A to D from a second reading of the fixed plan. A covering test marked
      - hang, ordering
      - Entering FAILED performs the link-reset completions, in issue order
        per ID, before any new request is answered.
-     - ``top_failed_traffic`` (planned)
+     - ``proto_failed_mode`` at the unit level. No top-level test drives a
+       link into FAILED yet
    * - DR9
      - With one write per set of units, B responses go one per slot and the
        mix needs 53 slots per 48 data slots, 84.9% against the required 85%.
      - missed requirement
      - B responses accumulate up to 12 per slot, packed when full, when the
        slot would be empty, or after an age limit.
-     - ``top_efficiency`` with 256-byte units (planned)
+     - ``top_efficiency`` (92% measured)
    * - DR10
      - The drift tracker ran only in ACTIVE. Drift during the sweep is
        already inside the measured centre of a late lane, and the tracker
@@ -106,8 +111,8 @@ A to D from a second reading of the fixed plan. A covering test marked
      - missed requirement
      - The tracker runs from the end of clock calibration, and sweep codes
        are offset by its accumulated moves during the settle time.
-     - ``top_drift`` with drift during training, and ``top_eye_centre``
-       (planned)
+     - ``top_drift`` with drift during training, ``eye_sweep`` and the
+       eye-centre figure of ``top_linkup``
    * - A
      - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
        sequence) is dropped and the speculative contexts are reloaded,
@@ -119,7 +124,8 @@ A to D from a second reading of the fixed plan. A covering test marked
        flit behind it in the pipeline. The receive pipeline model showed that
        dropping only the unpacked ones loses a REPLAY of E that arrives as a
        corrupted E is dropped, so every flit behind is dropped.
-     - ``unit_flit_rx_spec_drop`` and ``top_hdr_change_crc`` (planned)
+     - Receive pipeline model, ``flit_rx`` (its counterexample and both
+       cases as directed tests) and ``top_hdr_change_crc``
    * - B
      - After a sideband reset a die picks a session number that the partner
        already holds, so its hello is taken as old and the bit stays out of
@@ -129,7 +135,8 @@ A to D from a second reading of the fixed plan. A covering test marked
        it (query and hello skip the duplicate check) and uses that plus one.
        A new session resets the expected bit and clears stored replies, and
        fresh capabilities mean the link-layer state is lost.
-     - Training handshake model and ``top_sb_reset`` (planned)
+     - Training handshake model, ``sideband``, ``sideband_x`` and
+       ``top_sideband_reset``
    * - C
      - After a link reset a read response waits behind W data the fabric
        never sends, or behind a write response, and the port hangs.
@@ -138,7 +145,7 @@ A to D from a second reading of the fixed plan. A covering test marked
        issue order. A read returns only its undelivered beats as SLVERR with
        RLAST on the last. A write takes and drops its owed W data, then
        answers SLVERR.
-     - ``top_link_reset_completion`` (planned)
+     - ``proto_copy_deadlock`` and ``proto_partial_read``
    * - D
      - A fabric-domain reset alone leaves the local ports with transactions
        to complete for agents that were reset with them.
@@ -146,4 +153,4 @@ A to D from a second reading of the fixed plan. A covering test marked
      - The agents on the local fabric ports are taken to be reset with the
        fabric domain, so the local ports start empty. The partner sees a link
        reset and completes on its own ports.
-     - ``top_fabric_reset`` (planned)
+     - ``proto_fabric_reset`` and ``top_fabric_reset``
