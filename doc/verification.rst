@@ -1,0 +1,113 @@
+============
+Verification
+============
+
+The block is verified at three levels. Murphi models check the replay
+protocol, the receive pipeline and the training handshake. Unit testbenches
+check each unit against a model written from the specification. A two-die
+testbench joins two adapters through a behavioural PHY model and a lossy
+sideband channel, and a transaction-level model of the link predicts every
+delivery. Every test is listed in ``dv/tests.txt`` with its seed and runs
+under ``make test``. Results are those of the runs named below; what was not
+run is listed in the known issues.
+
+Protocol models
+===============
+
+The models run under ``make model`` with rumur, outside continuous
+integration. Each was run on this design and finished with no error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 22 32
+
+   * - Model
+     - Size
+     - States, run time
+     - Left out
+   * - ``model/replay.m``
+     - one direction and its ack and NAK channel, 3-bit sequence, replay
+       buffer of 4, 12 messages, forward channel of 3 flits, reverse of 2
+     - 1,243,390 states, 19 s on 8 threads
+     - the second data direction, cycle timing and the pipelines, x32,
+       credits and slot contents, the retrain request after repeated timer
+       expiries, reordering inside a channel
+   * - ``model/rx_pipeline.m``
+     - cycle-by-cycle receive pipeline, 5 flits of 3 slots, 5 two-slot beats
+       of one channel with 3 context headers, a receive buffer of 2 entries,
+       at most 2 corrupted flits
+     - 273,928 states, 74 to 117 s on 8 threads
+     - link reset, sequence wrap and the duplicate window, retry's NAK state
+       (the sender may go back at any clock instead), x32, the AW, AR and B
+       channels, more than one straddling channel
+   * - ``model/train_hs.m``
+     - two dies' sideband engines and sequencers, sessions, epochs and
+       request identity modulo 2, one frame in flight each way, one fault per
+       run (a full or sideband-only reset, a timeout, a unit failure, a lost
+       marker or a retrain), unbounded frame loss
+     - 2,262,086 states, 69 to 136 s on 8 threads
+     - the mailbox crossings, remote register access, timing, the PHY units,
+       rate and capability values other than fresh
+
+The replay model checks delivery exactly once and in order, that no entry is
+freed before its ack, the window bound and progress (from every state all
+messages can be delivered once losses stop). It showed that the replay timer
+is needed for progress even without lost acks, because the NAK is sent once,
+and fixed the edges of the duplicate and NAK windows and the replay pointer's
+skip when an ack overtakes it.
+
+The receive pipeline model checks that every beat is read once, in order and
+with its own context, that no write lands on an unread entry and that an
+accepted flit never meets the free-space gate. It found that dropping only
+the unpacked flits behind a dropped unpacked flit loses data, so every flit
+behind it is dropped.
+
+The training handshake model checks that no die takes a stale reply, that
+both dies hold the same lane maps when active, that link-layer state agrees,
+that the partner sends the deskew pattern while a die correlates, that a
+single fault never ends in FAILED, and that both dies can always reach
+ACTIVE. It led to the quiet time after a sideband reset, the attempt epochs,
+and the final FAIL message.
+
+Proofs
+======
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``. It is not part of
+continuous integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 18 24
+
+   * - Proof
+     - Properties
+     - Depth
+     - Result
+   * - ``rd2d_retry``
+     - two units back to back over lossy channels, depth 4, 3-bit sequence:
+       every accepted flit is the next message, nothing freed before its
+       ack, window bound, ack progress within 20 link clocks once losses stop
+       (replay timer of 6 or less)
+     - bounded, 36
+     - passes
+   * - ``rd2d_credit``
+     - available credit between zero and its initial value, and conserved
+     - bounded, 8
+     - passes
+   * - ``rd2d_lane_map``
+     - the x64 map carries every logical lane to a good lane and back for up
+       to four failures
+     - bounded, 8
+     - undecided
+
+Each property is also bound into the unit testbenches as concurrent SVA
+(``retry_props``, ``retry_props_small``, ``lane_map_props``,
+``flit_tx_props_x64`` and ``flit_tx_props_x32``).
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults
+drawn once across the units, half in control logic. ``make mutants`` applies
+each to a copy of ``rtl/`` and runs its unit test. Mutants that are not
+caught are listed in the known issues.
