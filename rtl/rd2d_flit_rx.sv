@@ -244,6 +244,8 @@ module rd2d_flit_rx
   logic gated;
 
   rd2d_flit_rx_write u_write (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_valid     (b_valid_r && b_unpacked_r && !clear),
       .i_tags      (b_tags_r),
       .i_slots     (b_slots_r),
@@ -325,7 +327,7 @@ module rd2d_flit_rx
   end
 
   // The write positions advance one stage later than the rest, when the
-  // flit's writes go out, which keeps the slot counts off the pointer loop.
+  // flit's writes are issued, which keeps the slot counts off the pointer loop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       spec_wp_r <= '0;

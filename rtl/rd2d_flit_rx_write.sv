@@ -6,6 +6,8 @@ module rd2d_flit_rx_write
     localparam int unsigned TAIL_SLOTS = BEAT_SLOTS,
     localparam int unsigned ENTRY_W = RXB_PTR_W - 1
 ) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     input  logic                                         i_valid,
     input  logic       [       SLOTS-1:0][    TAG_W-1:0] i_tags,
     input  flit_body_t                                   i_slots,
@@ -104,6 +106,26 @@ module rd2d_flit_rx_write
     return idx;
   endfunction
 
+  // write ports ahead of their register
+  logic [MSG_PER_FLIT-1:0] aw_we;
+  logic [MSG_PER_FLIT-1:0][ENTRY_W-1:0] aw_addr;
+  ax_req_t [MSG_PER_FLIT-1:0] aw_data;
+  logic [MSG_PER_FLIT-1:0] w_we;
+  logic [MSG_PER_FLIT-1:0][ENTRY_W-1:0] w_addr;
+  w_beat_t [MSG_PER_FLIT-1:0] w_data;
+  logic [B_PER_SLOT-1:0] b_we;
+  logic [B_PER_SLOT-1:0][ENTRY_W-1:0] b_addr;
+  b_rsp_t [B_PER_SLOT-1:0] b_data;
+  logic [MSG_PER_FLIT-1:0] ar_we;
+  logic [MSG_PER_FLIT-1:0][ENTRY_W-1:0] ar_addr;
+  ax_req_t [MSG_PER_FLIT-1:0] ar_data;
+  logic [MSG_PER_FLIT-1:0] r_we;
+  logic [MSG_PER_FLIT-1:0][ENTRY_W-1:0] r_addr;
+  r_beat_t [MSG_PER_FLIT-1:0] r_data;
+  logic [MSG_PER_FLIT-1:0] s_we;
+  logic [MSG_PER_FLIT-1:0][ENTRY_W-1:0] s_addr;
+  s_beat_t [MSG_PER_FLIT-1:0] s_data;
+
   // first and second message of a two-port channel
   typedef struct packed {
     logic [1:0] valid;
@@ -185,51 +207,51 @@ module rd2d_flit_rx_write
       k = K_W'(sel);
       j = pick_aw.slot[sel];
       gated_aw[p] = i_valid && pick_aw.valid[sel] && !fits(CH_AW, k, used);
-      o_aw_we[p] = i_valid && pick_aw.valid[sel] && fits(CH_AW, k, used);
-      o_aw_addr[p] = entry(CH_AW, k, i_wp);
-      o_aw_data[p] = ax_req_t'(slots[j][AX_REQ_W-1:0]);
+      aw_we[p] = i_valid && pick_aw.valid[sel] && fits(CH_AW, k, used);
+      aw_addr[p] = entry(CH_AW, k, i_wp);
+      aw_data[p] = ax_req_t'(slots[j][AX_REQ_W-1:0]);
 
       // ar
       sel = 1'(p) ^ i_wp[CH_AR][0];
       k = K_W'(sel);
       j = pick_ar.slot[sel];
       gated_ar[p] = i_valid && pick_ar.valid[sel] && !fits(CH_AR, k, used);
-      o_ar_we[p] = i_valid && pick_ar.valid[sel] && fits(CH_AR, k, used);
-      o_ar_addr[p] = entry(CH_AR, k, i_wp);
-      o_ar_data[p] = ax_req_t'(slots[j][AX_REQ_W-1:0]);
+      ar_we[p] = i_valid && pick_ar.valid[sel] && fits(CH_AR, k, used);
+      ar_addr[p] = entry(CH_AR, k, i_wp);
+      ar_data[p] = ax_req_t'(slots[j][AX_REQ_W-1:0]);
 
       // w, strobes from the slot before the beat
       sel = 1'(p) ^ i_wp[CH_W][0];
       k = K_W'(sel);
       j = pick_w.slot[sel];
       gated_w[p] = i_valid && pick_w.valid[sel] && !fits(CH_W, k, used);
-      o_w_we[p] = i_valid && pick_w.valid[sel] && fits(CH_W, k, used);
-      o_w_addr[p] = entry(CH_W, k, i_wp);
-      o_w_data[p].data = beat_data(ext_slots, j);
-      o_w_data[p].strb = ext_tags[EXT_IDX_W'(j)] == TAG_W_STRB ? ext_slots[EXT_IDX_W'(j)] : '1;
-      o_w_data[p].last = tags[j] == TAG_W_DATA_LAST;
+      w_we[p] = i_valid && pick_w.valid[sel] && fits(CH_W, k, used);
+      w_addr[p] = entry(CH_W, k, i_wp);
+      w_data[p].data = beat_data(ext_slots, j);
+      w_data[p].strb = ext_tags[EXT_IDX_W'(j)] == TAG_W_STRB ? ext_slots[EXT_IDX_W'(j)] : '1;
+      w_data[p].last = tags[j] == TAG_W_DATA_LAST;
 
       // r
       sel = 1'(p) ^ i_wp[CH_R][0];
       k = K_W'(sel);
       j = pick_r.slot[sel];
       gated_r[p] = i_valid && pick_r.valid[sel] && !fits(CH_R, k, used);
-      o_r_we[p] = i_valid && pick_r.valid[sel] && fits(CH_R, k, used);
-      o_r_addr[p] = entry(CH_R, k, i_wp);
-      o_r_data[p].data = beat_data(ext_slots, j);
-      {o_r_data[p].resp, o_r_data[p].id} = r_ctx_at[j];
-      o_r_data[p].last = tags[j] == TAG_R_DATA_LAST;
+      r_we[p] = i_valid && pick_r.valid[sel] && fits(CH_R, k, used);
+      r_addr[p] = entry(CH_R, k, i_wp);
+      r_data[p].data = beat_data(ext_slots, j);
+      {r_data[p].resp, r_data[p].id} = r_ctx_at[j];
+      r_data[p].last = tags[j] == TAG_R_DATA_LAST;
 
       // stream
       sel = 1'(p) ^ i_wp[CH_S][0];
       k = K_W'(sel);
       j = pick_s.slot[sel];
       gated_s[p] = i_valid && pick_s.valid[sel] && !fits(CH_S, k, used);
-      o_s_we[p] = i_valid && pick_s.valid[sel] && fits(CH_S, k, used);
-      o_s_addr[p] = entry(CH_S, k, i_wp);
-      o_s_data[p].data = beat_data(ext_slots, j);
-      {o_s_data[p].user, o_s_data[p].dest} = s_ctx_at[j];
-      o_s_data[p].last = tags[j] == TAG_S_DATA_LAST;
+      s_we[p] = i_valid && pick_s.valid[sel] && fits(CH_S, k, used);
+      s_addr[p] = entry(CH_S, k, i_wp);
+      s_data[p].data = beat_data(ext_slots, j);
+      {s_data[p].user, s_data[p].dest} = s_ctx_at[j];
+      s_data[p].last = tags[j] == TAG_S_DATA_LAST;
     end
   end
 
@@ -254,13 +276,49 @@ module rd2d_flit_rx_write
 
   always_comb begin
     for (int k = 0; k < B_PER_SLOT; k++) begin
-      gated_b[k]  = i_valid && B_CNT_W'(k) < b_count && !fits(CH_B, K_W'(k), used);
-      o_b_we[k]   = i_valid && B_CNT_W'(k) < b_count && fits(CH_B, K_W'(k), used);
-      o_b_addr[k] = entry(CH_B, K_W'(k), i_wp);
-      o_b_data[k] = b_bits[B_CNT_W+k*B_RSP_W+:B_RSP_W];
+      gated_b[k] = i_valid && B_CNT_W'(k) < b_count && !fits(CH_B, K_W'(k), used);
+      b_we[k] = i_valid && B_CNT_W'(k) < b_count && fits(CH_B, K_W'(k), used);
+      b_addr[k] = entry(CH_B, K_W'(k), i_wp);
+      b_data[k] = b_bits[B_CNT_W+k*B_RSP_W+:B_RSP_W];
     end
   end
 
   assign o_gated = |{gated_aw, gated_ar, gated_w, gated_r, gated_s, gated_b};
+
+  // The writes are registered because the write decode of a receive buffer
+  // does not fit behind the slot decode in one clock. They land one clock after
+  // the gate, which is safe because the read count only grows between resets.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_aw_we <= '0;
+      o_w_we  <= '0;
+      o_b_we  <= '0;
+      o_ar_we <= '0;
+      o_r_we  <= '0;
+      o_s_we  <= '0;
+    end else begin
+      o_aw_we <= aw_we;
+      o_w_we  <= w_we;
+      o_b_we  <= b_we;
+      o_ar_we <= ar_we;
+      o_r_we  <= r_we;
+      o_s_we  <= s_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_aw_addr <= aw_addr;
+    o_aw_data <= aw_data;
+    o_w_addr  <= w_addr;
+    o_w_data  <= w_data;
+    o_b_addr  <= b_addr;
+    o_b_data  <= b_data;
+    o_ar_addr <= ar_addr;
+    o_ar_data <= ar_data;
+    o_r_addr  <= r_addr;
+    o_r_data  <= r_data;
+    o_s_addr  <= s_addr;
+    o_s_data  <= s_data;
+  end
 
 endmodule
