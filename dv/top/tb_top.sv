@@ -856,14 +856,18 @@ module tb_top;
       env.src[d].workload = workload;
     end
     expect_clean = 1'b0;
-    fork
-      bring_up(1'b0);
-      for (int d = 0; d < DIES; d++) begin
-        read_reg(d, RI_CFG_LINK, value);
-        value[rd2d_reg_map::field[RF_CFG_LINK_RATE]+:2] = rate;
-        env.apb[d].write(RI_CFG_LINK, value);
-      end
-    join
+    bring_up(1'b0);
+    // a new rate is taken at the next retrain
+    for (int d = 0; d < DIES; d++) begin
+      read_reg(d, RI_CFG_LINK, value);
+      value[rd2d_reg_map::field[RF_CFG_LINK_RATE]+:2] = rate;
+      env.apb[d].write(RI_CFG_LINK, value);
+    end
+    env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
+    expect_within("die A to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
+    env.wait_not_active(0);
+    expect_within("both dies back in TS_ACTIVE at the new rate", 2 * LINKUP_LIMIT);
+    env.wait_active();
     read_reg(0, RI_STATUS, value);
     if (value[rd2d_reg_map::field[RF_STATUS_RATE]+:2] != rate)
       fail($sformatf(
