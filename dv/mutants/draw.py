@@ -100,7 +100,7 @@ def main():
     taken = {(r["file"], r["line"]) for r in rows}
     picks = [("control", e) for e in shuf(control, args.count // 2, args.seed)]
     picks += [("data", e) for e in shuf(data, args.count - args.count // 2, args.seed + 1)]
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, entry in picks:
         file, line = entry.rsplit(":", 1)
         if (file, line) in taken:
