@@ -50,3 +50,15 @@ Missed targets and weaknesses
   unbounded.
 - Verilator 5.052 crashes when it builds the sequencer's unit testbench with
   ``--timing``, so that testbench runs only in the simulator.
+
+Waived mutants
+==============
+
+Two rows of the mutant table are waived because no test can catch them.
+
+- ``M20``: equivalent. The fault replaces the increment ``1'b1`` with
+  ``2'b1``, which is the same value, so the netlist does not change.
+- ``M21``: equivalent. The fault changes the reset value of ``b_drop_r`` in
+  ``rd2d_flit_rx``, which is read only together with ``b_valid_r``. Both are
+  cleared by the same reset and both are loaded again in the first cycle
+  after it, so the value is never observed.
