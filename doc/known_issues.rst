@@ -24,9 +24,11 @@ Missed targets and weaknesses
 =============================
 
 - Timing: the top-level synthesis at the ASAP7 slow corner (``make synth``)
-  misses the 1.875 ns link clock in ``rd2d_deskew`` by 119 ps (shifter and
-  head-word compare into the scan step) and on paths from ``i_link_rst_n``
-  through the asynchronous FIFO's read valid into the packer.
+  misses the 1.875 ns link clock inside the ``rd2d_deskew`` lanes, by 119 to
+  178 ps over the runs made (the bit shifter and head-word compare into the
+  scan step), and on paths from ``i_link_rst_n`` through the asynchronous
+  FIFO's read valid into the packer. Closing the deskew path needs the scan
+  step or the match moved by a cycle, which changes when lanes lock.
 - A lane code that moves down across 0/63 leaves one transmitted bit out of
   the 32-bit word, so the word on which it applies is corrupted on that lane
   and its flit is replayed. Lane codes follow the clock code with a two-step
