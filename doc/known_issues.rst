@@ -50,6 +50,10 @@ Missed targets and weaknesses
   bijection of the lane map is checked only by simulation and its assertion.
   The replay and credit proofs are bounded (depths 36 and 8), not
   unbounded.
+- ``rtl/rd2d_train_seq.sv`` holds about 800 lines of logic, past the
+  600-line guideline for one file.
+- Continuous integration takes about 15 minutes on 8 cores, over the aim of
+  10, because each top-level test trains both dies first.
 - Verilator 5.052 crashes when it builds the sequencer's unit testbench with
   ``--timing``, so that testbench runs only in the simulator.
 
