@@ -177,6 +177,7 @@ module tb_train_seq;
   int link_resets[2];
   int retrains[2];
   int deskew_errors;
+  bit attempts_fail;
   int parity_errors;
 
   for (genvar die = 0; die < 2; die++) begin : g_units
@@ -269,7 +270,7 @@ module tb_train_seq;
           dsk_done[die] <= 1'b0;
           dsk_wait = $urandom_range(300, 500);
         end else if (dsk_wait > 0) begin
-          if (tx_mode[1-die] != TXM_DESKEW) begin
+          if (tx_mode[1-die] != TXM_DESKEW && !attempts_fail) begin
             deskew_errors++;
             $error("die %0d correlates while the partner sends %s", die, tx_mode[1-die].name());
           end
@@ -362,6 +363,41 @@ module tb_train_seq;
     end
   end
 
+  // drift tracking from the end of clock calibration
+  int track_errors[2];
+  for (genvar die = 0; die < 2; die++) begin : g_track
+    always @(posedge link_clk[die]) begin
+      if (link_rst_n[die] && !track_enable[die] && state[die] inside {TS_EYE, TS_DESKEW,
+          TS_REPAIR, TS_AGREE, TS_LL_INIT, TS_MARKER, TS_ACTIVE}) begin
+        if (track_errors[die] < 4)
+          $error("die %0d: drift tracker off in %s", die, state[die].name());
+        track_errors[die]++;
+      end
+    end
+  end
+
+  // every capabilities message between TS_FAILED and the next TS_ACTIVE says fresh
+  logic [1:0] after_failed;
+  int fresh_caps[2];
+  for (genvar die = 0; die < 2; die++) begin : g_fresh
+    always @(posedge link_clk[die]) begin
+      if (!link_rst_n[die]) begin
+        after_failed[die] <= 1'b0;
+      end else begin
+        if (failed[die]) after_failed[die] <= 1'b1;
+        else if (active[die]) after_failed[die] <= 1'b0;
+        if (after_failed[die] && !failed[die] && msg_tx_valid[die] && msg_tx_ready[die]
+            && msg_tx[die].code == SBM_CAPS) begin
+          if (msg_tx[die].payload[3]) begin
+            fresh_caps[die]++;
+          end else begin
+            $error("die %0d: capabilities after TS_FAILED do not say fresh", die);
+          end
+        end
+      end
+    end
+  end
+
   task automatic wait_active(input string what, input int limit_cycles);
     int cycles;
     cycles = 0;
@@ -397,8 +433,11 @@ module tb_train_seq;
     drop_pct = 3;
     drops = 0;
     deskew_errors = 0;
+    attempts_fail = 0;
     parity_errors = 0;
     link_resets = '{0, 0};
+    track_errors = '{0, 0};
+    fresh_caps = '{0, 0};
     retrains = '{0, 0};
     fab_reset = '0;
     drop_now = '0;
@@ -515,7 +554,42 @@ module tb_train_seq;
     if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
       $error("fabric reset in training kept a link layer");
 
+    // attempts that all fail end in TS_FAILED, and training after it starts fresh.
+    // The deskew check is off here because the partner may still be correlating when
+    // an attempt is abandoned.
+    attempts_fail = 1;
+    for (int die = 0; die < 2; die++) cfg_pending[die].attempts = 4'd2;
+    sweep_fail_plan[0] = (68'h7 << 1) | (68'h7 << 33);
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b1;
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b0;
+    for (int cycle = 0; failed != 2'b11; cycle++) begin
+      @(posedge link_clk[0]);
+      if (cycle > 300000)
+        $fatal(1, "TS_FAILED not reached: states %s %s", state[0].name(), state[1].name());
+    end
+    sweep_fail_plan = '0;
+    resets_before = link_resets;
+    fresh_caps = '{0, 0};
+    repeat (2000) @(posedge link_clk[0]);
+    attempts_fail = 0;
+    if (failed != 2'b11) $error("TS_FAILED left without a request");
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b1;
+    @(posedge link_clk[0]);
+    sw_retrain[0] = 1'b0;
+    wait_active("after failure", 300000);
+    if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+      $error("training after TS_FAILED kept a link layer");
+    if (fresh_caps[0] == 0 || fresh_caps[1] == 0)
+      $error("capabilities after TS_FAILED fresh %0d and %0d times", fresh_caps[0], fresh_caps[1]);
+
     if (deskew_errors != 0) $error("deskew pattern errors %0d", deskew_errors);
+    if (track_errors[0] != 0 || track_errors[1] != 0)
+      $error(
+          "drift tracker off after calibration %0d/%0d cycles", track_errors[0], track_errors[1]
+      );
     if (parity_errors != 0) $error("deskew starts at odd multiframe counts %0d", parity_errors);
     $display("tb_train_seq: PASS link resets %0d/%0d, frame drops %0d", link_resets[0],
              link_resets[1], drops);
