@@ -57,14 +57,30 @@ Missed targets and weaknesses
 - Verilator 5.052 crashes when it builds the sequencer's unit testbench with
   ``--timing``, so that testbench runs only in the simulator.
 
-Waived mutants
-==============
+Mutants that cannot be caught
+=============================
 
-Two rows of the mutant table are waived because no test can catch them.
+Five rows of the mutant table change no behaviour at the ports, so no test
+can catch them. Three were proved equivalent and two are waived.
 
-- ``M20``: equivalent. The fault replaces the increment ``1'b1`` with
-  ``2'b1``, which is the same value, so the netlist does not change.
-- ``M21``: equivalent. The fault changes the reset value of ``b_drop_r`` in
-  ``rd2d_flit_rx``, which is read only together with ``b_valid_r``. Both are
-  cleared by the same reset and both are loaded again in the first cycle
-  after it, so the value is never observed.
+- ``M14``: proved equivalent. The fault lets the sideband engine reload its
+  received-message register while it holds no message. A miter of the real
+  and the faulty engine, comparing every output while the message is valid,
+  was closed by the abc pdr engine of SymbiYosys. The run is not kept in the
+  repository.
+- ``M20``: proved equivalent. The fault replaces the increment ``1'b1`` with
+  ``2'b1``, which is the same value. Yosys ``equiv_make``, ``equiv_simple``
+  and ``equiv_induct`` on ``rd2d_proto_mgr`` and its faulty copy proved all
+  7,865 equivalence points.
+- ``M25``: proved equivalent. The fault changes the reset value of the
+  sideband engine's stored-reply flag, which is written before any read that
+  needs it. A miter closed by abc pdr showed every engine output equal. The
+  run is not kept in the repository.
+- ``M21``: waived as equivalent. The fault changes the reset value of
+  ``b_drop_r`` in ``rd2d_flit_rx``, which is read only together with
+  ``b_valid_r``. Both are cleared by the same reset and loaded again in the
+  first cycle after it, so the value is never observed.
+- ``M27``: waived as equivalent. The fault changes the reset value of the
+  sequencer's capabilities-resend flag, which is read only in ``TS_CAPS``.
+  The first cycle after reset runs ``TS_RESET``, which clears the flag. A
+  bounded miter found no difference in 48 steps.
