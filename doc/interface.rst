@@ -1499,20 +1499,22 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
      - [7:0] session, [8] need
    * - ``SBM_CAPS``
      - 0x10
-     - [1:0] requested rate, [2] ``FORCE_X32``, [3] fresh, [45:4] own receive
-       buffer depths (``credit_vec_t``, channel ``k`` at ``4 + 7*k +: 7`` in
-       the order AW, W, B, AR, R, S)
+     - [1:0] requested rate, [2] ``FORCE_X32``, [3] fresh, [6:4] own attempt
+       epoch, [9:7] the partner's latest epoch received, [10] that epoch is
+       valid, [46:11] own receive buffer depths minus one, 6 bits each,
+       channel ``k`` at ``11 + 6*k +: 6`` in the order AW, W, B, AR, R, S
    * - ``SBM_STEP``
      - 0x11
-     - [3:0] step number, 1 to 5
+     - [2:0] step number, 1 to 5, [47:45] sender's epoch
    * - ``SBM_MAP``
      - 0x12
      - [1:0] width (``width_e``), [4:2] failed lane count 0 to 4, then the
        failed physical lane indices in ascending order at [11:5], [18:12],
-       [25:19] and [32:26] (unused ones 0). At x32 the count is 0.
+       [25:19] and [32:26] (unused ones 0), [47:45] sender's epoch. At x32
+       the count is 0.
    * - ``SBM_MAP_ECHO``
      - 0x13
-     - the payload of the ``SBM_MAP`` it answers
+     - bits [44:0] of the ``SBM_MAP`` it answers, [47:45] sender's epoch
    * - ``SBM_RETRAIN``
      - 0x14
      - cause: [0] software, [1] software with a new ``RATE``, [2] replay
@@ -1520,7 +1522,8 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
    * - ``SBM_FAIL``
      - 0x15
      - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
-       mismatch, 5 marker
+       mismatch, [3] final (the sender entered ``TS_FAILED``), [47:45]
+       sender's epoch
    * - ``SBM_REG_READ``
      - 0x20
      - [11:0] register address
@@ -1536,6 +1539,16 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
 
 A training message is acknowledged by a reply with the same code and payload
 0. A second copy of a training message within one attempt is ignored.
+
+Every attempt has a 3-bit epoch, counted up when the attempt sends its first
+``SBM_CAPS``. A die goes past ``TS_CAPS`` only when it holds a partner
+``SBM_CAPS`` that reports the die's own current epoch as received, so each
+die sends ``SBM_CAPS`` again when a new partner epoch arrives.
+``SBM_STEP``, ``SBM_MAP``, ``SBM_MAP_ECHO`` and a non-final ``SBM_FAIL`` are
+taken only when their epoch equals the partner's latest ``SBM_CAPS`` epoch,
+and are dropped otherwise, so a message from an abandoned attempt never
+moves a new one. The receive credits loaded at link-layer init are the
+partner's depth fields plus one.
 
 Remote register access
 ----------------------
