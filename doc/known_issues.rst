@@ -52,8 +52,9 @@ Missed targets and weaknesses
   unbounded.
 - ``rtl/rd2d_train_seq.sv`` holds about 800 lines of logic, past the
   600-line guideline for one file.
-- Continuous integration takes about 15 minutes on 8 cores, over the aim of
-  10, because each top-level test trains both dies first.
+- Continuous integration took 10 minutes on 8 cores, at the aim. Each
+  top-level test trains both dies first, so on 2 cores it will take about
+  four times as long.
 - Verilator 5.052 crashes when it builds the sequencer's unit testbench with
   ``--timing``, so that testbench runs only in the simulator.
 
