@@ -1,4 +1,4 @@
-# raritan-d2d build: lint, test, elab and model run in continuous integration
+# raritan-d2d build: lint, elab, mutants and test run in continuous integration
 
 SHELL := /bin/bash
 TOP   := rd2d_top
@@ -12,7 +12,7 @@ include tools/synth.mk
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint elab mutants test
 
 lint: lint-verilator lint-slang
 
