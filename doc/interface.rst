@@ -567,26 +567,40 @@ the window bits are wrong only at the programmed bit error rate. Drift adds
 the same signed offset, in steps, to every lane's centre and to the track
 lane's phase.
 
-Bit slip at the code wrap
--------------------------
+Retiming and the code wrap
+--------------------------
 
-The bit that lane ``l`` delivers in deserializer slot ``j`` is transmitted bit
-``j - (PHY_LAT_WORDS*32 + S_l + floor(Cu_l/64)) + r``, where ``Cu_l`` is the
-unwrapped centre (``c_l`` plus accumulated drift), ``c = Cu_l mod 64``, ``d``
-is the wrapped code, and
+Each lane's sampler feeds a bit-level retiming stage that hands 32 bits per
+link clock to the adapter. The retiming stage keeps the delivered stream in
+place while the sampling point moves, so a code move of one step, in either
+direction and across 63/0 included, neither drops nor repeats a bit.
 
-* ``r = -1`` when ``d - c < -32``,
-* ``r = +1`` when ``d - c > 32``,
-* ``r = 0`` otherwise.
+The lane's unwrapped code ``U_l`` follows its code: a one-step move, counted
+circularly, changes ``U_l`` by one, so crossing 63 to 0 adds one and crossing
+0 to 63 subtracts one. A move of more than one step corrupts the word on
+which it applies (see `Delay codes`_) and re-centres the retiming stage,
+which then takes ``U_l`` as the code's value nearest the lane's unwrapped
+centre ``Cu_l`` (``c_l`` plus accumulated drift). The calibrate handshake
+re-centres every lane the same way.
 
-Moving a code up across 63 to 0 therefore makes the lane deliver its stream
-one bit later from the word on which the code applies, and moving it down
-across 0 to 63 makes it one bit earlier. Drift alone never slips a lane.
+From the word on which a code applies, lane ``l`` delivers in slot ``j``
+the transmitted bit ``j - (PHY_LAT_WORDS*32 + S_l) - k_l``, where
+``k_l = round((Cu_l - U_l) / 64)``. Re-centring makes ``k_l`` zero, and it
+stays zero while the code stays within half a UI of the centre.
 
-Note that the upward move delivers one bit twice, which deskew removes, but
-the downward move leaves one transmitted bit out, because the 32-bit word has
-no room for it. The word on which a downward crossing applies is therefore
-corrupted on that lane, and its flit is replayed.
+The retiming stage covers ``PHY_RETIME_UI`` (16) UI of code movement either
+way from its last re-centring, that is ``|U_l - U0_l| <= 1024``. Beyond that
+the lane's delivered data is undefined until the next re-centring, and the
+PHY model reports an error.
+
+The adapter therefore sees no change in a lane's alignment while the drift
+tracker moves its code one step at a time, and the deskew needs no
+compensation for drift. The block bounds the code movement instead: the
+drift tracker counts its net moves from the end of the eye sweep, and when
+the magnitude reaches ``DRIFT_RETRAIN_STEPS`` (896, which is 14 UI) it
+requests a retrain that keeps the link-layer state (see `Retrain`_). The
+margin of 2 UI covers the one-step moves between the last re-centring and
+the end of the sweep.
 
 Track lane
 ----------
@@ -603,12 +617,11 @@ samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
 ``k`` means sampling is early, and the codes move up (later). An edge sample
 equal to data sample ``k+1`` means sampling is late, and the codes move down.
 
-The clock code moves one step whenever the net count of votes passes the
-hysteresis (``HYST``). The lane codes follow it: all 68 move one step
-together, between flits, whenever the clock code is two steps away from
-them. The lanes therefore stay within two steps of the clock code, and a
-clock code that dithers by one step around the edge never moves a lane code
-across 63/0.
+The tracker requests a move of one step whenever the net count of votes
+passes the hysteresis (``HYST``). The move is applied between flits, to the
+clock code and all 68 lane codes in the same link clock, never between the
+two halves of a x32 flit. Every code therefore changes by at most one step
+per move.
 
 Rate and calibration
 --------------------
@@ -784,7 +797,8 @@ In ``TS_ACTIVE`` a retrain starts on any of these:
 * a software request (``REG_CTRL.RETRAIN``), which is also how the rate is
   changed: software writes ``RATE`` and then requests a retrain;
 * ``TIMER_RETRAIN`` replay timer expiries in a row without ack progress;
-* a lane that is about to run out of word-delay headroom in the deskew;
+* net drift tracker moves since the eye sweep reaching ``DRIFT_RETRAIN_STEPS``
+  (see `Retiming and the code wrap`_);
 * ``SBM_RETRAIN`` or ``SBM_CAPS`` from the partner.
 
 For a local cause the die sends ``SBM_RETRAIN``, naming the cause, and both
@@ -1518,7 +1532,7 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
    * - ``SBM_RETRAIN``
      - 0x14
      - cause: [0] software, [1] software with a new ``RATE``, [2] replay
-       timer, [3] deskew headroom
+       timer, [3] drift headroom
    * - ``SBM_FAIL``
      - 0x15
      - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
