@@ -1,5 +1,6 @@
 -f rtl/rd2d.f
 +incdir+dv/tb
++incdir+dv/top
 dv/tb/rd2d_tb_if.sv
 dv/tb/rd2d_hs_check.sv
 dv/tb/rd2d_sb_channel.sv

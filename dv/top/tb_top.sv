@@ -1203,6 +1203,10 @@ module tb_top;
     drain(300000);
   endtask
 
+  `include "top_tests_errors.svh"
+  `include "top_tests_det.svh"
+  `include "top_tests_drift.svh"
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     env = new(
@@ -1241,7 +1245,13 @@ module tb_top;
       "repair": test_repair();
       "classifier": test_workload("classifier");
       "halo": test_workload("halo");
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit found;
+        run_errors_test(test_name, found);
+        if (!found) run_det_test(test_name, found);
+        if (!found) run_drift_test(test_name, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
 
     summary();

@@ -1,0 +1,8 @@
+// deterministic latency
+
+task automatic run_det_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// drift tracking and the seed sweep
+
+task automatic run_drift_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// error paths, resets and corner cases
+
+task automatic run_errors_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
