@@ -646,13 +646,15 @@ module rd2d_proto
 
   // assertions
 `ifndef SYNTHESIS
+  // At 4.27 GT/s the fabric clock runs four times the link clock, so the
+  // synchronized read pointer can advance by up to five entries per link clock.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_rdptr_checks
     a_rdptr_step :
     assert property (@(posedge i_link_clk) disable iff (!link_side_rst_n) $past(
         link_side_rst_n
     ) |-> RXB_PTR_W'(o_rxb_rdptr[ch] - $past(
         o_rxb_rdptr[ch]
-    )) <= RXB_PTR_W'(2));
+    )) <= RXB_PTR_W'(5));
   end
 
   a_s_aw_hold :
