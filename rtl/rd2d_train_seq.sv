@@ -852,7 +852,9 @@ module rd2d_train_seq
 
   always_comb begin
     o_ll_ctrl = '0;
-    o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0);
+    // the link layer stays discarded for as long as training has failed, so no
+    // stale commit position reaches the fabric side when training restarts
+    o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0) || (state_r == TS_FAILED);
     o_ll_ctrl.failed = (state_r == TS_FAILED);
     o_ll_ctrl.active = (state_r == TS_ACTIVE);
     o_ll_ctrl.resume = resume_r;
