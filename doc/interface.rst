@@ -56,8 +56,10 @@ No port accepts a transfer while the logic behind it is in reset. While a
 domain is in reset, every ready and valid output that it drives is low. While
 the link domain is in reset, or the asynchronous FIFOs are being
 re-initialized after a reset, the fabric ports accept no new request, no W
-beat of a new write and no stream beat. The link-reset completions are made
-on the fabric side and go ahead meanwhile. After any domain reset no port
+beat of a new write and no beat of a new stream packet. The link-reset
+completions are made on the fabric side and go ahead meanwhile, so the W
+beats of an open write and the rest of an open outbound stream packet are
+still taken and dropped. After any domain reset no port
 asserts a ready or valid output in its first cycle, and traffic resumes once
 the reset handshake of the FIFOs has finished, 6 to 10 clocks later. Entries
 that one side accepts in the 2 or 3 clocks before it sees the other side's
