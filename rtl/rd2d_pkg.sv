@@ -17,6 +17,10 @@ package rd2d_pkg;
   // a code driven in link cycle t first affects the received word of cycle t + PHY_CODE_LAT
   localparam int unsigned PHY_CODE_LAT = 4;
 
+  // phy retiming range and the drift tracker's net moves that request a retrain inside it
+  localparam int unsigned PHY_RETIME_UI = 16;
+  localparam int unsigned DRIFT_RETRAIN_STEPS = 896;
+
   // skew limit in bits and the deskew word fifo depth (limit plus two words)
   localparam int unsigned SKEW_MAX_WORDS = 8;
   localparam int unsigned SKEW_MAX_BITS = SKEW_MAX_WORDS * WORD_W + WORD_W - 1;

@@ -9,6 +9,14 @@ class rd2d_phy_model;
   ccode_t ccode_ring[5];
   int drift = 0;
   int drift_count = 0;
+
+  // retiming stage: unwrapped code and its value at the last re-centring, per lane
+  int unwrapped[LANES];
+  int recentred[LANES];
+  bit out_of_range[LANES];
+  bit recentre_all = 1'b1;
+  int retime_range = int'(PHY_RETIME_UI * DCODES);
+
   int unsigned ber_threshold;
   int unsigned flit_threshold;
   int unsigned tag_threshold;
@@ -50,6 +58,8 @@ class rd2d_phy_model;
   longint unsigned tx_unknown = 0;
   longint unsigned x64_cycles = 0;
   longint unsigned down_crossings = 0;
+  longint unsigned code_jumps = 0;
+  longint unsigned range_errors = 0;
   int pattern_lanes = 0;
   int error_prints = 0;
   int errors = 0;
@@ -70,6 +80,23 @@ class rd2d_phy_model;
 
   function int true_centre(int lane);
     return mod(int'(cfg.centre[lane]) + drift, DCODES);
+  endfunction
+
+  function int unwrapped_centre(int lane);
+    return int'(cfg.centre[lane]) + drift;
+  endfunction
+
+  // bits by which the retiming stage has moved the lane's stream (k)
+  function int retime_offset(int lane);
+    return floor_div(unwrapped_centre(lane) - unwrapped[lane] + DCODES / 2 - 1, DCODES);
+  endfunction
+
+  // unwrapped code taken as the value nearest the centre, from centre - 32 to centre + 31
+  function void recentre(int lane, int code);
+    int centre = unwrapped_centre(lane);
+    unwrapped[lane] = centre + mod(code - centre + DCODES / 2, DCODES) - DCODES / 2;
+    recentred[lane] = unwrapped[lane];
+    out_of_range[lane] = 1'b0;
   endfunction
 
   function void report_error(string text);
@@ -133,13 +160,12 @@ class rd2d_phy_model;
 
     for (int l = 0; l < LANES; l++) begin
       int source = l;
-      int unwrapped = int'(cfg.centre[l]) + drift;
-      int c = mod(unwrapped, DCODES);
+      int c = true_centre(l);
       int d = codes_valid ? int'(code_ring[applied][l]) : 0;
+      int move = codes_valid ? mod(d - int'(code_ring[previous][l]) + DCODES / 2, DCODES) - DCODES / 2 : 0;
       int w = int'(cfg.width[l]);
       int low = c - w / 2;
       int pos = mod(d - low, DCODES);
-      int r = d - c < -32 ? -1 : (d - c > 32 ? 1 : 0);
       int delay;
       int words;
       int bits;
@@ -149,10 +175,24 @@ class rd2d_phy_model;
       if (l == cfg.cross_a) source = cfg.cross_b;
       else if (l == cfg.cross_b) source = cfg.cross_a;
 
-      delay = PHY_LAT_WORDS * WORD_W + int'(cfg.skew[l]) + floor_div(unwrapped, DCODES) - r;
+      // one-step moves keep the stream in place, a jump re-centres the stage
+      if (codes_valid) begin
+        if (move > 1 || move < -1) code_jumps++;
+        if (recentre_all || move > 1 || move < -1) recentre(l, d);
+        else unwrapped[l] += move;
+        if (!out_of_range[l] && (unwrapped[l] - recentred[l] > retime_range ||
+                                 recentred[l] - unwrapped[l] > retime_range)) begin
+          out_of_range[l] = 1'b1;
+          range_errors++;
+          report_error($sformatf("lane %0d code moved %0d steps from its last re-centring, beyond the retiming range of %0d UI",
+                                 l, unwrapped[l] - recentred[l], PHY_RETIME_UI));
+        end
+      end
+
+      delay = PHY_LAT_WORDS * WORD_W + int'(cfg.skew[l]) + (codes_valid ? retime_offset(l) : 0);
       words = delay / WORD_W;
       bits  = delay % WORD_W;
-      if (cycle < longint'(words + 1) || delay < 0) word = $urandom;
+      if (cycle < longint'(words + 1) || delay < 0 || words + 1 >= HIST_WORDS || out_of_range[l]) word = $urandom;
       else begin
         logic [2*WORD_W-1:0] pair = {hist[source][(cycle-words)%HIST_WORDS], hist[source][(cycle-words-1)%HIST_WORDS]};
         word = pair[WORD_W-bits+:WORD_W];
@@ -164,7 +204,6 @@ class rd2d_phy_model;
       else if (cfg.jitter) in_eye = mod(pos + int'($urandom_range(2, 0)) - 1, DCODES) < w;
       else in_eye = pos < w;
 
-      // a code moved down across 0 leaves one bit out, which costs that word
       if (crc_check_en && codes_valid && d == DCODES - 1 && code_ring[previous][l] == 0) down_crossings++;
 
       if (cfg.dead[l] || !ready) word = $urandom;
@@ -175,6 +214,7 @@ class rd2d_phy_model;
       end
       rx[l] = word;
     end
+    if (codes_valid) recentre_all = 1'b0;
     vif.rx_data <= rx;
   endfunction
 
@@ -218,7 +258,10 @@ class rd2d_phy_model;
       cal_wait = 0;
     end else if (cal_wait > 0) begin
       cal_wait--;
-      if (cal_wait == 0) cal_done = 1'b1;
+      if (cal_wait == 0) begin
+        cal_done = 1'b1;
+        recentre_all = 1'b1;
+      end
     end
     if (cal_req_prev && !req && !cal_done && cal_wait != 0) report_error("calibrate request dropped before done");
     cal_req_prev = req;
