@@ -13,7 +13,9 @@ module rd2d_clk_cal
     output logic [CCODE_W-1:0] o_ccode,
     input  logic               i_step_allow,
     output logic               o_drift_step,
-    output logic               o_drift_dir
+    output logic               o_drift_dir,
+    input  logic               i_sweep_done,
+    output logic               o_drift_retrain
 );
 
   localparam int unsigned CAL_SETTLE = 2;
@@ -274,6 +276,8 @@ module rd2d_clk_cal
   logic vote_late;
   logic signed [VOTE_W-1:0] votes_r, votes_nxt;
   logic signed [VOTE_W-1:0] votes_sum;
+  logic signed [VOTE_W-1:0] votes_raw;
+  logic leak_r;
   logic signed [VOTE_W-1:0] hyst;
   logic pending_r, pending_nxt;
   logic [BLANK_W-1:0] blank_r, blank_nxt;
@@ -282,7 +286,20 @@ module rd2d_clk_cal
   assign vote_early = early_cnt_r > late_cnt_r;
   assign vote_late = late_cnt_r > early_cnt_r;
   assign hyst = VOTE_W'(i_hyst);
-  assign votes_sum = votes_r + (vote_early ? VOTE_W'(1) : vote_late ? -VOTE_W'(1) : '0);
+  assign votes_raw = votes_r + (vote_early ? VOTE_W'(1) : vote_late ? -VOTE_W'(1) : '0);
+
+  // The count leaks one vote towards zero every second word. At the lock point
+  // the votes balance only on average, and without the leak their random walk
+  // passes the hysteresis every few dozen words and dithers every lane code.
+  always_comb begin
+    votes_sum = votes_raw;
+    if (leak_r && votes_raw > 0) begin
+      votes_sum = votes_raw - VOTE_W'(1);
+    end else if (leak_r && votes_raw < 0) begin
+      votes_sum = votes_raw + VOTE_W'(1);
+    end
+  end
+
   assign track_step = tracking & pending_r & i_step_allow;
 
   always_comb begin
@@ -321,7 +338,9 @@ module rd2d_clk_cal
       pending_r <= 1'b0;
       dir_r <= 1'b0;
       blank_r <= '0;
+      leak_r <= 1'b0;
     end else begin
+      leak_r <= tracking & !leak_r;
       votes_r <= votes_nxt;
       pending_r <= pending_nxt;
       dir_r <= dir_nxt;
@@ -329,46 +348,44 @@ module rd2d_clk_cal
     end
   end
 
-  // lane follower
-  // Lanes follow the clock code only once it is two steps away, so the
-  // tracker's own dither never moves a lane code across 63/0, where a
-  // downward move costs the lane one bit.
-  localparam int unsigned LAG_W = 3;
-  localparam logic signed [LAG_W-1:0] LAG_LIMIT = LAG_W'(2);
+  // net moves since the end of the eye sweep
+  localparam int unsigned NET_W = $clog2(DRIFT_RETRAIN_STEPS) + 2;
+  localparam logic signed [NET_W-1:0] NET_LIMIT = NET_W'(DRIFT_RETRAIN_STEPS);
 
-  logic signed [LAG_W-1:0] lag_r, lag_nxt;
-  logic lane_step;
-  logic lane_dir;
-
-  assign lane_dir  = lag_r > 0;
-  assign lane_step = tracking & i_step_allow & ((lag_r >= LAG_LIMIT) | (lag_r <= -LAG_LIMIT));
+  logic signed [NET_W-1:0] net_r, net_nxt;
+  logic retrain_r, retrain_nxt;
 
   always_comb begin
-    lag_nxt = lag_r;
-    if (track_step) begin
-      lag_nxt = dir_r ? lag_nxt + LAG_W'(1) : lag_nxt - LAG_W'(1);
+    net_nxt = net_r;
+    retrain_nxt = retrain_r;
+    if (track_step && !retrain_r) begin
+      net_nxt = dir_r ? net_r + NET_W'(1) : net_r - NET_W'(1);
     end
-    if (lane_step) begin
-      lag_nxt = lane_dir ? lag_nxt - LAG_W'(1) : lag_nxt + LAG_W'(1);
+    if (net_nxt >= NET_LIMIT || net_nxt <= -NET_LIMIT) begin
+      retrain_nxt = 1'b1;
     end
-    if (!tracking) begin
-      lag_nxt = '0;
+    if (i_sweep_done) begin
+      net_nxt = '0;
+      retrain_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lag_r <= '0;
+      net_r <= '0;
+      retrain_r <= 1'b0;
     end else begin
-      lag_r <= lag_nxt;
+      net_r <= net_nxt;
+      retrain_r <= retrain_nxt;
     end
   end
 
   assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_ccode = ccode_r;
-  assign o_drift_step = lane_step;
-  assign o_drift_dir = lane_dir;
+  assign o_drift_step = track_step;
+  assign o_drift_dir = dir_r;
+  assign o_drift_retrain = retrain_r;
 
 `ifndef SYNTHESIS
   logic [CCODE_W-1:0] ccode_delta;
@@ -381,18 +398,27 @@ module rd2d_clk_cal
   a_step_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drift_step |-> i_step_allow);
 
+  // while tracking, the clock code moves only with a drift step, so with the lane codes
+  a_move_is_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CAL_END && !i_start && ccode_delta != '0 |-> o_drift_step);
+
   a_step_moves_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_step |=> o_ccode == ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drift_step |=> o_ccode == ($past(
       o_ccode
   ) + ($past(
-      dir_r
+      o_drift_dir
   ) ? CCODE_W'(1) : -CCODE_W'(1))));
-
-  a_lane_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lag_r <= LAG_LIMIT) && (lag_r >= -LAG_LIMIT));
 
   a_no_step_while_calibrating :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != CAL_END) |-> !o_drift_step);
+
+  a_net_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) net_r <= NET_LIMIT && net_r >= -NET_LIMIT);
+
+  a_retrain_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drift_retrain == (net_r == NET_LIMIT || net_r == -NET_LIMIT));
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

@@ -22,8 +22,8 @@ module rd2d_eye_sweep
   localparam int unsigned CLOSE_W = DCODE_W + 1;
   localparam int unsigned CHECK_PIPE = 2;
 
-  // a drift step late in the settle time stretches it to this, so the slip at
-  // a code wrap and the checker history clear before the dwell
+  // a drift step late in the settle time stretches it to this, so the moved
+  // code reaches the lanes and the checker history before the dwell
   localparam logic [WAIT_W-1:0] WAIT_DRIFT_MIN = WAIT_W'(PHY_CODE_LAT + 2);
 
   localparam logic signed [NET_W-1:0] NET_ONE = NET_W'(1);
@@ -66,32 +66,29 @@ module rd2d_eye_sweep
   logic [WAIT_W-1:0] wait_load;
   logic early_step;
   logic [DWELL_W-1:0] dwell_last;
-  logic drift_step_r;
-  logic drift_dir_r;
   logic signed [NET_W-1:0] drift_signed;
   logic signed [NET_W-1:0] net_total;
+  logic drift_up;
+  logic drift_down;
+  logic net_up;
+  logic net_down;
   logic [LANES-1:0] lane_busy;
 
   assign settle_load = i_settle == '0 ? WAIT_W'(1) : WAIT_W'(i_settle);
   assign wait_load = WAIT_W'(PHY_CODE_LAT) + settle_load;
   assign dwell_last = i_dwell == '0 ? '0 : i_dwell - DWELL_W'(1);
-  assign drift_signed = !drift_step_r ? '0 : drift_dir_r ? NET_ONE : -NET_ONE;
+  assign drift_signed = !i_drift_step ? '0 : i_drift_dir ? NET_ONE : -NET_ONE;
   assign net_total = net_r + drift_signed;
   assign busy_any = |lane_busy;
-  assign early_step = state_r == EYE_DWELL && !early_r && dwell_r == DWELL_W'(PHY_CODE_LAT) &&
-      net_total == '0 && index_r != DCODE_W'(DCODES - 1);
+  assign drift_up = i_drift_step & i_drift_dir;
+  assign drift_down = i_drift_step & !i_drift_dir;
+  assign net_up = !net_r[NET_W-1] && net_r != '0;
+  assign net_down = net_r[NET_W-1];
 
-  // drift step input register, so the codes move in the second cycle after
-  // i_drift_step, as rd2d_deskew expects
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drift_step_r <= 1'b0;
-      drift_dir_r  <= 1'b0;
-    end else begin
-      drift_step_r <= i_drift_step;
-      drift_dir_r  <= i_drift_dir;
-    end
-  end
+  // The lane moves are decided from the registered count and the drift step
+  // alone, because the drift step arrives late and fans out to every lane.
+  assign early_step = state_r == EYE_DWELL && !early_r && dwell_r == DWELL_W'(PHY_CODE_LAT) &&
+      net_r == '0 && !i_drift_step && index_r != DCODE_W'(DCODES - 1);
 
   // sequencing
   always_comb begin
@@ -114,9 +111,9 @@ module rd2d_eye_sweep
 
     unique case (state_r)
       EYE_MOVE: begin
-        move_up   = !net_total[NET_W-1] && net_total != '0;
-        move_down = net_total[NET_W-1];
-        net_nxt   = move_up ? net_total - NET_ONE : move_down ? net_total + NET_ONE : '0;
+        move_up   = net_up ? !drift_down : !net_down && drift_up;
+        move_down = net_down ? !drift_up : !net_up && drift_down;
+        net_nxt   = move_up ? net_total - NET_ONE : move_down ? net_total + NET_ONE : net_total;
         if (net_nxt == '0) begin
           state_nxt = last_r ? EYE_DRAIN : EYE_WAIT;
           wait_nxt  = wait_load;
@@ -124,10 +121,10 @@ module rd2d_eye_sweep
       end
 
       EYE_WAIT: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
         wait_nxt  = wait_r - WAIT_W'(1);
-        if (drift_step_r && wait_r < WAIT_DRIFT_MIN) begin
+        if (i_drift_step && wait_r < WAIT_DRIFT_MIN) begin
           wait_nxt = WAIT_DRIFT_MIN - WAIT_W'(1);
         end else if (wait_r == WAIT_W'(1)) begin
           state_nxt = EYE_DWELL;
@@ -164,30 +161,30 @@ module rd2d_eye_sweep
       end
 
       EYE_DRAIN: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
         if (closes_r == CLOSE_W'(DCODES)) begin
           state_nxt = EYE_RESOLVE;
         end
       end
 
       EYE_RESOLVE: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
         resolve   = 1'b1;
         state_nxt = EYE_LOAD;
       end
 
       EYE_LOAD: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
         load      = 1'b1;
         state_nxt = EYE_CENTRE;
       end
 
       EYE_CENTRE: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
         centre    = 1'b1;
         if (!busy_any) begin
           state_nxt = EYE_IDLE;
@@ -196,8 +193,8 @@ module rd2d_eye_sweep
       end
 
       default: begin
-        move_up   = drift_step_r & drift_dir_r;
-        move_down = drift_step_r & !drift_dir_r;
+        move_up   = drift_up;
+        move_down = drift_down;
       end
     endcase
 
@@ -302,22 +299,33 @@ module rd2d_eye_sweep
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
-  // outside a code's dwell every lane code takes each drift step at once
+  // outside a code's dwell every lane code takes each drift step in the same
+  // clock as the clock code, and no lane code moves by more than one step
   logic follow;
   logic follow_r;
   logic [LANES-1:0][DCODE_W-1:0] follow_code_r;
+  logic [LANES-1:0][DCODE_W-1:0] code_q;
+  logic started_r;
 
-  assign follow = drift_step_r && !i_start && !(state_r inside {EYE_MOVE, EYE_DWELL});
+  assign follow = i_drift_step && !i_start && !(state_r inside {EYE_MOVE, EYE_DWELL});
 
   always_ff @(posedge i_clk) begin
-    follow_r <= i_rst_n && follow;
+    follow_r  <= i_rst_n && follow;
+    started_r <= i_rst_n;
+    code_q    <= o_dcode;
     for (int l = 0; l < LANES; l++) begin
-      follow_code_r[l] <= o_dcode[l] + (drift_dir_r ? DCODE_W'(1) : -DCODE_W'(1));
+      follow_code_r[l] <= o_dcode[l] + (i_drift_dir ? DCODE_W'(1) : -DCODE_W'(1));
     end
   end
 
   a_codes_follow_drift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) follow_r |-> o_dcode == follow_code_r);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_one_step
+    a_lane_one_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r |-> o_dcode[l] - code_q[l] inside {DCODE_W'(0), DCODE_W'(1), DCODE_W'(DCODES - 1)});
+  end
 `endif
 
 endmodule

@@ -217,6 +217,7 @@ module rd2d_top
   logic                                           dsk_done;
   logic         [       LANES-1:0]                dsk_fail;
   logic                                           dsk_headroom_low;
+  logic                                           drift_retrain;
   logic         [       LANES-1:0][   WORD_W-1:0] dsk_word;
   logic         [      SLIP_W-1:0]                dsk_phase;
 
@@ -437,7 +438,7 @@ module rd2d_top
       .o_dsk_start       (dsk_start),
       .i_dsk_done        (dsk_done),
       .i_dsk_fail        (dsk_fail),
-      .i_dsk_headroom_low(dsk_headroom_low),
+      .i_dsk_headroom_low(drift_retrain),
       .o_tx_mode         (tx_mode),
       .o_tx_map          (tx_map),
       .o_rx_map          (rx_map),
@@ -460,19 +461,21 @@ module rd2d_top
   );
 
   rd2d_clk_cal u_clk_cal (
-      .i_clk         (i_link_clk),
-      .i_rst_n       (i_link_rst_n),
-      .i_hyst        (cfg.hyst),
-      .i_start       (cal_start),
-      .o_done        (cal_done),
-      .o_fail        (cal_fail),
-      .i_track_enable(track_enable),
-      .i_track_data  (i_phy_rx_track),
-      .i_track_edge  (i_phy_rx_track_edge),
-      .o_ccode       (o_phy_rx_ccode),
-      .i_step_allow  (flit_en),
-      .o_drift_step  (drift_step),
-      .o_drift_dir   (drift_dir)
+      .i_clk          (i_link_clk),
+      .i_rst_n        (i_link_rst_n),
+      .i_hyst         (cfg.hyst),
+      .i_start        (cal_start),
+      .o_done         (cal_done),
+      .o_fail         (cal_fail),
+      .i_track_enable (track_enable),
+      .i_track_data   (i_phy_rx_track),
+      .i_track_edge   (i_phy_rx_track_edge),
+      .o_ccode        (o_phy_rx_ccode),
+      .i_step_allow   (flit_en),
+      .o_drift_step   (drift_step),
+      .o_drift_dir    (drift_dir),
+      .i_sweep_done   (eye_done),
+      .o_drift_retrain(drift_retrain)
   );
 
   rd2d_eye_sweep u_eye_sweep (

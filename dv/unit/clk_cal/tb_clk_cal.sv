@@ -11,6 +11,7 @@ module tb_clk_cal;
     TRACK_DEAD,
     TRACK_STUCK,
     TRACK_EARLY,
+    TRACK_LATE,
     TRACK_ALTERNATE
   } track_mode_e;
 
@@ -29,6 +30,8 @@ module tb_clk_cal;
   logic               i_step_allow;
   logic               o_drift_step;
   logic               o_drift_dir;
+  logic               i_sweep_done;
+  logic               o_drift_retrain;
 
   rd2d_clk_cal u_dut (
       .i_clk         (i_clk),
@@ -42,8 +45,10 @@ module tb_clk_cal;
       .i_track_edge  (i_track_edge),
       .o_ccode       (o_ccode),
       .i_step_allow  (i_step_allow),
-      .o_drift_step  (o_drift_step),
-      .o_drift_dir   (o_drift_dir)
+      .o_drift_step   (o_drift_step),
+      .o_drift_dir    (o_drift_dir),
+      .i_sweep_done   (i_sweep_done),
+      .o_drift_retrain(o_drift_retrain)
   );
 
   // track lane model
@@ -91,6 +96,11 @@ module tb_clk_cal;
         i_track_data <= EVEN;
         i_track_edge <= EVEN;
       end
+      // edge samples equal to the next data sample vote late
+      TRACK_LATE: begin
+        i_track_data <= EVEN;
+        i_track_edge <= ODD;
+      end
       TRACK_ALTERNATE: begin
         i_track_data <= EVEN;
         i_track_edge <= word_count % 2 == 0 ? EVEN : ODD;
@@ -110,9 +120,12 @@ module tb_clk_cal;
   logic step_q;
   logic dir_q;
 
-  // lanes follow the clock code and stay within two steps of it
+  // every clock code move while tracking is a drift step, which moves the lane codes in
+  // the same clock, and the net moves since the sweep request a retrain at the limit
   int clock_steps;
-  int lane_lag;
+  int net_moves;
+  int retrain_steps = int'(DRIFT_RETRAIN_STEPS);
+  bit retrain_expected;
   logic allow_q;
 
   always @(posedge i_clk) begin
@@ -124,21 +137,29 @@ module tb_clk_cal;
       end
       if (i_track_enable && o_ccode != ccode_q) begin
         clock_steps++;
-        lane_lag += (o_ccode == ccode_q + CCODE_W'(1)) ? 1 : -1;
         if (!allow_q) begin
           $error("clock code moved outside an allow window");
           errors++;
         end
       end
-      if (step_q) begin
-        lane_lag -= dir_q ? 1 : -1;
-      end
-      if (!i_track_enable) begin
-        lane_lag = 0;
-      end
-      if (lane_lag > 2 || lane_lag < -2) begin
-        $error("lanes %0d steps behind the clock code", lane_lag);
+      if (i_track_enable && (o_ccode != ccode_q) != step_q) begin
+        $error("clock code move %0d to %0d and drift step %0d apart", ccode_q, o_ccode, step_q);
         errors++;
+      end
+      if (step_q && o_ccode != ccode_q + (dir_q ? CCODE_W'(1) : -CCODE_W'(1))) begin
+        $error("drift step direction %0d, clock code %0d to %0d", dir_q, ccode_q, o_ccode);
+        errors++;
+      end
+      if (o_drift_retrain !== retrain_expected) begin
+        $error("retrain request %0d after %0d net moves, expected %0d", o_drift_retrain, net_moves,
+               retrain_expected);
+        errors++;
+      end
+      if (o_drift_step && !retrain_expected) net_moves += o_drift_dir ? 1 : -1;
+      if (net_moves >= retrain_steps || net_moves <= -retrain_steps) retrain_expected = 1'b1;
+      if (i_sweep_done) begin
+        net_moves = 0;
+        retrain_expected = 1'b0;
       end
       if (o_drift_step && !i_step_allow) begin
         $error("drift step while not allowed");
@@ -164,6 +185,7 @@ module tb_clk_cal;
   task automatic reset_dut();
     i_rst_n = 1'b0;
     i_start = 1'b0;
+    i_sweep_done = 1'b0;
     i_track_enable <= 1'b0;
     i_hyst <= 8'd8;
     repeat (4) @(posedge i_clk);
@@ -190,6 +212,14 @@ module tb_clk_cal;
   endtask
 
   int worst_cycles;
+  track_mode_e track_limit[2] = '{TRACK_EARLY, TRACK_LATE};
+
+  task automatic pulse_sweep_done();
+    i_sweep_done <= 1'b1;
+    @(posedge i_clk);
+    i_sweep_done <= 1'b0;
+    @(posedge i_clk);
+  endtask
 
   task automatic check_phase(input int start_phase, input bit with_jitter);
     int cycles;
@@ -293,7 +323,8 @@ module tb_clk_cal;
     end
     i_track_enable <= 1'b0;
 
-    // steady early votes step every hysteresis plus one words
+    // steady early votes step after more than the hysteresis in votes, and the
+    // leak of one vote every second word stretches that to about twice as many words
     for (int h = 0; h < 20; h += 7) begin
       check_phase(10, 1'b0);
       mode = TRACK_EARLY;
@@ -305,7 +336,7 @@ module tb_clk_cal;
       i_track_enable <= 1'b1;
       repeat (2000) @(posedge i_clk);
       i_track_enable <= 1'b0;
-      if (min_step_gap < h + 1 || steps < 2000 / (h + 1 + 16)) begin
+      if (min_step_gap < h + 1 || steps < 2000 / (2 * (h + 1) + 16)) begin
         $error("hysteresis %0d: %0d steps, shortest gap %0d", h, steps, min_step_gap);
         errors++;
       end else begin
@@ -339,6 +370,35 @@ module tb_clk_cal;
       errors++;
     end
     i_track_enable <= 1'b0;
+
+    // net moves up to the retrain limit both ways, cleared by the end of a sweep
+    foreach (track_limit[k]) begin
+      int waited;
+      check_phase(10, 1'b0);
+      pulse_sweep_done();
+      mode = track_limit[k];
+      allow_percent = 100;
+      i_hyst <= 8'd0;
+      i_track_enable <= 1'b1;
+      waited = 0;
+      while (!o_drift_retrain && waited < 40 * retrain_steps) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      repeat (200) @(posedge i_clk);
+      i_track_enable <= 1'b0;
+      if (!o_drift_retrain) begin
+        $error("no retrain request after %0d net moves", net_moves);
+        errors++;
+      end
+      $display("retrain request after %0d net moves in %0d cycles", net_moves, waited);
+      pulse_sweep_done();
+      @(posedge i_clk);
+      if (o_drift_retrain) begin
+        $error("retrain request held after the end of a sweep");
+        errors++;
+      end
+    end
 
     if (errors != 0) $fatal(1, "tb_clk_cal: %0d errors", errors);
     $display("tb_clk_cal: 1 passed, 0 failed");

@@ -50,6 +50,9 @@ module tb_eye_sweep;
     int applied[PHY_CODE_LAT];
     int inject_word[$];
     int inject_bit[$];
+    bit started;
+    int unwrapped;
+    int last_code;
 
     function new(int lane);
       state = PRBS_W'(lane * 40503 + 77) | 1;
@@ -57,6 +60,7 @@ module tb_eye_sweep;
       dead = 0;
       skip = 0;
       edge_error_percent = 0;
+      started = 0;
     endfunction
 
     function bit next_bit();
@@ -74,12 +78,17 @@ module tb_eye_sweep;
       return x >= 0 ? x / 64 : -((63 - x) / 64);
     endfunction
 
+    // the retiming stage takes the code's value nearest the unwrapped centre on a jump
+    function void recentre(int code, int centre_now);
+      unwrapped = centre_now + wrap64(code - centre_now + 32) - 32;
+    endfunction
+
     // one received word at the code driven PHY_CODE_LAT cycles ago
     function logic [WORD_W-1:0] word(int code, int drift, bit jitter, int cycle);
-      int unwrapped;
+      int centre_now;
       int c;
       int d;
-      int r;
+      int move;
       int slip_offset;
       int effective;
       bit in_window;
@@ -89,10 +98,16 @@ module tb_eye_sweep;
       applied[0] = code;
       d = applied[PHY_CODE_LAT-1];
 
-      unwrapped = centre + drift;
-      c = wrap64(unwrapped);
-      r = d - c < -32 ? -1 : d - c > 32 ? 1 : 0;
-      slip_offset = -floor64(unwrapped) + r;
+      // one-step moves keep the stream in place, the stream moves by a bit only
+      // when the code passes half a UI from the centre
+      centre_now = centre + drift;
+      c = wrap64(centre_now);
+      move = wrap64(d - last_code + 32) - 32;
+      if (!started || move > 1 || move < -1) recentre(d, centre_now);
+      else unwrapped += move;
+      started = 1;
+      last_code = d;
+      slip_offset = -floor64(centre_now - unwrapped + 31);
 
       effective = d + (jitter ? $urandom_range(2, 0) - 1 : 0);
       in_window = wrap64(effective - (c - width / 2)) < width;
@@ -263,7 +278,7 @@ module tb_eye_sweep;
     @(posedge i_clk);
   endtask
 
-  // after the sweep every code takes each drift step in the second cycle after it
+  // after the sweep every code takes each drift step in the same clock
   task automatic follow_drift(input string name, input int steps);
     logic [LANES-1:0][DCODE_W-1:0] codes_before;
     int misses;
@@ -279,8 +294,6 @@ module tb_eye_sweep;
       drift += up ? 1 : -1;
       @(posedge i_clk);
       i_drift_step <= 1'b0;
-      @(negedge i_clk);
-      if (o_dcode != codes_before) misses++;
       @(negedge i_clk);
       for (int l = 0; l < LANES; l++) begin
         if (o_dcode[l] != codes_before[l] + (up ? DCODE_W'(1) : -DCODE_W'(1))) misses++;
