@@ -2,55 +2,40 @@ module rd2d_deskew
   import rd2d_pkg::*;
   import rd2d_seed_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_start,
-    output logic                           o_done,
-    input  logic [ LANES-1:0]              i_lane_exclude,
-    output logic [ LANES-1:0]              o_lane_fail,
-    input  logic [ LANES-1:0][ WORD_W-1:0] i_rx_data,
-    input  logic [ LANES-1:0][DCODE_W-1:0] i_dcode,
-    input  logic                           i_drift_step,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a wrap on i_dcode already shows the direction of the step
-    input  logic                           i_drift_dir,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic [ LANES-1:0][ WORD_W-1:0] o_word,
-    output logic [SLIP_W-1:0]              o_phase,
-    output logic                           o_headroom_low
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_start,
+    output logic                          o_done,
+    input  logic [ LANES-1:0]             i_lane_exclude,
+    output logic [ LANES-1:0]             o_lane_fail,
+    input  logic [ LANES-1:0][WORD_W-1:0] i_rx_data,
+    output logic [ LANES-1:0][WORD_W-1:0] o_word,
+    output logic [SLIP_W-1:0]             o_phase
 );
 
   localparam int unsigned WALK_W = SLIP_W + 1;
   localparam logic [SLIP_W-1:0] PERIOD_LAST = SLIP_W'(DESKEW_PERIOD - 1);
 
-  // the eye sweep registers the drift step and then its codes, so the codes
-  // move in the second cycle after i_drift_step
-  localparam int unsigned DRIFT_LAT = 2;
+  // A slip is held for one pattern period of compares and one more cycle, in
+  // which the registered compare of the period's last word decides the step.
+  localparam logic [WALK_W-1:0] SLOT_STEP = WALK_W'(DESKEW_PERIOD);
 
-  // After the adjust a lane reads again up to a fifo of words that already
-  // passed, and a wrap applied among them leaves those words one bit off, so
-  // done waits until they are out.
-  localparam logic [WALK_W-1:0] SETTLE_LAST = WALK_W'(DESKEW_FIFO_WORDS);
-
-  typedef enum logic [3:0] {
-    DSK_IDLE   = 4'd0,
-    DSK_ALIGN  = 4'd1,
-    DSK_SCAN   = 4'd2,
-    DSK_VERIFY = 4'd3,
-    DSK_OCCUPY = 4'd4,
-    DSK_GAP    = 4'd5,
-    DSK_OFFSET = 4'd6,
-    DSK_ADJUST = 4'd7,
-    DSK_SETTLE = 4'd8
+  typedef enum logic [2:0] {
+    DSK_IDLE   = 3'd0,
+    DSK_SCAN   = 3'd1,
+    DSK_VERIFY = 3'd2,
+    DSK_OCCUPY = 3'd3,
+    DSK_GAP    = 3'd4,
+    DSK_OFFSET = 3'd5,
+    DSK_ADJUST = 3'd6
   } dsk_state_e;
 
   dsk_state_e state_r, state_nxt;
   logic [SLIP_W-1:0] phase_r;
   logic [SLIP_W-1:0] period_r, period_nxt;
-  logic [DRIFT_LAT-1:0] drift_pipe_r;
+  logic [WALK_W-1:0] slot_r, slot_nxt;
   logic done_r, done_nxt;
   logic tracking_r, tracking_nxt;
-  logic headroom_low_r;
 
   logic init;
   logic scan;
@@ -62,7 +47,6 @@ module rd2d_deskew
   logic [LANES-1:0] lane_locked;
   logic [LANES-1:0][SLIP_W-1:0] lane_arrival;
   logic [LANES-1:0] lane_fail;
-  logic [LANES-1:0] lane_low;
   logic [LANES-1:0] lane_valid;
 
   assign lane_valid = lane_locked & ~lane_fail & ~i_lane_exclude;
@@ -71,10 +55,8 @@ module rd2d_deskew
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= '0;
-      drift_pipe_r <= '0;
     end else begin
       phase_r <= phase_r + SLIP_W'(1);
-      drift_pipe_r <= {drift_pipe_r[DRIFT_LAT-2:0], i_drift_step};
     end
   end
 
@@ -105,6 +87,7 @@ module rd2d_deskew
   always_comb begin
     state_nxt = state_r;
     period_nxt = period_r;
+    slot_nxt = slot_r;
     walk_nxt = walk_r;
     run_nxt = run_r;
     best_nxt = best_r;
@@ -121,27 +104,27 @@ module rd2d_deskew
     adjust = 1'b0;
 
     unique case (state_r)
-      DSK_ALIGN: begin
-        if (phase_r == PERIOD_LAST) begin
-          state_nxt  = DSK_SCAN;
-          period_nxt = '0;
-        end
-      end
-
       DSK_SCAN: begin
-        scan = 1'b1;
-        if (phase_r == PERIOD_LAST) begin
-          scan_step  = 1'b1;
+        slot_nxt = slot_r + WALK_W'(1);
+        if (slot_r != SLOT_STEP) begin
+          scan = 1'b1;
+        end else begin
+          slot_nxt   = '0;
           period_nxt = period_r + SLIP_W'(1);
           if (period_r == PERIOD_LAST) begin
             state_nxt = DSK_VERIFY;
+          end else begin
+            scan_step = 1'b1;
           end
         end
       end
 
       DSK_VERIFY: begin
-        verify = 1'b1;
-        if (phase_r == PERIOD_LAST) begin
+        slot_nxt = slot_r + WALK_W'(1);
+        if (slot_r != SLOT_STEP) begin
+          verify = 1'b1;
+        end else begin
+          slot_nxt   = '0;
           verify_end = 1'b1;
           state_nxt  = DSK_OCCUPY;
         end
@@ -182,24 +165,18 @@ module rd2d_deskew
 
       DSK_ADJUST: begin
         adjust = 1'b1;
-        walk_nxt = '0;
-        state_nxt = DSK_SETTLE;
-      end
-
-      DSK_SETTLE: begin
-        walk_nxt = walk_r + WALK_W'(1);
-        if (walk_r == SETTLE_LAST) begin
-          done_nxt = 1'b1;
-          tracking_nxt = 1'b1;
-          state_nxt = DSK_IDLE;
-        end
+        done_nxt = 1'b1;
+        tracking_nxt = 1'b1;
+        state_nxt = DSK_IDLE;
       end
 
       default: ;
     endcase
 
     if (i_start) begin
-      state_nxt = DSK_ALIGN;
+      state_nxt = DSK_SCAN;
+      period_nxt = '0;
+      slot_nxt = '0;
       tracking_nxt = 1'b0;
       done_nxt = 1'b0;
       init = 1'b1;
@@ -215,6 +192,7 @@ module rd2d_deskew
     if (!i_rst_n) begin
       state_r <= DSK_IDLE;
       period_r <= '0;
+      slot_r <= '0;
       walk_r <= '0;
       run_r <= '0;
       best_r <= '0;
@@ -223,10 +201,10 @@ module rd2d_deskew
       target_r <= '0;
       done_r <= 1'b0;
       tracking_r <= 1'b0;
-      headroom_low_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       period_r <= period_nxt;
+      slot_r <= slot_nxt;
       walk_r <= walk_nxt;
       run_r <= run_nxt;
       best_r <= best_nxt;
@@ -235,7 +213,6 @@ module rd2d_deskew
       target_r <= target_nxt;
       done_r <= done_nxt;
       tracking_r <= tracking_nxt;
-      headroom_low_r <= tracking_r & |(lane_low & lane_valid);
     end
   end
 
@@ -243,33 +220,32 @@ module rd2d_deskew
     rd2d_deskew_lane #(
         .HEAD(LANE_HEAD[l])
     ) u_lane (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_word        (i_rx_data[l]),
-        .i_dcode       (i_dcode[l]),
-        .i_drift_seen  (drift_pipe_r[DRIFT_LAT-1]),
-        .i_init        (init),
-        .i_scan        (scan),
-        .i_scan_step   (scan_step),
-        .i_phase       (phase_r),
-        .i_verify      (verify),
-        .i_verify_end  (verify_end),
-        .i_adjust      (adjust),
-        .i_target      (target_r),
-        .o_word        (o_word[l]),
-        .o_locked      (lane_locked[l]),
-        .o_arrival     (lane_arrival[l]),
-        .o_fail        (lane_fail[l]),
-        .o_headroom_low(lane_low[l])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_word      (i_rx_data[l]),
+        .i_init      (init),
+        .i_scan      (scan),
+        .i_scan_step (scan_step),
+        .i_phase     (phase_r),
+        .i_verify    (verify),
+        .i_verify_end(verify_end),
+        .i_adjust    (adjust),
+        .i_target    (target_r),
+        .o_word      (o_word[l]),
+        .o_locked    (lane_locked[l]),
+        .o_arrival   (lane_arrival[l]),
+        .o_fail      (lane_fail[l])
     );
   end
 
   assign o_done = done_r;
   assign o_lane_fail = lane_fail & ~i_lane_exclude;
   assign o_phase = phase_r - target_r;
-  assign o_headroom_low = headroom_low_r;
 
 `ifndef SYNTHESIS
+  a_slot_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r <= SLOT_STEP);
+
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 

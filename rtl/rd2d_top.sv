@@ -216,7 +216,6 @@ module rd2d_top
   logic                                           dsk_start;
   logic                                           dsk_done;
   logic         [       LANES-1:0]                dsk_fail;
-  logic                                           dsk_headroom_low;
   logic                                           drift_retrain;
   logic         [       LANES-1:0][   WORD_W-1:0] dsk_word;
   logic         [      SLIP_W-1:0]                dsk_phase;
@@ -502,12 +501,8 @@ module rd2d_top
       .i_lane_exclude(eye_fail),
       .o_lane_fail   (dsk_fail),
       .i_rx_data     (i_phy_rx_data),
-      .i_dcode       (o_phy_rx_dcode),
-      .i_drift_step  (drift_step),
-      .i_drift_dir   (drift_dir),
       .o_word        (dsk_word),
-      .o_phase       (dsk_phase),
-      .o_headroom_low(dsk_headroom_low)
+      .o_phase       (dsk_phase)
   );
 
   rd2d_lane_map u_lane_map (
