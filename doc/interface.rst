@@ -555,8 +555,7 @@ Delay codes
 link cycle ``t`` applies to the received word of cycle ``t + PHY_CODE_LAT``
 (4) and later words. A change of more than one step, counted circularly,
 between consecutive cycles corrupts the lane's word at the change. The adapter
-never changes a code by more than one step per cycle once the lane carries
-flits.
+never changes a code by more than one step per cycle.
 
 Lane ``l`` has a zero-error window of ``w_l`` codes (14 to 40 in the model)
 centred at ``c_l``: the codes ``c_l - floor(w_l/2)`` to
@@ -575,18 +574,27 @@ link clock to the adapter. The retiming stage keeps the delivered stream in
 place while the sampling point moves, so a code move of one step, in either
 direction and across 63/0 included, neither drops nor repeats a bit.
 
-The lane's unwrapped code ``U_l`` follows its code: a one-step move, counted
-circularly, changes ``U_l`` by one, so crossing 63 to 0 adds one and crossing
-0 to 63 subtracts one. A move of more than one step corrupts the word on
-which it applies (see `Delay codes`_) and re-centres the retiming stage,
-which then takes ``U_l`` as the code's value nearest the lane's unwrapped
-centre ``Cu_l`` (``c_l`` plus accumulated drift). The calibrate handshake
-re-centres every lane the same way.
+The stage follows the lane's unwrapped code ``U_l``, which it compares with
+the lane's unwrapped centre ``Cu_l`` (``c_l`` plus the accumulated drift, not
+taken modulo 64). A one-step move, counted circularly, changes ``U_l`` by one,
+so crossing 63 to 0 adds one and crossing 0 to 63 subtracts one. The stage
+re-centres in three cases:
 
-From the word on which a code applies, lane ``l`` delivers in slot ``j``
-the transmitted bit ``j - (PHY_LAT_WORDS*32 + S_l) - k_l``, where
-``k_l = round((Cu_l - U_l) / 64)``. Re-centring makes ``k_l`` zero, and it
-stays zero while the code stays within half a UI of the centre.
+* at the first word after reset;
+* on every lane when ``i_phy_cal_done`` rises;
+* on a lane whose code moves by more than one step, which also corrupts the
+  word on which the move applies (see `Delay codes`_).
+
+Re-centring sets ``U_l`` to the value from ``Cu_l - 32`` to ``Cu_l + 31`` that
+equals the code modulo 64, and records it as ``U0_l``.
+
+From the word on which a code applies, lane ``l`` delivers in slot ``j`` the
+transmitted bit ``j - (PHY_LAT_WORDS*32 + S_l) - k_l``, where
+``k_l = floor((Cu_l - U_l + 31) / 64)``. Re-centring makes ``k_l`` zero, and
+it stays zero while ``U_l`` stays from ``Cu_l - 32`` to ``Cu_l + 31``. A sweep
+over a whole UI therefore moves a lane's stream by one bit, once, at the code
+half a UI from the centre. The deskew, which runs after the sweep, sees the
+stream as it stands then.
 
 The retiming stage covers ``PHY_RETIME_UI`` (16) UI of code movement either
 way from its last re-centring, that is ``|U_l - U0_l| <= 1024``. Beyond that
@@ -595,12 +603,16 @@ PHY model reports an error.
 
 The adapter therefore sees no change in a lane's alignment while the drift
 tracker moves its code one step at a time, and the deskew needs no
-compensation for drift. The block bounds the code movement instead: the
-drift tracker counts its net moves from the end of the eye sweep, and when
-the magnitude reaches ``DRIFT_RETRAIN_STEPS`` (896, which is 14 UI) it
-requests a retrain that keeps the link-layer state (see `Retrain`_). The
-margin of 2 UI covers the one-step moves between the last re-centring and
-the end of the sweep.
+compensation for drift. The block bounds the code movement instead. The drift
+tracker counts its net moves from the end of the eye sweep, and when the
+magnitude reaches ``DRIFT_RETRAIN_STEPS`` (896, which is 14 UI) it requests a
+retrain that keeps the link-layer state (see `Retrain`_), naming the drift
+headroom cause. The request is held until the end of the next eye sweep, so a
+count that reaches the threshold during training leads to a retrain once the
+link is in ``TS_ACTIVE``. The margin of 2 UI covers the moves between the
+calibrate handshake and the end of the sweep. The sweep leaves each lane
+code 31 to 94 steps above where it started, plus the tracker moves made
+meanwhile.
 
 Track lane
 ----------
@@ -616,12 +628,26 @@ and sets the clock code 32 steps past it. Drift votes are taken wherever data
 samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
 ``k`` means sampling is early, and the codes move up (later). An edge sample
 equal to data sample ``k+1`` means sampling is late, and the codes move down.
+Each word casts one vote, early or late by the majority of its transitions,
+and none on a tie.
 
-The tracker requests a move of one step whenever the net count of votes
-passes the hysteresis (``HYST``). The move is applied between flits, to the
-clock code and all 68 lane codes in the same link clock, never between the
-two halves of a x32 flit. Every code therefore changes by at most one step
-per move.
+The tracker runs from the end of clock calibration until the next training
+attempt starts. It adds the votes of each word to a signed count, and in
+every second link clock the count also moves one towards zero. This leak
+keeps the balanced votes at the lock point from adding up to a move, while a
+drift of one step gives a steady majority that passes it. When the count
+passes ``HYST`` (``count > HYST`` or ``count < -HYST``) the tracker clears it
+and requests a move of one step. Votes are ignored while the move waits and
+for 7 link clocks after it, so that the moved clock code reaches the samples
+before they count again.
+
+A move is made in the first link clock in which the transmitter may start a
+flit (every clock at x64, the clock of the first half at x32), and never
+between the two halves of a x32 flit. The clock code and all 68 lane codes
+change together at the end of that clock, each by one step in the same
+direction. During the eye sweep the lane codes take the moves that fall in a
+dwell later, in the settle time before the next code is measured, so the
+sweep measures every code relative to the tracked drift.
 
 Rate and calibration
 --------------------
