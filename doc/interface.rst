@@ -638,7 +638,7 @@ keeps the balanced votes at the lock point from adding up to a move, while a
 drift of one step gives a steady majority that passes it. When the count
 passes ``HYST`` (``count > HYST`` or ``count < -HYST``) the tracker clears it
 and requests a move of one step. Votes are ignored while the move waits and
-for 7 link clocks after it, so that the moved clock code reaches the samples
+for 8 link clocks after it, so that the moved clock code reaches the samples
 before they count again.
 
 A move is made in the first link clock in which the transmitter may start a

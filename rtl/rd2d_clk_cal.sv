@@ -22,7 +22,7 @@ module rd2d_clk_cal
   localparam int unsigned CAL_WORDS = 8;
   localparam int unsigned HALF_UI = 32;
   localparam int unsigned EDGE_RUN_MAX = 16;
-  localparam int unsigned VOTE_PIPE = 3;
+  localparam int unsigned VOTE_PIPE = 4;
   localparam int unsigned BLANK_CYCLES = PHY_CODE_LAT + VOTE_PIPE;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned WORD_CNT_W = 4;
@@ -265,40 +265,55 @@ module rd2d_clk_cal
     end
   end
 
+  logic vote_early_r;
+  logic vote_late_r;
+
   always_ff @(posedge i_clk) begin
-    early_cnt_r <= early_cnt;
-    late_cnt_r  <= late_cnt;
+    early_cnt_r  <= early_cnt;
+    late_cnt_r   <= late_cnt;
+    vote_early_r <= early_cnt_r > late_cnt_r;
+    vote_late_r  <= late_cnt_r > early_cnt_r;
   end
 
   // up/down count with hysteresis
   logic tracking;
-  logic vote_early;
-  logic vote_late;
   logic signed [VOTE_W-1:0] votes_r, votes_nxt;
   logic signed [VOTE_W-1:0] votes_sum;
-  logic signed [VOTE_W-1:0] votes_raw;
+  logic signed [VOTE_W-1:0] delta;
+  logic votes_pos;
+  logic votes_neg;
+  logic votes_zero;
+  logic raw_pos;
+  logic raw_neg;
   logic leak_r;
   logic signed [VOTE_W-1:0] hyst;
   logic pending_r, pending_nxt;
   logic [BLANK_W-1:0] blank_r, blank_nxt;
 
   assign tracking = cal_ok_r & i_track_enable & (state_r == CAL_END);
-  assign vote_early = early_cnt_r > late_cnt_r;
-  assign vote_late = late_cnt_r > early_cnt_r;
   assign hyst = VOTE_W'(i_hyst);
-  assign votes_raw = votes_r + (vote_early ? VOTE_W'(1) : vote_late ? -VOTE_W'(1) : '0);
 
   // The count leaks one vote towards zero every second word. At the lock point
   // the votes balance only on average, and without the leak their random walk
   // passes the hysteresis every few dozen words and dithers every lane code.
+  // The vote and the leak are folded into one small delta, so that a single
+  // adder stands between the count and its compare.
+  assign votes_pos = !votes_r[VOTE_W-1] && votes_r != '0;
+  assign votes_neg = votes_r[VOTE_W-1];
+  assign votes_zero = votes_r == '0;
+  assign raw_pos = votes_pos && !(votes_r == VOTE_W'(1) && vote_late_r) || votes_zero && vote_early_r;
+  assign raw_neg = votes_neg && !(votes_r == -VOTE_W'(1) && vote_early_r) || votes_zero && vote_late_r;
+
   always_comb begin
-    votes_sum = votes_raw;
-    if (leak_r && votes_raw > 0) begin
-      votes_sum = votes_raw - VOTE_W'(1);
-    end else if (leak_r && votes_raw < 0) begin
-      votes_sum = votes_raw + VOTE_W'(1);
+    delta = vote_early_r ? VOTE_W'(1) : vote_late_r ? -VOTE_W'(1) : '0;
+    if (leak_r && raw_pos) begin
+      delta = delta - VOTE_W'(1);
+    end else if (leak_r && raw_neg) begin
+      delta = delta + VOTE_W'(1);
     end
   end
+
+  assign votes_sum  = votes_r + delta;
 
   assign track_step = tracking & pending_r & i_step_allow;
 
