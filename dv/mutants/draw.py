@@ -4,7 +4,9 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic (conditions, state and handshake updates) and half from data-path
 assignments. Each drawn line gets the first operator from OPERATORS that
-changes it. Rows already in the table are kept; later draws only add rows.
+changes it. Rows already in the table are kept; later draws only add rows. With
+--relocate, a row whose line moved within its file is pointed at the nearest
+line that still holds its text, and no row is drawn.
 """
 import argparse
 import csv
@@ -84,13 +86,44 @@ def mutate(text):
     return None
 
 
+def relocate(rows):
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        hits = [n + 1 for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if hits:
+            line = min(hits, key=lambda n: abs(n - int(row["line"])))
+            print(f"{row['id']} {row['file']}:{row['line']} moved to {line}")
+            row["line"] = str(line)
+        else:
+            print(f"{row['id']} {row['file']}:{row['line']} is gone")
+
+
+def write(rows):
+    with TABLE.open("w", newline="") as out:
+        writer = csv.DictWriter(out, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--tests", required=True,
-                        help="file with one 'unit test-name' pair per line")
+    parser.add_argument("--tests", help="file with one 'unit test-name' pair per line")
+    parser.add_argument("--relocate", action="store_true")
     args = parser.parse_args()
+
+    if args.relocate:
+        rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+        relocate(rows)
+        write(rows)
+        return 0
+    if not args.tests:
+        parser.error("--tests is needed to draw")
 
     unit_test = dict(line.split() for line in Path(args.tests).read_text().splitlines() if line.strip())
     files = sorted(p for p in (ROOT / "rtl").glob("rd2d_*.sv")
@@ -113,11 +146,7 @@ def main():
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": line, "kind": kind,
                      "old": old.strip(), "new": new.strip(), "test": unit_test[unit]})
         next_id += 1
-    with TABLE.open("w", newline="") as out:
-        writer = csv.DictWriter(out, fieldnames=FIELDS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
-    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    write(rows)
 
 
 if __name__ == "__main__":
