@@ -654,6 +654,14 @@ and wraps at 256. Because the pulse period is a multiple of 256 link cycles,
 both dies' counters agree on the multiframe boundary up to the phase of the
 link clocks.
 
+After a link-domain reset the counter starts from 0 unaligned, and the first
+pulse can move it. Every later pulse arrives when the count is 255 and leaves
+it unchanged. The sequencer therefore holds back the deskew pattern (the move
+from ``TS_EYE`` to ``TS_DESKEW``) until a pulse has been seen since the
+link-domain reset. This keeps the x32 word parity and the MARKER launch tied
+to an aligned count, whatever the phase of the first pulse. A die that sees
+no pulse waits in ``TS_EYE`` until the step times out.
+
 Training
 ========
 
@@ -1314,24 +1322,37 @@ Latency modes
 MARKER and D
 ------------
 
-In ``TS_MARKER`` the transmitter launches a MARKER flit so that its first
-word is driven on ``o_phy_tx_data`` in a cycle where the sender's multiframe
-counter is 0 (the launch boundary). A MARKER never replaces a DATA or REPLAY
-flit, and waits for the next multiframe instead. At x32 the first half can
-start only on an even transmit word count, so the sequencer starts the deskew
-pattern such that its first word is driven in a cycle where the multiframe
-counter is even. Word count and multiframe counter then keep the same parity.
+Every training, the first one and every retrain alike, measures D again at
+the width and lane map it has just agreed. In ``TS_MARKER`` the transmitter
+launches one MARKER flit so that its first word (at x32 its first half) is
+driven on ``o_phy_tx_data`` in a cycle where the sender's multiframe counter
+is 0. That cycle is the MARKER's launch boundary. A MARKER never replaces a
+DATA or REPLAY flit, and waits for the next multiframe instead.
+
+At x32 a flit starts only on an even transmit word count. The sequencer starts
+the deskew pattern in a cycle where the multiframe counter is even, so the
+word count and the counter keep the same parity and the MARKER can start at
+count 0.
+
 The receiver records D, its own multiframe counter value in the cycle the
-MARKER reaches the receive check pipeline. D is reported in ``REG_LATENCY`` and is measured again at every
-training.
+MARKER arrives at the receive check pipeline. Because both counters are
+aligned, D is the transit time in link clocks from the launch boundary of a
+flit to its arrival, and it is the same for every flit of that training. D is
+exact only while this transit is below 256 link clocks. D is reported in
+``REG_LATENCY``.
+
+The launch boundary of any flit is the link cycle in which its first word is
+driven on ``o_phy_tx_data``. Its arrival at the receive check pipeline is D
+link clocks later.
 
 Low-latency mode
 ----------------
 
-With ``LAT_DET`` clear, a flit is committed as soon as it checks. At x64,
-zero skew and a 533 MHz fabric clock, the adapter latency from a sending
-fabric port to the receiving fabric port is at most 16 link clocks, excluding
-the PHY.
+With ``LAT_DET`` clear, a flit is committed as soon as it checks: its entries
+become visible to the fabric crossing 3 link clocks after its arrival, which
+is D + 3 link clocks after its launch boundary. At x64, zero skew and a
+533 MHz fabric clock, the adapter latency from a sending fabric port to the
+receiving fabric port is at most 16 link clocks, excluding the PHY.
 
 .. list-table::
    :header-rows: 1
@@ -1358,24 +1379,84 @@ to each crossing.
 Deterministic mode
 ------------------
 
-With ``LAT_DET`` set, each DATA flit that is not a replay is committed
-exactly ``OFFSET`` link clocks after its launch boundary, which is
-``OFFSET - D`` link clocks after its arrival at the receive check pipeline.
-This holds whatever the skew, repair, rate or retrain. REPLAY flits are
-committed as soon as they check, after everything before them, and each is
-counted as late in ``REG_CNT_LATE``.
+With ``LAT_DET`` set, the receiver holds each accepted flit in a release queue
+until its commit cycle. A flit is accepted when it checks with a good CRC, is
+of kind DATA or REPLAY and carries the expected sequence number. IDLE and
+MARKER flits and dropped flits are never committed and never counted.
 
-If ``OFFSET`` is smaller than D plus 3 (the arrival-to-commit latency), the
-receiver
-sets ``REG_STATUS.OFFSET_SMALL``, records the ``OFFSET_SMALL`` interrupt
-cause, and commits flits as soon as they check.
+For an accepted flit with launch boundary ``L`` and arrival ``A = L + D``, the
+commit cycle ``C`` is the first link cycle in which its receive-buffer entries
+are visible to the fabric crossing. ``Cp`` is the commit cycle of the flit
+accepted before it.
 
-The release is exact at the boundary between the link layer and the fabric
-crossing: the commit cycle of every non-replayed flit is the same number of
-link clocks after its launch. The asynchronous FIFO to the fabric clock then
-adds up to one fabric clock of synchronizer uncertainty, so the
-fabric-to-fabric latency of non-replayed flits varies by at most one fabric
-clock.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Accepted flit
+     - Commit cycle
+     - Late
+   * - DATA, with ``OFFSET`` at least D + 3
+     - ``C = L + OFFSET``, which is ``A + OFFSET - D``
+     - no
+   * - REPLAY
+     - ``C = max(A + 3, Cp + 1)``
+     - yes
+   * - DATA, with ``OFFSET`` below D + 3
+     - ``C = max(A + 3, Cp + 1)``
+     - yes
+
+Commits are made in sequence order, one flit per link clock at most, and a
+late flit never passes a flit accepted before it. With an on-time flit ahead
+of it, a late flit is committed in the link clock after that flit. Every late
+flit adds one to ``REG_CNT_LATE``. Low-latency mode never counts late flits.
+
+The release queue holds 256 flits. Per flit it keeps only the commit cycle and
+the end write position of each receive buffer, not the flit data. ``OFFSET``
+ranges from 0 to 255, and at one flit per link clock no more than
+``OFFSET - D - 2`` flits wait at once, so the queue never fills. Note that a
+flit waiting in the queue still holds its credits, and a large ``OFFSET``
+therefore lowers the rate at which a single channel can run.
+
+``REG_STATUS.OFFSET_SMALL`` is cleared when a training begins and is decided
+when the MARKER is received. It is set if ``LAT_DET`` is set and ``OFFSET`` is
+below D + 3, and the ``OFFSET_SMALL`` interrupt cause is then recorded, once
+per training. The link still goes to ``TS_ACTIVE``, and every DATA flit of
+that training is late.
+
+``LAT_DET`` and ``OFFSET`` are shadowed settings and change only at a retrain.
+A flit accepted before the retrain keeps the commit cycle given by the
+settings and D in force when it was accepted. Because a training lasts far
+longer than 256 link clocks, the queue is empty before the first flit of the
+next training arrives. A link reset discards every flit held in the queue
+without committing it, together with the receive buffers.
+
+End to end
+----------
+
+In deterministic mode the block holds the time from a flit's launch boundary
+to its commit at exactly ``OFFSET`` link clocks for every on-time flit,
+whatever the skew, lane repair, width, rate or retrain. The rest of the path
+is held constant only under these conditions:
+
+* The receive crossing to the fabric clock adds 1 link clock plus 2.10 to 2.95
+  fabric clocks (see `Low-latency mode`_). With link and fabric clocks of
+  fixed frequency and phase this is a constant number of fabric clocks.
+* The send side, from the fabric handshake to the launch boundary, is
+  constant only for a transfer that finds its send queue empty, credit
+  available and no flit waiting ahead of it, and at x32 only for transfers
+  handshaken in the same phase of the two-clock flit period.
+
+The block cannot hold constant:
+
+* one clock of the destination domain added by a metastable synchronizer
+  sample at either crossing, so fabric-to-fabric latency of non-replayed
+  flits can vary by one fabric clock at each crossing;
+* a change in the phase between link and fabric clocks, such as a new link
+  clock after a rate change, which changes the crossing figures in fabric
+  clocks;
+* waits on the send side for arbitration, credits and replay;
+* replayed and late flits, which commit as given above.
 
 Sideband
 ========
