@@ -13,6 +13,8 @@ rtl/rd2d_sideband_phy.sv
 rtl/rd2d_sideband_engine.sv
 rtl/rd2d_sideband.sv
 rtl/rd2d_train_seq_map.sv
+rtl/rd2d_train_seq_mf.sv
+rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq.sv
 rtl/rd2d_clk_cal.sv
 rtl/rd2d_eye_lane.sv

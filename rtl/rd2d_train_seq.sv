@@ -66,10 +66,7 @@ module rd2d_train_seq
   localparam int unsigned START_HOLDOFF = 4;
   localparam int unsigned MAP_MAX_FAILED = 4;
   localparam int unsigned MAP_IDX_LSB = 5;
-  localparam int unsigned EPOCH_LSB = SB_PAYLOAD_W - EPOCH_W;
   localparam int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W;
-  localparam int unsigned CAPS_CREDIT_LSB = 11;
-  localparam int unsigned CAPS_CREDIT_W = 6;
   localparam int unsigned PHASE_W = 3;
 
   // fail reasons, bit 3 marks the last attempt
@@ -87,121 +84,134 @@ module rd2d_train_seq
 
   localparam lane_map_t MAP_DEFAULT = '{width: WIDTH_X64, failed: '0};
 
-  // receive buffer depths announced in the capabilities
-  localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
-      RXB_DEPTH_AW,
-      RXB_DEPTH_W,
-      RXB_DEPTH_B,
-      RXB_DEPTH_AR,
-      RXB_DEPTH_R,
-      RXB_DEPTH_S
-  };
-
   // multiframe counter
-  logic [MF_W-1:0] mf_cnt_r;
+  logic [MF_W-1:0] mf_cnt;
+  logic            deskew_go;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mf_cnt_r <= '0;
-    end else if (i_ref_pulse) begin
-      mf_cnt_r <= '0;
-    end else begin
-      mf_cnt_r <= mf_cnt_r + 1'b1;
-    end
-  end
+  rd2d_train_seq_mf u_mf (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ref_pulse(i_ref_pulse),
+      .o_mf_cnt   (mf_cnt),
+      .o_deskew_go(deskew_go)
+  );
 
-  assign o_mf_cnt = mf_cnt_r;
+  assign o_mf_cnt = mf_cnt;
 
   // sequencer state
-  train_state_e                                      state_r;
-  logic         [       PHASE_W-1:0]                 phase_r;
-  logic         [       TIMER_W-1:0]                 timer_r;
-  logic         [               3:0]                 attempts_r;
-  logic                                              fresh_r;
-  link_cfg_t                                         cfg_r;
-  logic         [              31:0]                 linkup_cnt_r;
-  logic         [              31:0]                 linkup_cycles_r;
-  logic                                              ev_retrain_r;
+  train_state_e                    state_r;
+  logic         [     PHASE_W-1:0] phase_r;
+  logic         [     TIMER_W-1:0] timer_r;
+  logic         [             3:0] attempts_r;
+  logic                            fresh_r;
+  link_cfg_t                       cfg_r;
+  logic         [            31:0] linkup_cnt_r;
+  logic         [            31:0] linkup_cycles_r;
+  logic                            ev_retrain_r;
 
   // capability handshake
-  logic         [       EPOCH_W-1:0]                 epoch_r;
-  logic         [       EPOCH_W-1:0]                 peer_epoch_r;
-  logic                                              peer_epoch_valid_r;
-  logic                                              caps_rx_r;
-  logic                                              caps_ok_r;
-  logic                                              caps_resend_r;
-  logic         [       EPOCH_W-1:0]                 caps_seen_r;
-  logic                                              caps_seen_valid_r;
-  rate_e                                             peer_rate_r;
-  logic                                              peer_x32_r;
-  logic                                              peer_fresh_r;
-  credit_vec_t                                       peer_credit_r;
+  logic         [     EPOCH_W-1:0] epoch_r;
+  logic                            peer_epoch_valid_r;
+  logic                            caps_rx_r;
+  logic                            caps_ok_r;
+  logic                            caps_resend_r;
 
   // messages recorded from the partner's current attempt
-  logic         [           STEPS:1]                 step_rx_r;
-  logic                                              map_rx_r;
-  logic         [    MSG_BODY_W-1:0]                 map_payload_r;
-  logic                                              echo_rx_r;
-  logic         [    MSG_BODY_W-1:0]                 echo_payload_r;
+  logic         [         STEPS:1] step_rx_r;
+  logic                            map_rx_r;
+  logic                            echo_rx_r;
 
   // outgoing message and a pending fail
-  logic                                              tx_valid_r;
-  sb_msg_t                                           tx_msg_r;
-  logic                                              fail_pend_r;
-  logic         [               3:0]                 fail_reason_r;
+  logic                            tx_valid_r;
+  sb_msg_t                         tx_msg_r;
+  logic                            fail_pend_r;
+  logic         [             3:0] fail_reason_r;
 
   // lane repair
-  logic         [         LANES-1:0]                 lane_failed_r;
-  logic         [         LANES-1:0]                 lane_scan_r;
-  logic         [               2:0]                 fail_count_r;
-  logic                                              fail_many_r;
-  logic         [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
-  logic         [    MSG_BODY_W-1:0]                 map_sent_r;
+  logic         [  MSG_BODY_W-1:0] map_sent_r;
 
   // outputs held in registers
-  logic         [               1:0]                 phy_rate_r;
-  logic                                              cal_req_r;
-  logic                                              cal_start_r;
-  logic                                              eye_start_r;
-  logic                                              dsk_start_r;
-  logic                                              track_enable_r;
-  tx_mode_e                                          tx_mode_r;
-  lane_map_t                                         tx_map_r;
-  lane_map_t                                         rx_map_r;
-  logic                                              rx_enable_r;
-  logic                                              credit_load_r;
-  logic                                              marker_req_r;
-  logic                                              marker_seen_r;
-  logic                                              link_reset_r;
-  logic                                              resume_r;
+  logic         [             1:0] phy_rate_r;
+  logic                            cal_req_r;
+  logic                            cal_start_r;
+  logic                            eye_start_r;
+  logic                            dsk_start_r;
+  logic                            track_enable_r;
+  tx_mode_e                        tx_mode_r;
+  lane_map_t                       tx_map_r;
+  lane_map_t                       rx_map_r;
+  logic                            rx_enable_r;
+  logic                            credit_load_r;
+  logic                            marker_req_r;
+  logic                            marker_seen_r;
+  logic                            link_reset_r;
+  logic                            resume_r;
 
-  // decode of the received message
-  logic                                              rx_msg;
-  logic         [     SB_CODE_W-1:0]                 rx_code;
-  logic         [  SB_PAYLOAD_W-1:0]                 rx_payload;
-  logic         [       EPOCH_W-1:0]                 rx_epoch;
-  logic                                              rx_current;
-  logic                                              rx_caps;
-  logic         [       EPOCH_W-1:0]                 rx_caps_epoch;
-  logic                                              rx_caps_new;
-  logic                                              rx_caps_seen_valid;
-  logic         [       EPOCH_W-1:0]                 rx_caps_seen;
-  logic                                              rx_fail;
-  logic                                              rx_fail_final;
+  // message handling
+  logic                            rx_receive;
+  logic                            rx_caps;
+  logic                            rx_caps_new;
+  logic                            rx_caps_seen_now;
+  logic                            rx_fail;
+  logic                            rx_fail_final;
+  logic                            rx_current;
+  logic                            rx_retrain;
+  logic                            rx_step;
+  logic         [             2:0] rx_step_index;
+  logic                            rx_map;
+  logic                            rx_echo;
+  logic                            caps_seen_next;
+  rate_e                           peer_rate;
+  logic                            peer_x32;
+  logic                            peer_fresh;
+  credit_vec_t                     peer_credit;
+  logic         [  MSG_BODY_W-1:0] map_payload_rx;
+  logic         [  MSG_BODY_W-1:0] echo_payload;
+  logic         [SB_PAYLOAD_W-1:0] caps_payload;
+  logic         [SB_PAYLOAD_W-1:0] caps_payload_now;
+  logic                            last_attempt;
+
+  rd2d_train_seq_msg #(
+      .EPOCH_W   (EPOCH_W),
+      .STEPS     (STEPS),
+      .MSG_BODY_W(MSG_BODY_W)
+  ) u_msg (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sb_msg_valid    (i_sb_msg_valid),
+      .i_sb_msg          (i_sb_msg),
+      .i_sb_partner_new  (i_sb_partner_new),
+      .i_state           (state_r),
+      .i_last_attempt    (last_attempt),
+      .i_peer_epoch_valid(peer_epoch_valid_r),
+      .i_epoch           (epoch_r),
+      .i_fresh           (fresh_r),
+      .i_rate            (cfg_r.rate),
+      .i_force_x32       (cfg_r.force_x32),
+      .o_receive         (rx_receive),
+      .o_caps            (rx_caps),
+      .o_caps_new        (rx_caps_new),
+      .o_caps_seen_now   (rx_caps_seen_now),
+      .o_fail            (rx_fail),
+      .o_fail_final      (rx_fail_final),
+      .o_current         (rx_current),
+      .o_retrain         (rx_retrain),
+      .o_step            (rx_step),
+      .o_step_index      (rx_step_index),
+      .o_map             (rx_map),
+      .o_echo            (rx_echo),
+      .o_caps_seen_next  (caps_seen_next),
+      .o_peer_rate       (peer_rate),
+      .o_peer_x32        (peer_x32),
+      .o_peer_fresh      (peer_fresh),
+      .o_peer_credit     (peer_credit),
+      .o_map_payload     (map_payload_rx),
+      .o_echo_payload    (echo_payload),
+      .o_caps_payload    (caps_payload),
+      .o_caps_payload_now(caps_payload_now)
+  );
 
   assign o_sb_msg_ready = 1'b1;
-  assign rx_msg = i_sb_msg_valid;
-  assign rx_code = i_sb_msg.code;
-  assign rx_payload = i_sb_msg.payload;
-  assign rx_epoch = rx_payload[EPOCH_LSB+:EPOCH_W];
-  assign rx_current = peer_epoch_valid_r && (rx_epoch == peer_epoch_r);
-  assign rx_caps = rx_msg && (rx_code == SBM_CAPS);
-  assign rx_caps_epoch = rx_payload[4+:EPOCH_W];
-  assign rx_caps_seen = rx_payload[7+:EPOCH_W];
-  assign rx_caps_seen_valid = rx_payload[10];
-  assign rx_caps_new = !peer_epoch_valid_r || (rx_caps_epoch != peer_epoch_r);
-  assign rx_fail = rx_msg && (rx_code == SBM_FAIL);
-  assign rx_fail_final = rx_payload[3];
 
   // state groups
   logic training;
@@ -213,7 +223,6 @@ module rd2d_train_seq
   logic sb_lost;
   logic flits_started;
   logic fab_restart;
-  logic deskew_go;
 
   assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
   assign caps_phase = (state_r == TS_SB_UP) || (state_r == TS_CAPS);
@@ -223,7 +232,6 @@ module rd2d_train_seq
   assign tx_free = !tx_valid_r && !fail_pend_r;
 
   // zero attempts behaves as one
-  logic last_attempt;
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
@@ -237,10 +245,6 @@ module rd2d_train_seq
   end
 
   assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
-
-  // At x32 a flit starts on an even transmit word count only, so the deskew pattern, which
-  // zeroes that count two cycles from here, starts when the multiframe count there is even.
-  assign deskew_go = !mf_cnt_r[0] && !i_ref_pulse;
 
   // A fabric reset resets the link layer at once, because the fabric side's read pointers
   // are already back at zero. A fresh attempt that has not reached its own link reset then
@@ -262,49 +266,41 @@ module rd2d_train_seq
   assign fab_restart = i_fab_down
                     && ((state_r == TS_ACTIVE) || (training && (!fresh_r || flits_started)));
 
-  // capabilities and map payloads
-  logic      [SB_PAYLOAD_W-1:0] caps_payload;
-  logic      [  MSG_BODY_W-1:0] map_payload;
-  lane_map_t                    map_from_partner;
-  width_e                       map_width;
-  logic                         force_x32;
+  // map payloads
+  logic      [MSG_BODY_W-1:0] map_payload;
+  lane_map_t                  map_from_partner;
+  width_e                     map_width;
+  logic                       force_x32;
 
-  always_comb begin
-    caps_payload = '0;
-    caps_payload[1:0] = cfg_r.rate;
-    caps_payload[2] = cfg_r.force_x32;
-    caps_payload[3] = fresh_r;
-    caps_payload[4+:EPOCH_W] = epoch_r + 1'b1;
-    caps_payload[7+:EPOCH_W] = peer_epoch_r;
-    caps_payload[10] = peer_epoch_valid_r;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      caps_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W] = CAPS_CREDIT_W'(RXB_DEPTHS[ch] - 1);
-    end
-  end
-
-  assign force_x32 = cfg_r.force_x32 || peer_x32_r;
+  assign force_x32 = cfg_r.force_x32 || peer_x32;
 
   // lane repair decision and map messages
-  logic [LANE_IDX_W-1:0] scan_first;
-  logic                  scan_any;
+  logic             map_load;
+  logic             map_scan;
+  logic             scan_done;
+  logic [LANES-1:0] lane_failed;
+
+  assign map_load = (state_r == TS_DESKEW) && (phase_r != '0) && (timer_r >= TIMER_W'(START_HOLDOFF))
+                 && i_dsk_done;
+  assign map_scan = (state_r == TS_REPAIR) && (phase_r == '0);
 
   rd2d_train_seq_map #(
       .MAX_FAILED(MAP_MAX_FAILED),
       .IDX_LSB   (MAP_IDX_LSB),
       .MSG_BODY_W(MSG_BODY_W)
   ) u_map (
-      .i_lane_failed(lane_failed_r[LOG_LANES-1:0]),
-      .i_lane_scan  (lane_scan_r),
-      .i_fail_many  (fail_many_r),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (map_load),
+      .i_failed     (i_eye_fail | i_dsk_fail),
+      .i_scan       (map_scan),
+      .o_scan_done  (scan_done),
+      .o_lane_failed(lane_failed),
       .i_force_x32  (force_x32),
-      .i_fail_count (fail_count_r),
-      .i_fail_index (fail_index_r),
-      .i_partner_map(map_payload_r),
+      .i_partner_map(map_payload_rx),
       .o_width      (map_width),
       .o_map_payload(map_payload),
-      .o_partner_map(map_from_partner),
-      .o_scan_first (scan_first),
-      .o_scan_any   (scan_any)
+      .o_partner_map(map_from_partner)
   );
 
   // sequencer
@@ -320,17 +316,10 @@ module rd2d_train_seq
       linkup_cycles_r    <= '0;
       ev_retrain_r       <= 1'b0;
       epoch_r            <= '0;
-      peer_epoch_r       <= '0;
       peer_epoch_valid_r <= 1'b0;
       caps_rx_r          <= 1'b0;
       caps_ok_r          <= 1'b0;
       caps_resend_r      <= 1'b0;
-      caps_seen_r        <= '0;
-      caps_seen_valid_r  <= 1'b0;
-      peer_rate_r        <= RATE_4G27;
-      peer_x32_r         <= 1'b0;
-      peer_fresh_r       <= 1'b0;
-      peer_credit_r      <= '0;
       step_rx_r          <= '0;
       map_rx_r           <= 1'b0;
       echo_rx_r          <= 1'b0;
@@ -338,8 +327,6 @@ module rd2d_train_seq
       tx_msg_r           <= '0;
       fail_pend_r        <= 1'b0;
       fail_reason_r      <= '0;
-      fail_count_r       <= '0;
-      fail_many_r        <= 1'b0;
       phy_rate_r         <= RATE_17G07;
       cal_req_r          <= 1'b0;
       cal_start_r        <= 1'b0;
@@ -393,7 +380,7 @@ module rd2d_train_seq
         TS_SB_UP: begin
           if (i_sb_up && tx_free) begin
             epoch_r       <= epoch_r + 1'b1;
-            caps_ok_r     <= caps_rx_r && caps_seen_valid_r && (caps_seen_r == epoch_r + 1'b1);
+            caps_ok_r     <= caps_rx_r && caps_seen_next;
             caps_resend_r <= 1'b0;
             send(SBM_CAPS, caps_payload);
             go(TS_CAPS);
@@ -403,13 +390,13 @@ module rd2d_train_seq
         TS_CAPS: begin
           if (caps_resend_r && tx_free) begin
             caps_resend_r <= 1'b0;
-            send(SBM_CAPS, caps_payload_now());
+            send(SBM_CAPS, caps_payload_now);
           end else if (caps_ok_r && !caps_resend_r && tx_free) begin
             tx_idle();
             caps_rx_r  <= 1'b0;
             caps_ok_r  <= 1'b0;
-            phy_rate_r <= (peer_rate_r < cfg_r.rate) ? peer_rate_r : cfg_r.rate;
-            if (peer_fresh_r) begin
+            phy_rate_r <= (peer_rate < cfg_r.rate) ? peer_rate : cfg_r.rate;
+            if (peer_fresh) begin
               fresh_r <= 1'b1;
             end
             go(TS_PHY_RATE);
@@ -488,31 +475,17 @@ module rd2d_train_seq
               end
             end
             default: begin
-              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_dsk_done) begin
-                lane_failed_r <= i_eye_fail | i_dsk_fail;
-                lane_scan_r   <= i_eye_fail | i_dsk_fail;
-                fail_count_r  <= '0;
-                fail_many_r   <= 1'b0;
+              if (map_load) begin
                 go(TS_REPAIR);
               end
             end
           endcase
         end
 
-        // up to four failed lanes are listed, one per cycle
         TS_REPAIR: begin
           unique case (phase_r)
             3'd0: begin
-              if (scan_any) begin
-                if (fail_count_r == 3'(MAP_MAX_FAILED)) begin
-                  fail_many_r <= 1'b1;
-                  next_phase(3'd1);
-                end else begin
-                  fail_index_r[fail_count_r[1:0]] <= scan_first;
-                  fail_count_r                    <= fail_count_r + 1'b1;
-                  lane_scan_r[scan_first]         <= 1'b0;
-                end
-              end else begin
+              if (scan_done) begin
                 next_phase(3'd1);
               end
             end
@@ -521,7 +494,7 @@ module rd2d_train_seq
                 fail_attempt(FAIL_LANE_MAP);
               end else if (tx_free) begin
                 rx_map_r.width  <= map_width;
-                rx_map_r.failed <= (map_width == WIDTH_X64) ? lane_failed_r : '0;
+                rx_map_r.failed <= (map_width == WIDTH_X64) ? lane_failed : '0;
                 map_sent_r      <= map_payload;
                 send(SBM_STEP, step_payload(3'd4));
                 next_phase(3'd2);
@@ -554,13 +527,13 @@ module rd2d_train_seq
                 credit_load_r <= fresh_r;
                 tx_map_r      <= map_from_partner;
                 tx_mode_r     <= TXM_FLIT;
-                send(SBM_MAP_ECHO, {epoch_r, map_payload_r});
+                send(SBM_MAP_ECHO, {epoch_r, map_payload_rx});
                 next_phase(3'd2);
               end
             end
             default: begin
               if (step_rx_r[4] && echo_rx_r) begin
-                if (echo_payload_r != map_sent_r) begin
+                if (echo_payload != map_sent_r) begin
                   fail_attempt(FAIL_ECHO);
                 end else begin
                   step_rx_r[4] <= 1'b0;
@@ -646,7 +619,7 @@ module rd2d_train_seq
         end else if (training) begin
           restart_attempt();
         end
-      end else if (rx_msg) begin
+      end else if (rx_receive) begin
         receive();
       end
 
@@ -664,11 +637,6 @@ module rd2d_train_seq
 
   function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [2:0] step);
     step_payload = {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 3)'(0), step};
-  endfunction
-
-  function automatic logic [SB_PAYLOAD_W-1:0] caps_payload_now();
-    caps_payload_now = caps_payload;
-    caps_payload_now[4+:EPOCH_W] = epoch_r;
   endfunction
 
   task automatic send(input logic [SB_CODE_W-1:0] code, input logic [SB_PAYLOAD_W-1:0] payload);
@@ -765,16 +733,8 @@ module rd2d_train_seq
   endtask
 
   task automatic take_caps();
-    caps_rx_r         <= 1'b1;
-    caps_seen_r       <= rx_caps_seen;
-    caps_seen_valid_r <= rx_caps_seen_valid;
-    caps_ok_r         <= (state_r == TS_CAPS) && rx_caps_seen_valid && (rx_caps_seen == epoch_r);
-    peer_rate_r       <= rate_e'(rx_payload[1:0]);
-    peer_x32_r        <= rx_payload[2];
-    peer_fresh_r      <= rx_payload[3];
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      peer_credit_r[ch] <= CREDIT_W'(rx_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
-    end
+    caps_rx_r <= 1'b1;
+    caps_ok_r <= (state_r == TS_CAPS) && rx_caps_seen_now;
   endtask
 
   task automatic receive();
@@ -797,7 +757,6 @@ module rd2d_train_seq
           take_caps();
         end
       end
-      peer_epoch_r       <= rx_caps_epoch;
       peer_epoch_valid_r <= 1'b1;
     end else if (rx_fail) begin
       if (rx_fail_final) begin
@@ -809,20 +768,16 @@ module rd2d_train_seq
       end else if (rx_current && training) begin
         restart_attempt();
       end
-    end else if (rx_code == SBM_RETRAIN) begin
+    end else if (rx_retrain) begin
       if (state_r == TS_ACTIVE) begin
         begin_training(1'b1);
       end
-    end else if (rx_current && state_r != TS_FAILED) begin
-      if (rx_code == SBM_STEP && rx_payload[2:0] >= 3'd1 && rx_payload[2:0] <= 3'(STEPS)) begin
-        step_rx_r[rx_payload[2:0]] <= 1'b1;
-      end else if (rx_code == SBM_MAP) begin
-        map_rx_r      <= 1'b1;
-        map_payload_r <= rx_payload[MSG_BODY_W-1:0];
-      end else if (rx_code == SBM_MAP_ECHO) begin
-        echo_rx_r      <= 1'b1;
-        echo_payload_r <= rx_payload[MSG_BODY_W-1:0];
-      end
+    end else if (rx_step) begin
+      step_rx_r[rx_step_index] <= 1'b1;
+    end else if (rx_map) begin
+      map_rx_r <= 1'b1;
+    end else if (rx_echo) begin
+      echo_rx_r <= 1'b1;
     end
   endtask
 
@@ -840,7 +795,7 @@ module rd2d_train_seq
   assign o_tx_map = tx_map_r;
   assign o_rx_map = rx_map_r;
   assign o_rx_enable = rx_enable_r;
-  assign o_credit_init = peer_credit_r;
+  assign o_credit_init = peer_credit;
   assign o_credit_load = credit_load_r;
   assign o_marker_req = marker_req_r;
   assign o_state = state_r;

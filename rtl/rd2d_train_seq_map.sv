@@ -5,29 +5,63 @@ module rd2d_train_seq_map
     parameter int unsigned IDX_LSB = 5,
     parameter int unsigned MSG_BODY_W = 45
 ) (
-    input  logic      [ LOG_LANES-1:0]                 i_lane_failed,
-    input  logic      [     LANES-1:0]                 i_lane_scan,
-    input  logic                                       i_fail_many,
-    input  logic                                       i_force_x32,
-    input  logic      [           2:0]                 i_fail_count,
-    input  logic      [MAX_FAILED-1:0][LANE_IDX_W-1:0] i_fail_index,
-    input  logic      [MSG_BODY_W-1:0]                 i_partner_map,
-    output width_e                                     o_width,
-    output logic      [MSG_BODY_W-1:0]                 o_map_payload,
-    output lane_map_t                                  o_partner_map,
-    output logic      [LANE_IDX_W-1:0]                 o_scan_first,
-    output logic                                       o_scan_any
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_load,
+    input  logic      [     LANES-1:0] i_failed,
+    input  logic                       i_scan,
+    output logic                       o_scan_done,
+    output logic      [     LANES-1:0] o_lane_failed,
+    input  logic                       i_force_x32,
+    input  logic      [MSG_BODY_W-1:0] i_partner_map,
+    output width_e                     o_width,
+    output logic      [MSG_BODY_W-1:0] o_map_payload,
+    output lane_map_t                  o_partner_map
 );
+
+  logic [     LANES-1:0]                 lane_failed_r;
+  logic [     LANES-1:0]                 lane_scan_r;
+  logic [           2:0]                 fail_count_r;
+  logic                                  fail_many_r;
+  logic [MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
+  logic [LANE_IDX_W-1:0]                 scan_first;
+  logic                                  scan_any;
+
+  // up to four failed lanes are listed, one per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_scan_r  <= '0;
+      fail_count_r <= '0;
+      fail_many_r  <= 1'b0;
+    end else if (i_load) begin
+      lane_failed_r <= i_failed;
+      lane_scan_r   <= i_failed;
+      fail_count_r  <= '0;
+      fail_many_r   <= 1'b0;
+    end else if (i_scan && scan_any) begin
+      if (fail_count_r == 3'(MAX_FAILED)) begin
+        fail_many_r <= 1'b1;
+      end else begin
+        fail_index_r[fail_count_r[1:0]] <= scan_first;
+        fail_count_r                    <= fail_count_r + 1'b1;
+        lane_scan_r[scan_first]         <= 1'b0;
+      end
+    end
+  end
+
+  assign o_scan_done   = !scan_any || (fail_count_r == 3'(MAX_FAILED));
+  assign o_lane_failed = lane_failed_r;
+
 
   // width of our own receive direction
   logic half_lo_clean;
   logic half_hi_clean;
 
-  assign half_lo_clean = !(|i_lane_failed[HALF_LANES-1:0]);
-  assign half_hi_clean = !(|i_lane_failed[LOG_LANES-1:HALF_LANES]);
+  assign half_lo_clean = !(|lane_failed_r[HALF_LANES-1:0]);
+  assign half_hi_clean = !(|lane_failed_r[LOG_LANES-1:HALF_LANES]);
 
   always_comb begin
-    if (!i_fail_many && !i_force_x32) begin
+    if (!fail_many_r && !i_force_x32) begin
       o_width = WIDTH_X64;
     end else if (half_lo_clean) begin
       o_width = WIDTH_X32_LO;
@@ -43,10 +77,10 @@ module rd2d_train_seq_map
     o_map_payload = '0;
     o_map_payload[1:0] = o_width;
     if (o_width == WIDTH_X64) begin
-      o_map_payload[4:2] = i_fail_count;
+      o_map_payload[4:2] = fail_count_r;
       for (int index = 0; index < MAX_FAILED; index++) begin
-        if (3'(index) < i_fail_count) begin
-          o_map_payload[IDX_LSB+index*LANE_IDX_W+:LANE_IDX_W] = i_fail_index[index];
+        if (3'(index) < fail_count_r) begin
+          o_map_payload[IDX_LSB+index*LANE_IDX_W+:LANE_IDX_W] = fail_index_r[index];
         end
       end
     end
@@ -68,12 +102,12 @@ module rd2d_train_seq_map
 
   // lowest set lane still to be listed
   always_comb begin
-    o_scan_first = '0;
-    o_scan_any   = 1'b0;
+    scan_first = '0;
+    scan_any   = 1'b0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (i_lane_scan[lane]) begin
-        o_scan_first = LANE_IDX_W'(lane);
-        o_scan_any   = 1'b1;
+      if (lane_scan_r[lane]) begin
+        scan_first = LANE_IDX_W'(lane);
+        scan_any   = 1'b1;
       end
     end
   end

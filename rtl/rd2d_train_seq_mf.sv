@@ -1,0 +1,29 @@
+module rd2d_train_seq_mf
+  import rd2d_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_ref_pulse,
+    output logic [MF_W-1:0] o_mf_cnt,
+    output logic            o_deskew_go
+);
+
+  logic [MF_W-1:0] mf_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mf_cnt_r <= '0;
+    end else if (i_ref_pulse) begin
+      mf_cnt_r <= '0;
+    end else begin
+      mf_cnt_r <= mf_cnt_r + 1'b1;
+    end
+  end
+
+  assign o_mf_cnt = mf_cnt_r;
+
+  // At x32 a flit starts on an even transmit word count only, so the deskew pattern, which
+  // zeroes that count two cycles from here, starts when the multiframe count there is even.
+  assign o_deskew_go = !mf_cnt_r[0] && !i_ref_pulse;
+
+endmodule
