@@ -655,12 +655,14 @@ both dies' counters agree on the multiframe boundary up to the phase of the
 link clocks.
 
 After a link-domain reset the counter starts from 0 unaligned, and the first
-pulse can move it. Every later pulse arrives when the count is 255 and leaves
-it unchanged. The sequencer therefore holds back the deskew pattern (the move
-from ``TS_EYE`` to ``TS_DESKEW``) until a pulse has been seen since the
-link-domain reset. This keeps the x32 word parity and the MARKER launch tied
-to an aligned count, whatever the phase of the first pulse. A die that sees
-no pulse waits in ``TS_EYE`` until the step times out.
+pulse can move it. The same holds for the first pulse after the link clock
+changes in ``TS_PHY_RATE``. Every later pulse arrives when the count is 255
+and leaves it unchanged. The sequencer therefore holds back the deskew
+pattern (the move from ``TS_EYE`` to ``TS_DESKEW``) until a pulse has been
+seen since the link-domain reset and since the die last left
+``TS_PHY_RATE``. This keeps the x32 word parity and the MARKER launch tied to
+an aligned count, whatever the phase of the pulse. A die that sees no pulse
+waits in ``TS_EYE`` until the step times out.
 
 Training
 ========

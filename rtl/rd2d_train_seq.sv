@@ -87,11 +87,13 @@ module rd2d_train_seq
   // multiframe counter
   logic [MF_W-1:0] mf_cnt;
   logic            deskew_go;
+  logic            realign;
 
   rd2d_train_seq_mf u_mf (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ref_pulse(i_ref_pulse),
+      .i_realign  (realign),
       .o_mf_cnt   (mf_cnt),
       .o_deskew_go(deskew_go)
   );
@@ -212,6 +214,9 @@ module rd2d_train_seq
   );
 
   assign o_sb_msg_ready = 1'b1;
+
+  // a new link clock is set up in TS_PHY_RATE
+  assign realign = (state_r == TS_PHY_RATE);
 
   // state groups
   logic training;

@@ -204,16 +204,29 @@ module tb_train_seq;
     end
 
     // the lane map drives the first deskew word one cycle after it sees the mode
+    logic word_odd;
+    logic deskew_seen;
+
     always @(posedge link_clk[die]) begin
       if (!link_rst_n[die]) begin
         mode_seen    <= TXM_PRBS;
         deskew_first <= 1'b0;
+        word_odd     <= 1'b0;
+        deskew_seen  <= 1'b0;
       end else begin
         mode_seen    <= tx_mode[die];
         deskew_first <= tx_mode[die] == TXM_DESKEW && mode_seen != TXM_DESKEW;
+        word_odd     <= deskew_first ? 1'b1 : !word_odd;
+        if (deskew_first) deskew_seen <= 1'b1;
+        else if (state[die] == TS_PHY_RATE) deskew_seen <= 1'b0;
         if (deskew_first && mf_cnt[die][0]) begin
           parity_errors++;
           $error("die %0d starts the deskew pattern at odd multiframe count %0d", die, mf_cnt[die]);
+        end
+        if (deskew_seen && ref_pulse[die] && mf_cnt[die] != '1) begin
+          parity_errors++;
+          $error("die %0d multiframe count moved from %0d after the deskew pattern started", die,
+                 mf_cnt[die]);
         end
         if (ev_retrain[die]) retrains[die]++;
       end
@@ -280,8 +293,9 @@ module tb_train_seq;
           end
         end
 
-        // marker goes out on the multiframe boundary
-        marker_sent[die] <= marker_req[die] && !marker_sent[die] && mf_cnt[die] == '1;
+        // marker goes out on the multiframe boundary, and at x32 only on an even word count
+        marker_sent[die] <= marker_req[die] && !marker_sent[die] && mf_cnt[die] == '1
+            && (tx_map[die].width == WIDTH_X64 || word_odd);
 
         if (ll_ctrl[die].link_reset && !$past(ll_ctrl[die].link_reset)) begin
           link_resets[die]++;
@@ -336,8 +350,12 @@ module tb_train_seq;
     end
   end
 
-  // reference pulse every 1024 cycles
+  // reference pulse, every 1024 cycles unless a test asks for a longer period or a phase
   int ref_count[2];
+  int ref_period = 1024;
+  int ref_phase = 0;
+  logic [1:0] pulse_seen = '0;
+  logic [1:0] sweep_before_pulse = '0;
   for (genvar die = 0; die < 2; die++) begin : g_ref
     always @(posedge link_clk[die]) begin
       if (!link_rst_n[die]) begin
@@ -345,7 +363,9 @@ module tb_train_seq;
         ref_pulse[die] <= 1'b0;
       end else begin
         ref_count[die]++;
-        ref_pulse[die] <= (ref_count[die] % 1024 == 0);
+        ref_pulse[die] <= ((ref_count[die] + ref_phase) % ref_period == 0);
+        if (ref_pulse[die]) pulse_seen[die] <= 1'b1;
+        if (eye_done[die] && !pulse_seen[die]) sweep_before_pulse[die] <= 1'b1;
       end
     end
   end
@@ -430,6 +450,8 @@ module tb_train_seq;
     int retrains_before[2];
     lane_map_t expect_map;
 
+    void'($value$plusargs("ref_period=%d", ref_period));
+    void'($value$plusargs("ref_phase=%d", ref_phase));
     drop_pct = 3;
     drops = 0;
     deskew_errors = 0;
@@ -454,6 +476,22 @@ module tb_train_seq;
     repeat (20) @(posedge sb_clk[0]);
     sb_rst_n   = '1;
     link_rst_n = '1;
+
+    // x32 from the start, with the first reference pulse after the deskew step would begin
+    if ($test$plusargs("late_pulse")) begin
+      for (int die = 0; die < 2; die++) cfg_pending[die].force_x32 = 1'b1;
+      sb_rst_n   = '0;
+      link_rst_n = '0;
+      repeat (20) @(posedge sb_clk[0]);
+      sb_rst_n   = '1;
+      link_rst_n = '1;
+      wait_active("late pulse", 100000);
+      if (rx_map[0].width == WIDTH_X64 || rx_map[1].width == WIDTH_X64) $error("not x32");
+      if (parity_errors != 0) $error("multiframe parity errors %0d", parity_errors);
+      if (sweep_before_pulse == '0) $error("the first pulse came before the eye sweep ended");
+      $display("tb_train_seq: PASS late pulse at x32, frame drops %0d", drops);
+      $finish;
+    end
 
     // first training, die 1 asks for a lower rate
     wait_active("start", 200000);
