@@ -15,6 +15,7 @@ rtl/rd2d_sideband.sv
 rtl/rd2d_train_seq_map.sv
 rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
+rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq.sv
 rtl/rd2d_clk_cal.sv
 rtl/rd2d_eye_lane.sv

@@ -430,4 +430,34 @@ package rd2d_pkg;
     logic [31:0] rdata;
   } rra_rsp_t;
 
+  // what the training step engine asks of the sequencer in one cycle
+  typedef struct packed {
+    logic go;
+    train_state_e go_state;
+    logic next;
+    logic [2:0] next_phase;
+    logic send;
+    logic [SB_CODE_W-1:0] send_code;
+    logic [SB_PAYLOAD_W-1:0] send_payload;
+    logic fail;
+    logic [3:0] fail_reason;
+    logic cal_req_set;
+    logic cal_req_clear;
+    logic track_enable;
+    logic tx_mode_set;
+    tx_mode_e tx_mode;
+    logic rx_map_set;
+    lane_map_t rx_map;
+    logic link_reset_set;
+    logic link_reset;
+    logic tx_map_set;
+    lane_map_t tx_map;
+    logic rx_enable;
+    logic marker_req_set;
+    logic marker_req_clear;
+    logic [5:1] step_clear;
+    logic agreed;
+    logic enter_active;
+  } step_cmd_t;
+
 endpackage

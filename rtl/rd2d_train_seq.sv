@@ -60,20 +60,13 @@ module rd2d_train_seq
   localparam int unsigned STEPS = 5;
   localparam int unsigned TIMER_W = 22;
   localparam int unsigned TIMER_SHIFT = 6;
-  localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned LINK_RESET_CYCLES = 16;
   localparam int unsigned RESET_CNT_W = $clog2(LINK_RESET_CYCLES + 1);
-  localparam int unsigned START_HOLDOFF = 4;
-  localparam int unsigned MAP_MAX_FAILED = 4;
-  localparam int unsigned MAP_IDX_LSB = 5;
   localparam int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W;
   localparam int unsigned PHASE_W = 3;
 
   // fail reasons, bit 3 marks the last attempt
   localparam logic [3:0] FAIL_TIMEOUT = 4'd1;
-  localparam logic [3:0] FAIL_CLK_CAL = 4'd2;
-  localparam logic [3:0] FAIL_LANE_MAP = 4'd3;
-  localparam logic [3:0] FAIL_ECHO = 4'd4;
   localparam logic [3:0] FAIL_FINAL = 4'd8;
 
   // retrain sources
@@ -83,22 +76,6 @@ module rd2d_train_seq
   localparam int unsigned RT_HEADROOM = 3;
 
   localparam lane_map_t MAP_DEFAULT = '{width: WIDTH_X64, failed: '0};
-
-  // multiframe counter
-  logic [MF_W-1:0] mf_cnt;
-  logic            deskew_go;
-  logic            realign;
-
-  rd2d_train_seq_mf u_mf (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_ref_pulse(i_ref_pulse),
-      .i_realign  (realign),
-      .o_mf_cnt   (mf_cnt),
-      .o_deskew_go(deskew_go)
-  );
-
-  assign o_mf_cnt = mf_cnt;
 
   // sequencer state
   train_state_e                    state_r;
@@ -130,24 +107,18 @@ module rd2d_train_seq
   logic         [             3:0] fail_reason_r;
 
   // lane repair
-  logic         [  MSG_BODY_W-1:0] map_sent_r;
 
   // outputs held in registers
   logic         [             1:0] phy_rate_r;
   logic                            cal_req_r;
-  logic                            cal_start_r;
-  logic                            eye_start_r;
-  logic                            dsk_start_r;
   logic                            track_enable_r;
   tx_mode_e                        tx_mode_r;
   lane_map_t                       tx_map_r;
   lane_map_t                       rx_map_r;
   logic                            rx_enable_r;
-  logic                            credit_load_r;
   logic                            marker_req_r;
   logic                            marker_seen_r;
   logic                            link_reset_r;
-  logic                            resume_r;
 
   // message handling
   logic                            rx_receive;
@@ -215,9 +186,6 @@ module rd2d_train_seq
 
   assign o_sb_msg_ready = 1'b1;
 
-  // a new link clock is set up in TS_PHY_RATE
-  assign realign = (state_r == TS_PHY_RATE);
-
   // state groups
   logic training;
   logic caps_phase;
@@ -271,41 +239,55 @@ module rd2d_train_seq
   assign fab_restart = i_fab_down
                     && ((state_r == TS_ACTIVE) || (training && (!fresh_r || flits_started)));
 
-  // map payloads
-  logic      [MSG_BODY_W-1:0] map_payload;
-  lane_map_t                  map_from_partner;
-  width_e                     map_width;
-  logic                       force_x32;
+  // step engine
+  logic      force_x32;
+  step_cmd_t step;
+  logic      resume;
 
   assign force_x32 = cfg_r.force_x32 || peer_x32;
 
-  // lane repair decision and map messages
-  logic             map_load;
-  logic             map_scan;
-  logic             scan_done;
-  logic [LANES-1:0] lane_failed;
-
-  assign map_load = (state_r == TS_DESKEW) && (phase_r != '0) && (timer_r >= TIMER_W'(START_HOLDOFF))
-                 && i_dsk_done;
-  assign map_scan = (state_r == TS_REPAIR) && (phase_r == '0);
-
-  rd2d_train_seq_map #(
-      .MAX_FAILED(MAP_MAX_FAILED),
-      .IDX_LSB   (MAP_IDX_LSB),
-      .MSG_BODY_W(MSG_BODY_W)
-  ) u_map (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_load       (map_load),
-      .i_failed     (i_eye_fail | i_dsk_fail),
-      .i_scan       (map_scan),
-      .o_scan_done  (scan_done),
-      .o_lane_failed(lane_failed),
-      .i_force_x32  (force_x32),
-      .i_partner_map(map_payload_rx),
-      .o_width      (map_width),
-      .o_map_payload(map_payload),
-      .o_partner_map(map_from_partner)
+  rd2d_train_seq_steps #(
+      .EPOCH_W          (EPOCH_W),
+      .STEPS            (STEPS),
+      .MSG_BODY_W       (MSG_BODY_W),
+      .PHASE_W          (PHASE_W),
+      .TIMER_W          (TIMER_W),
+      .LINK_RESET_CYCLES(LINK_RESET_CYCLES)
+  ) u_steps (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ref_pulse   (i_ref_pulse),
+      .o_mf_cnt      (o_mf_cnt),
+      .i_state       (state_r),
+      .i_phase       (phase_r),
+      .i_timer       (timer_r),
+      .i_tx_free     (tx_free),
+      .i_epoch       (epoch_r),
+      .i_fresh       (fresh_r),
+      .i_fab_restart (fab_restart),
+      .i_force_x32   (force_x32),
+      .i_tx_mode     (tx_mode_r),
+      .i_step_rx     (step_rx_r),
+      .i_map_rx      (map_rx_r),
+      .i_echo_rx     (echo_rx_r),
+      .i_map_body    (map_payload_rx),
+      .i_echo_body   (echo_payload),
+      .i_marker_seen (marker_seen_r),
+      .i_phy_cal_done(i_phy_cal_done),
+      .i_phy_ready   (i_phy_ready),
+      .i_cal_done    (i_cal_done),
+      .i_cal_fail    (i_cal_fail),
+      .i_eye_done    (i_eye_done),
+      .i_eye_fail    (i_eye_fail),
+      .i_dsk_done    (i_dsk_done),
+      .i_dsk_fail    (i_dsk_fail),
+      .i_marker_sent (i_marker_sent),
+      .o_cal_start   (o_cal_start),
+      .o_eye_start   (o_eye_start),
+      .o_dsk_start   (o_dsk_start),
+      .o_credit_load (o_credit_load),
+      .o_resume      (resume),
+      .o_cmd         (step)
   );
 
   // sequencer
@@ -334,26 +316,16 @@ module rd2d_train_seq
       fail_reason_r      <= '0;
       phy_rate_r         <= RATE_17G07;
       cal_req_r          <= 1'b0;
-      cal_start_r        <= 1'b0;
-      eye_start_r        <= 1'b0;
-      dsk_start_r        <= 1'b0;
       track_enable_r     <= 1'b0;
       tx_mode_r          <= TXM_PRBS;
       tx_map_r           <= MAP_DEFAULT;
       rx_map_r           <= MAP_DEFAULT;
       rx_enable_r        <= 1'b0;
-      credit_load_r      <= 1'b0;
       marker_req_r       <= 1'b0;
       marker_seen_r      <= 1'b0;
       link_reset_r       <= 1'b0;
-      resume_r           <= 1'b0;
     end else begin
-      cal_start_r   <= 1'b0;
-      eye_start_r   <= 1'b0;
-      dsk_start_r   <= 1'b0;
-      credit_load_r <= 1'b0;
-      resume_r      <= 1'b0;
-      ev_retrain_r  <= 1'b0;
+      ev_retrain_r <= 1'b0;
 
       if (training && timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
@@ -408,183 +380,8 @@ module rd2d_train_seq
           end
         end
 
-        TS_PHY_RATE: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (timer_r == TIMER_W'(SETTLE_CYCLES)) begin
-                cal_req_r <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (i_phy_cal_done) begin
-                cal_req_r <= 1'b0;
-                next_phase(3'd2);
-              end
-            end
-            3'd2: begin
-              if (!i_phy_cal_done && i_phy_ready && tx_free) begin
-                send(SBM_STEP, step_payload(3'd1));
-                next_phase(3'd3);
-              end
-            end
-            default: begin
-              if (step_rx_r[1]) begin
-                step_rx_r[1] <= 1'b0;
-                cal_start_r  <= 1'b1;
-                go(TS_CLK_CAL);
-              end
-            end
-          endcase
-        end
-
-        TS_CLK_CAL: begin
-          if (timer_r >= TIMER_W'(START_HOLDOFF)) begin
-            if (i_cal_fail) begin
-              fail_attempt(FAIL_CLK_CAL);
-            end else if (i_cal_done) begin
-              track_enable_r <= 1'b1;
-              eye_start_r    <= 1'b1;
-              go(TS_EYE);
-            end
-          end
-        end
-
-        TS_EYE: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_eye_done && tx_free) begin
-                send(SBM_STEP, step_payload(3'd2));
-                next_phase(3'd1);
-              end
-            end
-            default: begin
-              // the partner's receiver is ready, so switch our pattern and confirm
-              if (step_rx_r[2] && tx_free && deskew_go) begin
-                step_rx_r[2] <= 1'b0;
-                tx_mode_r    <= TXM_DESKEW;
-                send(SBM_STEP, step_payload(3'd3));
-                go(TS_DESKEW);
-              end
-            end
-          endcase
-        end
-
-        TS_DESKEW: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (step_rx_r[3]) begin
-                step_rx_r[3] <= 1'b0;
-                dsk_start_r  <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            default: begin
-              if (map_load) begin
-                go(TS_REPAIR);
-              end
-            end
-          endcase
-        end
-
-        TS_REPAIR: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (scan_done) begin
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (map_width == WIDTH_NONE) begin
-                fail_attempt(FAIL_LANE_MAP);
-              end else if (tx_free) begin
-                rx_map_r.width  <= map_width;
-                rx_map_r.failed <= (map_width == WIDTH_X64) ? lane_failed : '0;
-                map_sent_r      <= map_payload;
-                send(SBM_STEP, step_payload(3'd4));
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (tx_free) begin
-                send(SBM_MAP, {epoch_r, map_sent_r});
-                go(TS_AGREE);
-              end
-            end
-          endcase
-        end
-
-        // a fresh link layer is reset before our flits start, that is before the echo
-        TS_AGREE: begin
-          if (step_rx_r[4] && tx_mode_r == TXM_DESKEW) begin
-            tx_mode_r <= TXM_PRBS;
-          end
-          unique case (phase_r)
-            3'd0: begin
-              if (map_rx_r) begin
-                link_reset_r <= fresh_r;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (timer_r >= TIMER_W'(LINK_RESET_CYCLES) && tx_free) begin
-                link_reset_r  <= 1'b0;
-                credit_load_r <= fresh_r;
-                tx_map_r      <= map_from_partner;
-                tx_mode_r     <= TXM_FLIT;
-                send(SBM_MAP_ECHO, {epoch_r, map_payload_rx});
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (step_rx_r[4] && echo_rx_r) begin
-                if (echo_payload != map_sent_r) begin
-                  fail_attempt(FAIL_ECHO);
-                end else begin
-                  step_rx_r[4] <= 1'b0;
-                  map_rx_r     <= 1'b0;
-                  echo_rx_r    <= 1'b0;
-                  go(TS_LL_INIT);
-                end
-              end
-            end
-          endcase
-        end
-
-        // the partner's echo means its link layer is ready and its flits are running
-        TS_LL_INIT: begin
-          if (tx_free) begin
-            rx_enable_r <= 1'b1;
-            send(SBM_STEP, step_payload(3'd5));
-            go(TS_MARKER);
-          end
-        end
-
-        TS_MARKER: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (step_rx_r[5]) begin
-                step_rx_r[5] <= 1'b0;
-                marker_req_r <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (i_marker_sent) begin
-                marker_req_r <= 1'b0;
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (marker_seen_r) begin
-                resume_r        <= !fresh_r;
-                fresh_r         <= 1'b0;
-                attempts_r      <= '0;
-                linkup_cycles_r <= linkup_cnt_r;
-                go(TS_ACTIVE);
-              end
-            end
-          endcase
+        TS_PHY_RATE, TS_CLK_CAL, TS_EYE, TS_DESKEW, TS_REPAIR, TS_AGREE, TS_LL_INIT, TS_MARKER: begin
+          take_step();
         end
 
         TS_ACTIVE: begin
@@ -633,16 +430,67 @@ module rd2d_train_seq
         begin_training(1'b0);
         fresh_r      <= 1'b1;
         ev_retrain_r <= 1'b0;
-        resume_r     <= 1'b0;
       end
     end
   end
 
   // helpers for the sequencer; each only schedules register updates
 
-  function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [2:0] step);
-    step_payload = {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 3)'(0), step};
-  endfunction
+  task automatic take_step();
+    if (step.cal_req_set) begin
+      cal_req_r <= 1'b1;
+    end
+    if (step.cal_req_clear) begin
+      cal_req_r <= 1'b0;
+    end
+    if (step.track_enable) begin
+      track_enable_r <= 1'b1;
+    end
+    if (step.tx_mode_set) begin
+      tx_mode_r <= step.tx_mode;
+    end
+    if (step.tx_map_set) begin
+      tx_map_r <= step.tx_map;
+    end
+    if (step.rx_map_set) begin
+      rx_map_r <= step.rx_map;
+    end
+    if (step.link_reset_set) begin
+      link_reset_r <= step.link_reset;
+    end
+    if (step.rx_enable) begin
+      rx_enable_r <= 1'b1;
+    end
+    if (step.marker_req_set) begin
+      marker_req_r <= 1'b1;
+    end
+    if (step.marker_req_clear) begin
+      marker_req_r <= 1'b0;
+    end
+    if (step.step_clear != '0) begin
+      step_rx_r <= step_rx_r & ~step.step_clear;
+    end
+    if (step.agreed) begin
+      map_rx_r  <= 1'b0;
+      echo_rx_r <= 1'b0;
+    end
+    if (step.send) begin
+      send(step.send_code, step.send_payload);
+    end
+    if (step.enter_active) begin
+      fresh_r         <= 1'b0;
+      attempts_r      <= '0;
+      linkup_cycles_r <= linkup_cnt_r;
+    end
+    if (step.fail) begin
+      fail_attempt(step.fail_reason);
+    end else if (step.go) begin
+      go(step.go_state);
+    end else if (step.next) begin
+      next_phase(step.next_phase);
+    end
+  endtask
+
 
   task automatic send(input logic [SB_CODE_W-1:0] code, input logic [SB_PAYLOAD_W-1:0] payload);
     tx_valid_r       <= 1'b1;
@@ -792,16 +640,12 @@ module rd2d_train_seq
   assign o_sb_msg = tx_msg_r;
   assign o_phy_rate = phy_rate_r;
   assign o_phy_cal_req = cal_req_r;
-  assign o_cal_start = cal_start_r;
   assign o_track_enable = track_enable_r;
-  assign o_eye_start = eye_start_r;
-  assign o_dsk_start = dsk_start_r;
   assign o_tx_mode = tx_mode_r;
   assign o_tx_map = tx_map_r;
   assign o_rx_map = rx_map_r;
   assign o_rx_enable = rx_enable_r;
   assign o_credit_init = peer_credit;
-  assign o_credit_load = credit_load_r;
   assign o_marker_req = marker_req_r;
   assign o_state = state_r;
   assign o_active = (state_r == TS_ACTIVE);
@@ -815,7 +659,7 @@ module rd2d_train_seq
     o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0);
     o_ll_ctrl.failed = (state_r == TS_FAILED);
     o_ll_ctrl.active = (state_r == TS_ACTIVE);
-    o_ll_ctrl.resume = resume_r;
+    o_ll_ctrl.resume = resume;
   end
 
   // assertions

@@ -7,5 +7,6 @@ rtl/rd2d_sideband.sv
 rtl/rd2d_train_seq_map.sv
 rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
+rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq.sv
 dv/unit/train_seq/tb_train_seq.sv
