@@ -34,18 +34,26 @@ module rd2d_train_seq_map
       fail_count_r <= '0;
       fail_many_r  <= 1'b0;
     end else if (i_load) begin
-      lane_failed_r <= i_failed;
-      lane_scan_r   <= i_failed;
-      fail_count_r  <= '0;
-      fail_many_r   <= 1'b0;
+      lane_scan_r  <= i_failed;
+      fail_count_r <= '0;
+      fail_many_r  <= 1'b0;
     end else if (i_scan && scan_any) begin
       if (fail_count_r == 3'(MAX_FAILED)) begin
         fail_many_r <= 1'b1;
       end else begin
-        fail_index_r[fail_count_r[1:0]] <= scan_first;
-        fail_count_r                    <= fail_count_r + 1'b1;
-        lane_scan_r[scan_first]         <= 1'b0;
+        fail_count_r            <= fail_count_r + 1'b1;
+        lane_scan_r[scan_first] <= 1'b0;
       end
+    end
+  end
+
+  // lane data, kept off the reset so the load enable stays short
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      lane_failed_r <= i_failed;
+    end
+    if (!i_load && i_scan && scan_any && fail_count_r != 3'(MAX_FAILED)) begin
+      fail_index_r[fail_count_r[1:0]] <= scan_first;
     end
   end
 
