@@ -37,9 +37,15 @@ module rd2d_flit_rx_release
   // release time
   logic   [STAMP_W-1:0] now_r;
   logic   [DELAY_W-1:0] delay;
+  logic   [DELAY_W-1:0] delay_r;
   logic                 too_small;
+  logic                 too_small_r;
+  logic                 late;
+  logic                 pending;
+  logic                 direct;
   logic                 push;
-  entry_t               incoming;
+  entry_t               in_r;
+  logic                 in_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -51,50 +57,82 @@ module rd2d_flit_rx_release
 
   // The entry is popped one cycle before its commit shows, and the check pipeline has
   // already taken two of the three cycles from arrival, hence the three.
-  assign delay = DELAY_W'(i_offset) - DELAY_W'(i_latency) - DELAY_W'(CHECK_CYCLES);
+  assign delay     = DELAY_W'(i_offset) - DELAY_W'(i_latency) - DELAY_W'(CHECK_CYCLES);
   assign too_small = delay[DELAY_W-1];
-  assign push = i_accept && i_lat_det;
 
-  assign incoming.late = i_replay || too_small;
-  assign incoming.stamp = now_r + STAMP_W'(delay);
-  assign incoming.end_wp = i_end_wp;
+  // offset and D change only between trainings, so their difference is taken a cycle early
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_r     <= '0;
+      too_small_r <= 1'b0;
+    end else begin
+      delay_r     <= delay;
+      too_small_r <= too_small;
+    end
+  end
+
+  // A flit due at once skips the queue when nothing is held, which keeps the accept
+  // off the queue logic. Everything else enters the queue one cycle after its accept.
+  assign late   = i_replay || too_small_r;
+  assign direct = i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
+  assign push   = i_accept && !direct;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      in_r.late   <= late;
+      in_r.stamp  <= now_r + STAMP_W'(delay_r);
+      in_r.end_wp <= i_end_wp;
+    end
+  end
 
   // queue state
-  entry_t [STAGE-1:0] stage_r;
-  logic [1:0] stage_count_r;
-  logic inflight_r;
-  logic [QUEUE_ADDR_W-1:0] wr_ptr_r;
-  logic [QUEUE_ADDR_W-1:0] rd_ptr_r;
-  logic [QUEUE_ADDR_W:0] ram_count_r;
-  entry_t ram_rdata;
+  entry_t [       STAGE-1:0] stage_r;
+  logic   [             1:0] stage_count_r;
+  logic                      inflight_r;
+  logic   [QUEUE_ADDR_W-1:0] wr_ptr_r;
+  logic   [QUEUE_ADDR_W-1:0] rd_ptr_r;
+  logic   [  QUEUE_ADDR_W:0] ram_count_r;
+  entry_t                    ram_rdata;
 
-  // candidates in sequence order: stage, read data, then the new entry
-  entry_t [STAGE+1:0] cand;
-  logic [2:0] cand_count;
-  logic incoming_listed;
-  entry_t head;
-  logic due;
-  logic pop;
-  logic ram_read;
-  logic ram_write;
-  logic [2:0] kept;
+  assign pending = stage_count_r != '0 || inflight_r || ram_count_r != '0 || in_valid_r;
+
+  // Candidates in sequence order: stage, read data, then the newest entry. The newest
+  // entry joins only if the stage has room without the pop, which keeps the pop off
+  // the write pointer.
+  entry_t [STAGE:0] cand;
+  logic   [    1:0] cand_count;
+  logic             in_listed;
+  entry_t           head;
+  logic             due;
+  logic             pop;
+  logic             ram_read;
+  logic             ram_write;
+  logic   [    1:0] kept;
 
   always_comb begin
     cand = '0;
     cand_count = '0;
     for (int i = 0; i < STAGE; i++) begin
       if (2'(i) < stage_count_r) begin
-        cand[cand_count[1:0]] = stage_r[i];
+        cand[cand_count] = stage_r[i];
         cand_count = cand_count + 1'b1;
       end
     end
     if (inflight_r) begin
-      cand[cand_count[1:0]] = ram_rdata;
+      cand[cand_count] = ram_rdata;
       cand_count = cand_count + 1'b1;
     end
-    incoming_listed = push && ram_count_r == '0;
-    if (incoming_listed) begin
-      cand[cand_count[1:0]] = incoming;
+    in_listed = in_valid_r && ram_count_r == '0 && ({1'b0, stage_count_r} + {2'b0, inflight_r}) <= 3'd1;
+    if (in_listed) begin
+      cand[cand_count] = in_r;
       cand_count = cand_count + 1'b1;
     end
   end
@@ -103,11 +141,10 @@ module rd2d_flit_rx_release
   assign due = head.late || head.stamp == now_r;
   assign pop = cand_count != '0 && due;
 
-  // The read is issued only when its data is sure to find room in the stage, whatever
-  // the pop does, so no read is ever lost.
+  // a read is issued only when its data will find room in the stage
   assign ram_read = ram_count_r != '0 && ({1'b0, stage_count_r} + {2'b0, inflight_r}) <= 3'd1;
-  assign kept = cand_count - {2'b0, pop};
-  assign ram_write = push && (!incoming_listed || kept > 3'(STAGE));
+  assign kept = cand_count - {1'b0, pop};
+  assign ram_write = in_valid_r && !in_listed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -117,7 +154,7 @@ module rd2d_flit_rx_release
       rd_ptr_r      <= '0;
       ram_count_r   <= '0;
     end else begin
-      stage_count_r <= (kept > 3'(STAGE)) ? 2'(STAGE) : kept[1:0];
+      stage_count_r <= kept;
       inflight_r    <= ram_read;
       if (ram_write) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
@@ -142,7 +179,7 @@ module rd2d_flit_rx_release
       .i_wr_clk(i_clk),
       .i_we    (ram_write),
       .i_waddr (wr_ptr_r),
-      .i_wdata (incoming),
+      .i_wdata (in_r),
       .i_rd_clk(i_clk),
       .i_re    (ram_read),
       .i_raddr (rd_ptr_r),
@@ -155,7 +192,7 @@ module rd2d_flit_rx_release
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       commit_r <= '0;
-    end else if (i_accept && !i_lat_det) begin
+    end else if (direct) begin
       commit_r <= i_end_wp;
     end else if (pop) begin
       commit_r <= head.end_wp;
@@ -180,7 +217,7 @@ module rd2d_flit_rx_release
     if (!i_rst_n) begin
       ev_late_r <= 1'b0;
     end else begin
-      ev_late_r <= push && incoming.late;
+      ev_late_r <= i_accept && i_lat_det && late;
     end
   end
 
@@ -207,7 +244,10 @@ module rd2d_flit_rx_release
   // the mode changes only at a retrain, after the queue has drained
   a_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_accept && !i_lat_det |-> cand_count == '0 && ram_count_r == '0);
+    i_accept && !i_lat_det |-> !pending);
+
+  a_direct_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !pop);
 `endif
 
 endmodule

@@ -185,6 +185,13 @@ module tb_flit_rx_release;
     retrain(1'b1, $urandom_range(40, 120), $urandom_range(10, 36));
     traffic(3000, 80, 10);
 
+    // the shortest waits, where a flit can skip the queue
+    for (int wait_cycles = 0; wait_cycles < 5; wait_cycles++) begin
+      int latency = $urandom_range(5, 60);
+      retrain(1'b1, latency + CHECK_CYCLES + wait_cycles, latency);
+      traffic(400, 90, 15);
+    end
+
     // offset below D plus the check pipeline
     retrain(1'b1, $urandom_range(0, 20), $urandom_range(21, 60));
     late_at_small = late_expected;
