@@ -106,8 +106,6 @@ module rd2d_train_seq
   logic                            fail_pend_r;
   logic         [             3:0] fail_reason_r;
 
-  // lane repair
-
   // outputs held in registers
   logic         [             1:0] phy_rate_r;
   logic                            cal_req_r;
