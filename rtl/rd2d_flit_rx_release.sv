@@ -55,8 +55,8 @@ module rd2d_flit_rx_release
     end
   end
 
-  // The entry is popped one cycle before its commit shows, and the check pipeline has
-  // already taken two of the three cycles from arrival, hence the three.
+  // The accept comes two cycles after arrival and the pop one cycle before the commit
+  // shows, so a flit waits OFFSET - D - 3 cycles from its accept.
   assign delay     = DELAY_W'(i_offset) - DELAY_W'(i_latency) - DELAY_W'(CHECK_CYCLES);
   assign too_small = delay[DELAY_W-1];
 
