@@ -460,4 +460,28 @@ package rd2d_pkg;
     logic enter_active;
   } step_cmd_t;
 
+  // a sideband message decoded for the training sequencer
+  typedef struct packed {
+    logic receive;
+    logic caps;
+    logic caps_new;
+    logic caps_seen_now;
+    logic fail;
+    logic fail_final;
+    logic current;
+    logic retrain;
+    logic step;
+    logic [2:0] step_index;
+    logic map;
+    logic echo;
+  } train_msg_t;
+
+  // the partner's capabilities
+  typedef struct packed {
+    rate_e rate;
+    logic x32;
+    logic fresh;
+    credit_vec_t credit;
+  } peer_caps_t;
+
 endpackage

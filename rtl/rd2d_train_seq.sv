@@ -119,23 +119,9 @@ module rd2d_train_seq
   logic                            link_reset_r;
 
   // message handling
-  logic                            rx_receive;
-  logic                            rx_caps;
-  logic                            rx_caps_new;
-  logic                            rx_caps_seen_now;
-  logic                            rx_fail;
-  logic                            rx_fail_final;
-  logic                            rx_current;
-  logic                            rx_retrain;
-  logic                            rx_step;
-  logic         [             2:0] rx_step_index;
-  logic                            rx_map;
-  logic                            rx_echo;
+  train_msg_t                      rx;
   logic                            caps_seen_next;
-  rate_e                           peer_rate;
-  logic                            peer_x32;
-  logic                            peer_fresh;
-  credit_vec_t                     peer_credit;
+  peer_caps_t                      peer;
   logic         [  MSG_BODY_W-1:0] map_payload_rx;
   logic         [  MSG_BODY_W-1:0] echo_payload;
   logic         [SB_PAYLOAD_W-1:0] caps_payload;
@@ -159,23 +145,9 @@ module rd2d_train_seq
       .i_fresh           (fresh_r),
       .i_rate            (cfg_r.rate),
       .i_force_x32       (cfg_r.force_x32),
-      .o_receive         (rx_receive),
-      .o_caps            (rx_caps),
-      .o_caps_new        (rx_caps_new),
-      .o_caps_seen_now   (rx_caps_seen_now),
-      .o_fail            (rx_fail),
-      .o_fail_final      (rx_fail_final),
-      .o_current         (rx_current),
-      .o_retrain         (rx_retrain),
-      .o_step            (rx_step),
-      .o_step_index      (rx_step_index),
-      .o_map             (rx_map),
-      .o_echo            (rx_echo),
+      .o_rx              (rx),
       .o_caps_seen_next  (caps_seen_next),
-      .o_peer_rate       (peer_rate),
-      .o_peer_x32        (peer_x32),
-      .o_peer_fresh      (peer_fresh),
-      .o_peer_credit     (peer_credit),
+      .o_peer            (peer),
       .o_map_payload     (map_payload_rx),
       .o_echo_payload    (echo_payload),
       .o_caps_payload    (caps_payload),
@@ -242,7 +214,7 @@ module rd2d_train_seq
   step_cmd_t step;
   logic      resume;
 
-  assign force_x32 = cfg_r.force_x32 || peer_x32;
+  assign force_x32 = cfg_r.force_x32 || peer.x32;
 
   rd2d_train_seq_steps #(
       .EPOCH_W          (EPOCH_W),
@@ -370,8 +342,8 @@ module rd2d_train_seq
             tx_idle();
             caps_rx_r  <= 1'b0;
             caps_ok_r  <= 1'b0;
-            phy_rate_r <= (peer_rate < cfg_r.rate) ? peer_rate : cfg_r.rate;
-            if (peer_fresh) begin
+            phy_rate_r <= (peer.rate < cfg_r.rate) ? peer.rate : cfg_r.rate;
+            if (peer.fresh) begin
               fresh_r <= 1'b1;
             end
             go(TS_PHY_RATE);
@@ -419,7 +391,7 @@ module rd2d_train_seq
         end else if (training) begin
           restart_attempt();
         end
-      end else if (rx_receive) begin
+      end else if (rx.receive) begin
         receive();
       end
 
@@ -585,13 +557,13 @@ module rd2d_train_seq
 
   task automatic take_caps();
     caps_rx_r <= 1'b1;
-    caps_ok_r <= (state_r == TS_CAPS) && rx_caps_seen_now;
+    caps_ok_r <= (state_r == TS_CAPS) && rx.caps_seen_now;
   endtask
 
   task automatic receive();
-    if (rx_caps) begin
+    if (rx.caps) begin
       if (caps_phase) begin
-        if (rx_caps_new) begin
+        if (rx.caps_new) begin
           clear_recorded();
           caps_resend_r <= (state_r == TS_CAPS);
         end
@@ -602,32 +574,32 @@ module rd2d_train_seq
       end else if (state_r == TS_FAILED) begin
         begin_training(1'b0);
         take_caps();
-      end else if (rx_caps_new && training) begin
+      end else if (rx.caps_new && training) begin
         restart_attempt();
         if (!last_attempt) begin
           take_caps();
         end
       end
       peer_epoch_valid_r <= 1'b1;
-    end else if (rx_fail) begin
-      if (rx_fail_final) begin
+    end else if (rx.fail) begin
+      if (rx.fail_final) begin
         if (state_r != TS_FAILED) begin
           enter_failed(1'b0);
         end
-      end else if (rx_current && state_r == TS_ACTIVE) begin
+      end else if (rx.current && state_r == TS_ACTIVE) begin
         begin_training(1'b1);
-      end else if (rx_current && training) begin
+      end else if (rx.current && training) begin
         restart_attempt();
       end
-    end else if (rx_retrain) begin
+    end else if (rx.retrain) begin
       if (state_r == TS_ACTIVE) begin
         begin_training(1'b1);
       end
-    end else if (rx_step) begin
-      step_rx_r[rx_step_index] <= 1'b1;
-    end else if (rx_map) begin
+    end else if (rx.step) begin
+      step_rx_r[rx.step_index] <= 1'b1;
+    end else if (rx.map) begin
       map_rx_r <= 1'b1;
-    end else if (rx_echo) begin
+    end else if (rx.echo) begin
       echo_rx_r <= 1'b1;
     end
   endtask
@@ -643,7 +615,7 @@ module rd2d_train_seq
   assign o_tx_map = tx_map_r;
   assign o_rx_map = rx_map_r;
   assign o_rx_enable = rx_enable_r;
-  assign o_credit_init = peer_credit;
+  assign o_credit_init = peer.credit;
   assign o_marker_req = marker_req_r;
   assign o_state = state_r;
   assign o_active = (state_r == TS_ACTIVE);

@@ -17,23 +17,9 @@ module rd2d_train_seq_msg
     input  logic                            i_fresh,
     input  rate_e                           i_rate,
     input  logic                            i_force_x32,
-    output logic                            o_receive,
-    output logic                            o_caps,
-    output logic                            o_caps_new,
-    output logic                            o_caps_seen_now,
-    output logic                            o_fail,
-    output logic                            o_fail_final,
-    output logic                            o_current,
-    output logic                            o_retrain,
-    output logic                            o_step,
-    output logic         [             2:0] o_step_index,
-    output logic                            o_map,
-    output logic                            o_echo,
+    output train_msg_t                      o_rx,
     output logic                            o_caps_seen_next,
-    output rate_e                           o_peer_rate,
-    output logic                            o_peer_x32,
-    output logic                            o_peer_fresh,
-    output credit_vec_t                     o_peer_credit,
+    output peer_caps_t                      o_peer,
     output logic         [  MSG_BODY_W-1:0] o_map_payload,
     output logic         [  MSG_BODY_W-1:0] o_echo_payload,
     output logic         [SB_PAYLOAD_W-1:0] o_caps_payload,
@@ -55,6 +41,22 @@ module rd2d_train_seq_msg
   };
 
   // decode
+  logic rx_receive;
+  logic rx_caps;
+  logic rx_caps_new;
+  logic rx_caps_seen_now;
+  logic rx_fail;
+  logic rx_fail_final;
+  logic rx_current;
+  logic rx_retrain;
+  logic rx_step;
+  logic [2:0] rx_step_index;
+  logic rx_map;
+  logic rx_echo;
+  rate_e peer_rate_r;
+  logic peer_x32_r;
+  logic peer_fresh_r;
+  credit_vec_t peer_credit_r;
   logic [SB_CODE_W-1:0] code;
   logic [SB_PAYLOAD_W-1:0] payload;
   logic [EPOCH_W-1:0] caps_epoch;
@@ -78,25 +80,25 @@ module rd2d_train_seq_msg
   assign caps_phase = (i_state == TS_SB_UP) || (i_state == TS_CAPS);
 
   // a partner that restarted its sideband voids this message
-  assign o_receive = i_sb_msg_valid && !i_sb_partner_new;
-  assign o_caps = o_receive && (code == SBM_CAPS);
-  assign o_caps_new = !i_peer_epoch_valid || (caps_epoch != peer_epoch_r);
-  assign o_caps_seen_now = caps_seen_valid && (caps_seen == i_epoch);
-  assign o_fail = o_receive && (code == SBM_FAIL);
-  assign o_fail_final = payload[3];
-  assign o_current = i_peer_epoch_valid && (payload[EPOCH_LSB+:EPOCH_W] == peer_epoch_r);
-  assign o_retrain = o_receive && (code == SBM_RETRAIN);
+  assign rx_receive = i_sb_msg_valid && !i_sb_partner_new;
+  assign rx_caps = rx_receive && (code == SBM_CAPS);
+  assign rx_caps_new = !i_peer_epoch_valid || (caps_epoch != peer_epoch_r);
+  assign rx_caps_seen_now = caps_seen_valid && (caps_seen == i_epoch);
+  assign rx_fail = rx_receive && (code == SBM_FAIL);
+  assign rx_fail_final = payload[3];
+  assign rx_current = i_peer_epoch_valid && (payload[EPOCH_LSB+:EPOCH_W] == peer_epoch_r);
+  assign rx_retrain = rx_receive && (code == SBM_RETRAIN);
 
   // step, map and echo count only for the partner's current attempt
-  assign other = o_receive && o_current && (i_state != TS_FAILED) && !o_caps && !o_fail && !o_retrain;
-  assign o_step = other && (code == SBM_STEP) && (payload[2:0] >= 3'd1) && (payload[2:0] <= 3'(STEPS));
-  assign o_step_index = payload[2:0];
-  assign o_map = other && (code == SBM_MAP);
-  assign o_echo = other && (code == SBM_MAP_ECHO);
+  assign other = rx_receive && rx_current && (i_state != TS_FAILED) && !rx_caps && !rx_fail && !rx_retrain;
+  assign rx_step = other && (code == SBM_STEP) && (payload[2:0] >= 3'd1) && (payload[2:0] <= 3'(STEPS));
+  assign rx_step_index = payload[2:0];
+  assign rx_map = other && (code == SBM_MAP);
+  assign rx_echo = other && (code == SBM_MAP_ECHO);
 
   // a restart on the last attempt goes to FAILED and drops the capabilities
-  assign take_caps = o_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
-                                || (o_caps_new && training && !i_last_attempt));
+  assign take_caps = rx_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
+                                || (rx_caps_new && training && !i_last_attempt));
 
   // partner record
   always_ff @(posedge i_clk) begin
@@ -104,36 +106,56 @@ module rd2d_train_seq_msg
       peer_epoch_r      <= '0;
       caps_seen_r       <= '0;
       caps_seen_valid_r <= 1'b0;
-      o_peer_rate       <= RATE_4G27;
-      o_peer_x32        <= 1'b0;
-      o_peer_fresh      <= 1'b0;
-      o_peer_credit     <= '0;
+      peer_rate_r       <= RATE_4G27;
+      peer_x32_r        <= 1'b0;
+      peer_fresh_r      <= 1'b0;
+      peer_credit_r     <= '0;
     end else begin
-      if (o_caps) begin
+      if (rx_caps) begin
         peer_epoch_r <= caps_epoch;
       end
       if (take_caps) begin
         caps_seen_r       <= caps_seen;
         caps_seen_valid_r <= caps_seen_valid;
-        o_peer_rate       <= rate_e'(payload[1:0]);
-        o_peer_x32        <= payload[2];
-        o_peer_fresh      <= payload[3];
+        peer_rate_r       <= rate_e'(payload[1:0]);
+        peer_x32_r        <= payload[2];
+        peer_fresh_r      <= payload[3];
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          o_peer_credit[ch] <= CREDIT_W'(payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
+          peer_credit_r[ch] <= CREDIT_W'(payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_map) begin
+    if (rx_map) begin
       o_map_payload <= payload[MSG_BODY_W-1:0];
     end
-    if (o_echo) begin
+    if (rx_echo) begin
       o_echo_payload <= payload[MSG_BODY_W-1:0];
     end
   end
 
+  assign o_rx = '{
+          receive: rx_receive,
+          caps: rx_caps,
+          caps_new: rx_caps_new,
+          caps_seen_now: rx_caps_seen_now,
+          fail: rx_fail,
+          fail_final: rx_fail_final,
+          current: rx_current,
+          retrain: rx_retrain,
+          step: rx_step,
+          step_index: rx_step_index,
+          map: rx_map,
+          echo: rx_echo
+      };
+  assign o_peer = '{
+          rate: peer_rate_r,
+          x32: peer_x32_r,
+          fresh: peer_fresh_r,
+          credit: peer_credit_r
+      };
   assign o_caps_seen_next = caps_seen_valid_r && (caps_seen_r == i_epoch + 1'b1);
 
   // capabilities
@@ -159,7 +181,7 @@ module rd2d_train_seq_msg
 `ifndef SYNTHESIS
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_caps, o_fail, o_retrain, o_step, o_map, o_echo}
+      {rx_caps, rx_fail, rx_retrain, rx_step, rx_map, rx_echo}
   ));
 `endif
 
