@@ -4,31 +4,250 @@ module rd2d_flit_rx_release
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_clear,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // deterministic release is not built yet, so the mode and offset are unused
+    input  logic                               i_rx_enable,
     input  logic                               i_lat_det,
     input  logic [OFFSET_W-1:0]                i_offset,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [    MF_W-1:0]                i_latency,
+    input  logic                               i_marker_seen,
     input  logic                               i_accept,
+    input  logic                               i_replay,
     input  logic [  NUM_CH-1:0][RXB_PTR_W-1:0] i_end_wp,
     output logic [  NUM_CH-1:0][RXB_PTR_W-1:0] o_commit,
     output logic                               o_offset_small,
     output logic                               o_ev_late
 );
 
+  localparam int unsigned DEPTH = 256;
+  localparam int unsigned QUEUE_ADDR_W = $clog2(DEPTH);
+  localparam int unsigned STAMP_W = 9;
+  localparam int unsigned STAGE = 2;
+  localparam int unsigned CHECK_CYCLES = 3;
+  localparam int unsigned DELAY_W = OFFSET_W + 2;
+
+  typedef logic [NUM_CH-1:0][RXB_PTR_W-1:0] ptr_vec_t;
+
+  typedef struct packed {
+    logic               late;
+    logic [STAMP_W-1:0] stamp;
+    ptr_vec_t           end_wp;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // release time
+  logic   [STAMP_W-1:0] now_r;
+  logic   [DELAY_W-1:0] delay;
+  logic   [DELAY_W-1:0] delay_r;
+  logic                 too_small;
+  logic                 too_small_r;
+  logic                 late;
+  logic                 pending;
+  logic                 direct;
+  logic                 push;
+  entry_t               in_r;
+  logic                 in_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // The accept comes two cycles after arrival and the pop one cycle before the commit
+  // shows, so a flit waits OFFSET - D - 3 cycles from its accept.
+  assign delay     = DELAY_W'(i_offset) - DELAY_W'(i_latency) - DELAY_W'(CHECK_CYCLES);
+  assign too_small = delay[DELAY_W-1];
+
+  // offset and D change only between trainings, so their difference is taken a cycle early
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_r     <= '0;
+      too_small_r <= 1'b0;
+    end else begin
+      delay_r     <= delay;
+      too_small_r <= too_small;
+    end
+  end
+
+  // A flit due at once skips the queue when nothing is held, which keeps the accept
+  // off the queue logic. Everything else enters the queue one cycle after its accept.
+  assign late   = i_replay || too_small_r;
+  assign direct = i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
+  assign push   = i_accept && !direct;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      in_r.late   <= late;
+      in_r.stamp  <= now_r + STAMP_W'(delay_r);
+      in_r.end_wp <= i_end_wp;
+    end
+  end
+
+  // queue state
+  entry_t [       STAGE-1:0] stage_r;
+  logic   [             1:0] stage_count_r;
+  logic                      inflight_r;
+  logic   [QUEUE_ADDR_W-1:0] wr_ptr_r;
+  logic   [QUEUE_ADDR_W-1:0] rd_ptr_r;
+  logic   [  QUEUE_ADDR_W:0] ram_count_r;
+  entry_t                    ram_rdata;
+
+  assign pending = stage_count_r != '0 || inflight_r || ram_count_r != '0 || in_valid_r;
+
+  // Candidates in sequence order: stage, read data, then the newest entry. The newest
+  // entry joins only if the stage has room without the pop, which keeps the pop off
+  // the write pointer.
+  entry_t [STAGE:0] cand;
+  logic   [    1:0] cand_count;
+  logic             in_listed;
+  entry_t           head;
+  logic             due;
+  logic             pop;
+  logic             ram_read;
+  logic             ram_write;
+  logic   [    1:0] kept;
+
+  always_comb begin
+    cand = '0;
+    cand_count = '0;
+    for (int i = 0; i < STAGE; i++) begin
+      if (2'(i) < stage_count_r) begin
+        cand[cand_count] = stage_r[i];
+        cand_count = cand_count + 1'b1;
+      end
+    end
+    if (inflight_r) begin
+      cand[cand_count] = ram_rdata;
+      cand_count = cand_count + 1'b1;
+    end
+    in_listed = in_valid_r && ram_count_r == '0 && ({1'b0, stage_count_r} + {2'b0, inflight_r}) <= 3'd1;
+    if (in_listed) begin
+      cand[cand_count] = in_r;
+      cand_count = cand_count + 1'b1;
+    end
+  end
+
+  assign head = cand[0];
+  assign due = head.late || head.stamp == now_r;
+  assign pop = cand_count != '0 && due;
+
+  // a read is issued only when its data will find room in the stage
+  assign ram_read = ram_count_r != '0 && ({1'b0, stage_count_r} + {2'b0, inflight_r}) <= 3'd1;
+  assign kept = cand_count - {1'b0, pop};
+  assign ram_write = in_valid_r && !in_listed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      stage_count_r <= '0;
+      inflight_r    <= 1'b0;
+      wr_ptr_r      <= '0;
+      rd_ptr_r      <= '0;
+      ram_count_r   <= '0;
+    end else begin
+      stage_count_r <= kept;
+      inflight_r    <= ram_read;
+      if (ram_write) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (ram_read) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+      ram_count_r <= ram_count_r + (QUEUE_ADDR_W + 1)'(ram_write) - (QUEUE_ADDR_W + 1)'(ram_read);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < STAGE; i++) begin
+      stage_r[i] <= pop ? cand[i+1] : cand[i];
+    end
+  end
+
+  rd2d_ram_2c #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_ram (
+      .i_wr_clk(i_clk),
+      .i_we    (ram_write),
+      .i_waddr (wr_ptr_r),
+      .i_wdata (in_r),
+      .i_rd_clk(i_clk),
+      .i_re    (ram_read),
+      .i_raddr (rd_ptr_r),
+      .o_rdata (ram_rdata)
+  );
+
+  // commit
   logic [NUM_CH-1:0][RXB_PTR_W-1:0] commit_r;
 
-  // low-latency release, commit in the cycle after accept
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       commit_r <= '0;
-    end else if (i_accept) begin
+    end else if (direct) begin
       commit_r <= i_end_wp;
+    end else if (pop) begin
+      commit_r <= head.end_wp;
     end
   end
 
   assign o_commit = commit_r;
-  assign o_offset_small = 1'b0;
-  assign o_ev_late = 1'b0;
+
+  // late flits and the offset check
+  logic offset_small_r;
+  logic ev_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_rx_enable) begin
+      offset_small_r <= 1'b0;
+    end else if (i_marker_seen) begin
+      offset_small_r <= i_lat_det && too_small;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_late_r <= 1'b0;
+    end else begin
+      ev_late_r <= i_accept && i_lat_det && late;
+    end
+  end
+
+  assign o_offset_small = offset_small_r;
+  assign o_ev_late = ev_late_r;
+
+`ifndef SYNTHESIS
+  logic [STAMP_W-1:0] overdue;
+  assign overdue = now_r - head.stamp;
+
+  // an on-time entry reaches the head no later than its release cycle
+  a_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    cand_count != '0 && !head.late |-> overdue == '0 || overdue[STAMP_W-1]);
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    ram_write |-> ram_count_r < (QUEUE_ADDR_W + 1)'(DEPTH));
+
+  a_read_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    {1'b0, stage_count_r} + {2'b0, inflight_r} <= 3'(STAGE));
+
+  // the mode changes only at a retrain, after the queue has drained
+  a_one_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_accept && !i_lat_det |-> !pending);
+
+  a_direct_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !pop);
+`endif
 
 endmodule

@@ -60,23 +60,13 @@ module rd2d_train_seq
   localparam int unsigned STEPS = 5;
   localparam int unsigned TIMER_W = 22;
   localparam int unsigned TIMER_SHIFT = 6;
-  localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned LINK_RESET_CYCLES = 16;
   localparam int unsigned RESET_CNT_W = $clog2(LINK_RESET_CYCLES + 1);
-  localparam int unsigned START_HOLDOFF = 4;
-  localparam int unsigned MAP_MAX_FAILED = 4;
-  localparam int unsigned MAP_IDX_LSB = 5;
-  localparam int unsigned EPOCH_LSB = SB_PAYLOAD_W - EPOCH_W;
   localparam int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W;
-  localparam int unsigned CAPS_CREDIT_LSB = 11;
-  localparam int unsigned CAPS_CREDIT_W = 6;
   localparam int unsigned PHASE_W = 3;
 
   // fail reasons, bit 3 marks the last attempt
   localparam logic [3:0] FAIL_TIMEOUT = 4'd1;
-  localparam logic [3:0] FAIL_CLK_CAL = 4'd2;
-  localparam logic [3:0] FAIL_LANE_MAP = 4'd3;
-  localparam logic [3:0] FAIL_ECHO = 4'd4;
   localparam logic [3:0] FAIL_FINAL = 4'd8;
 
   // retrain sources
@@ -87,121 +77,84 @@ module rd2d_train_seq
 
   localparam lane_map_t MAP_DEFAULT = '{width: WIDTH_X64, failed: '0};
 
-  // receive buffer depths announced in the capabilities
-  localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
-      RXB_DEPTH_AW,
-      RXB_DEPTH_W,
-      RXB_DEPTH_B,
-      RXB_DEPTH_AR,
-      RXB_DEPTH_R,
-      RXB_DEPTH_S
-  };
-
-  // multiframe counter
-  logic [MF_W-1:0] mf_cnt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mf_cnt_r <= '0;
-    end else if (i_ref_pulse) begin
-      mf_cnt_r <= '0;
-    end else begin
-      mf_cnt_r <= mf_cnt_r + 1'b1;
-    end
-  end
-
-  assign o_mf_cnt = mf_cnt_r;
-
   // sequencer state
-  train_state_e                                      state_r;
-  logic         [       PHASE_W-1:0]                 phase_r;
-  logic         [       TIMER_W-1:0]                 timer_r;
-  logic         [               3:0]                 attempts_r;
-  logic                                              fresh_r;
-  link_cfg_t                                         cfg_r;
-  logic         [              31:0]                 linkup_cnt_r;
-  logic         [              31:0]                 linkup_cycles_r;
-  logic                                              ev_retrain_r;
+  train_state_e                    state_r;
+  logic         [     PHASE_W-1:0] phase_r;
+  logic         [     TIMER_W-1:0] timer_r;
+  logic         [             3:0] attempts_r;
+  logic                            fresh_r;
+  link_cfg_t                       cfg_r;
+  logic         [            31:0] linkup_cnt_r;
+  logic         [            31:0] linkup_cycles_r;
+  logic                            ev_retrain_r;
 
   // capability handshake
-  logic         [       EPOCH_W-1:0]                 epoch_r;
-  logic         [       EPOCH_W-1:0]                 peer_epoch_r;
-  logic                                              peer_epoch_valid_r;
-  logic                                              caps_rx_r;
-  logic                                              caps_ok_r;
-  logic                                              caps_resend_r;
-  logic         [       EPOCH_W-1:0]                 caps_seen_r;
-  logic                                              caps_seen_valid_r;
-  rate_e                                             peer_rate_r;
-  logic                                              peer_x32_r;
-  logic                                              peer_fresh_r;
-  credit_vec_t                                       peer_credit_r;
+  logic         [     EPOCH_W-1:0] epoch_r;
+  logic                            peer_epoch_valid_r;
+  logic                            caps_rx_r;
+  logic                            caps_ok_r;
+  logic                            caps_resend_r;
 
   // messages recorded from the partner's current attempt
-  logic         [           STEPS:1]                 step_rx_r;
-  logic                                              map_rx_r;
-  logic         [    MSG_BODY_W-1:0]                 map_payload_r;
-  logic                                              echo_rx_r;
-  logic         [    MSG_BODY_W-1:0]                 echo_payload_r;
+  logic         [         STEPS:1] step_rx_r;
+  logic                            map_rx_r;
+  logic                            echo_rx_r;
 
   // outgoing message and a pending fail
-  logic                                              tx_valid_r;
-  sb_msg_t                                           tx_msg_r;
-  logic                                              fail_pend_r;
-  logic         [               3:0]                 fail_reason_r;
-
-  // lane repair
-  logic         [         LANES-1:0]                 lane_failed_r;
-  logic         [         LANES-1:0]                 lane_scan_r;
-  logic         [               2:0]                 fail_count_r;
-  logic                                              fail_many_r;
-  logic         [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
-  logic         [    MSG_BODY_W-1:0]                 map_sent_r;
+  logic                            tx_valid_r;
+  sb_msg_t                         tx_msg_r;
+  logic                            fail_pend_r;
+  logic         [             3:0] fail_reason_r;
 
   // outputs held in registers
-  logic         [               1:0]                 phy_rate_r;
-  logic                                              cal_req_r;
-  logic                                              cal_start_r;
-  logic                                              eye_start_r;
-  logic                                              dsk_start_r;
-  logic                                              track_enable_r;
-  tx_mode_e                                          tx_mode_r;
-  lane_map_t                                         tx_map_r;
-  lane_map_t                                         rx_map_r;
-  logic                                              rx_enable_r;
-  logic                                              credit_load_r;
-  logic                                              marker_req_r;
-  logic                                              marker_seen_r;
-  logic                                              link_reset_r;
-  logic                                              resume_r;
+  logic         [             1:0] phy_rate_r;
+  logic                            cal_req_r;
+  logic                            track_enable_r;
+  tx_mode_e                        tx_mode_r;
+  lane_map_t                       tx_map_r;
+  lane_map_t                       rx_map_r;
+  logic                            rx_enable_r;
+  logic                            marker_req_r;
+  logic                            marker_seen_r;
+  logic                            link_reset_r;
 
-  // decode of the received message
-  logic                                              rx_msg;
-  logic         [     SB_CODE_W-1:0]                 rx_code;
-  logic         [  SB_PAYLOAD_W-1:0]                 rx_payload;
-  logic         [       EPOCH_W-1:0]                 rx_epoch;
-  logic                                              rx_current;
-  logic                                              rx_caps;
-  logic         [       EPOCH_W-1:0]                 rx_caps_epoch;
-  logic                                              rx_caps_new;
-  logic                                              rx_caps_seen_valid;
-  logic         [       EPOCH_W-1:0]                 rx_caps_seen;
-  logic                                              rx_fail;
-  logic                                              rx_fail_final;
+  // message handling
+  train_msg_t                      rx;
+  logic                            caps_seen_next;
+  peer_caps_t                      peer;
+  logic         [  MSG_BODY_W-1:0] map_payload_rx;
+  logic         [  MSG_BODY_W-1:0] echo_payload;
+  logic         [SB_PAYLOAD_W-1:0] caps_payload;
+  logic         [SB_PAYLOAD_W-1:0] caps_payload_now;
+  logic                            last_attempt;
+
+  rd2d_train_seq_msg #(
+      .EPOCH_W   (EPOCH_W),
+      .STEPS     (STEPS),
+      .MSG_BODY_W(MSG_BODY_W)
+  ) u_msg (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sb_msg_valid    (i_sb_msg_valid),
+      .i_sb_msg          (i_sb_msg),
+      .i_sb_partner_new  (i_sb_partner_new),
+      .i_state           (state_r),
+      .i_last_attempt    (last_attempt),
+      .i_peer_epoch_valid(peer_epoch_valid_r),
+      .i_epoch           (epoch_r),
+      .i_fresh           (fresh_r),
+      .i_rate            (cfg_r.rate),
+      .i_force_x32       (cfg_r.force_x32),
+      .o_rx              (rx),
+      .o_caps_seen_next  (caps_seen_next),
+      .o_peer            (peer),
+      .o_map_payload     (map_payload_rx),
+      .o_echo_payload    (echo_payload),
+      .o_caps_payload    (caps_payload),
+      .o_caps_payload_now(caps_payload_now)
+  );
 
   assign o_sb_msg_ready = 1'b1;
-  assign rx_msg = i_sb_msg_valid;
-  assign rx_code = i_sb_msg.code;
-  assign rx_payload = i_sb_msg.payload;
-  assign rx_epoch = rx_payload[EPOCH_LSB+:EPOCH_W];
-  assign rx_current = peer_epoch_valid_r && (rx_epoch == peer_epoch_r);
-  assign rx_caps = rx_msg && (rx_code == SBM_CAPS);
-  assign rx_caps_epoch = rx_payload[4+:EPOCH_W];
-  assign rx_caps_seen = rx_payload[7+:EPOCH_W];
-  assign rx_caps_seen_valid = rx_payload[10];
-  assign rx_caps_new = !peer_epoch_valid_r || (rx_caps_epoch != peer_epoch_r);
-  assign rx_fail = rx_msg && (rx_code == SBM_FAIL);
-  assign rx_fail_final = rx_payload[3];
 
   // state groups
   logic training;
@@ -213,7 +166,6 @@ module rd2d_train_seq
   logic sb_lost;
   logic flits_started;
   logic fab_restart;
-  logic deskew_go;
 
   assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
   assign caps_phase = (state_r == TS_SB_UP) || (state_r == TS_CAPS);
@@ -223,7 +175,6 @@ module rd2d_train_seq
   assign tx_free = !tx_valid_r && !fail_pend_r;
 
   // zero attempts behaves as one
-  logic last_attempt;
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
@@ -237,10 +188,6 @@ module rd2d_train_seq
   end
 
   assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
-
-  // At x32 a flit starts on an even transmit word count only, so the deskew pattern, which
-  // zeroes that count two cycles from here, starts when the multiframe count there is even.
-  assign deskew_go = !mf_cnt_r[0] && !i_ref_pulse;
 
   // A fabric reset resets the link layer at once, because the fabric side's read pointers
   // are already back at zero. A fresh attempt that has not reached its own link reset then
@@ -262,49 +209,55 @@ module rd2d_train_seq
   assign fab_restart = i_fab_down
                     && ((state_r == TS_ACTIVE) || (training && (!fresh_r || flits_started)));
 
-  // capabilities and map payloads
-  logic      [SB_PAYLOAD_W-1:0] caps_payload;
-  logic      [  MSG_BODY_W-1:0] map_payload;
-  lane_map_t                    map_from_partner;
-  width_e                       map_width;
-  logic                         force_x32;
+  // step engine
+  logic      force_x32;
+  step_cmd_t step;
+  logic      resume;
 
-  always_comb begin
-    caps_payload = '0;
-    caps_payload[1:0] = cfg_r.rate;
-    caps_payload[2] = cfg_r.force_x32;
-    caps_payload[3] = fresh_r;
-    caps_payload[4+:EPOCH_W] = epoch_r + 1'b1;
-    caps_payload[7+:EPOCH_W] = peer_epoch_r;
-    caps_payload[10] = peer_epoch_valid_r;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      caps_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W] = CAPS_CREDIT_W'(RXB_DEPTHS[ch] - 1);
-    end
-  end
+  assign force_x32 = cfg_r.force_x32 || peer.x32;
 
-  assign force_x32 = cfg_r.force_x32 || peer_x32_r;
-
-  // lane repair decision and map messages
-  logic [LANE_IDX_W-1:0] scan_first;
-  logic                  scan_any;
-
-  rd2d_train_seq_map #(
-      .MAX_FAILED(MAP_MAX_FAILED),
-      .IDX_LSB   (MAP_IDX_LSB),
-      .MSG_BODY_W(MSG_BODY_W)
-  ) u_map (
-      .i_lane_failed(lane_failed_r[LOG_LANES-1:0]),
-      .i_lane_scan  (lane_scan_r),
-      .i_fail_many  (fail_many_r),
-      .i_force_x32  (force_x32),
-      .i_fail_count (fail_count_r),
-      .i_fail_index (fail_index_r),
-      .i_partner_map(map_payload_r),
-      .o_width      (map_width),
-      .o_map_payload(map_payload),
-      .o_partner_map(map_from_partner),
-      .o_scan_first (scan_first),
-      .o_scan_any   (scan_any)
+  rd2d_train_seq_steps #(
+      .EPOCH_W          (EPOCH_W),
+      .STEPS            (STEPS),
+      .MSG_BODY_W       (MSG_BODY_W),
+      .PHASE_W          (PHASE_W),
+      .TIMER_W          (TIMER_W),
+      .LINK_RESET_CYCLES(LINK_RESET_CYCLES)
+  ) u_steps (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ref_pulse   (i_ref_pulse),
+      .o_mf_cnt      (o_mf_cnt),
+      .i_state       (state_r),
+      .i_phase       (phase_r),
+      .i_timer       (timer_r),
+      .i_tx_free     (tx_free),
+      .i_epoch       (epoch_r),
+      .i_fresh       (fresh_r),
+      .i_fab_restart (fab_restart),
+      .i_force_x32   (force_x32),
+      .i_tx_mode     (tx_mode_r),
+      .i_step_rx     (step_rx_r),
+      .i_map_rx      (map_rx_r),
+      .i_echo_rx     (echo_rx_r),
+      .i_map_body    (map_payload_rx),
+      .i_echo_body   (echo_payload),
+      .i_marker_seen (marker_seen_r),
+      .i_phy_cal_done(i_phy_cal_done),
+      .i_phy_ready   (i_phy_ready),
+      .i_cal_done    (i_cal_done),
+      .i_cal_fail    (i_cal_fail),
+      .i_eye_done    (i_eye_done),
+      .i_eye_fail    (i_eye_fail),
+      .i_dsk_done    (i_dsk_done),
+      .i_dsk_fail    (i_dsk_fail),
+      .i_marker_sent (i_marker_sent),
+      .o_cal_start   (o_cal_start),
+      .o_eye_start   (o_eye_start),
+      .o_dsk_start   (o_dsk_start),
+      .o_credit_load (o_credit_load),
+      .o_resume      (resume),
+      .o_cmd         (step)
   );
 
   // sequencer
@@ -320,17 +273,10 @@ module rd2d_train_seq
       linkup_cycles_r    <= '0;
       ev_retrain_r       <= 1'b0;
       epoch_r            <= '0;
-      peer_epoch_r       <= '0;
       peer_epoch_valid_r <= 1'b0;
       caps_rx_r          <= 1'b0;
       caps_ok_r          <= 1'b0;
       caps_resend_r      <= 1'b0;
-      caps_seen_r        <= '0;
-      caps_seen_valid_r  <= 1'b0;
-      peer_rate_r        <= RATE_4G27;
-      peer_x32_r         <= 1'b0;
-      peer_fresh_r       <= 1'b0;
-      peer_credit_r      <= '0;
       step_rx_r          <= '0;
       map_rx_r           <= 1'b0;
       echo_rx_r          <= 1'b0;
@@ -338,30 +284,18 @@ module rd2d_train_seq
       tx_msg_r           <= '0;
       fail_pend_r        <= 1'b0;
       fail_reason_r      <= '0;
-      fail_count_r       <= '0;
-      fail_many_r        <= 1'b0;
       phy_rate_r         <= RATE_17G07;
       cal_req_r          <= 1'b0;
-      cal_start_r        <= 1'b0;
-      eye_start_r        <= 1'b0;
-      dsk_start_r        <= 1'b0;
       track_enable_r     <= 1'b0;
       tx_mode_r          <= TXM_PRBS;
       tx_map_r           <= MAP_DEFAULT;
       rx_map_r           <= MAP_DEFAULT;
       rx_enable_r        <= 1'b0;
-      credit_load_r      <= 1'b0;
       marker_req_r       <= 1'b0;
       marker_seen_r      <= 1'b0;
       link_reset_r       <= 1'b0;
-      resume_r           <= 1'b0;
     end else begin
-      cal_start_r   <= 1'b0;
-      eye_start_r   <= 1'b0;
-      dsk_start_r   <= 1'b0;
-      credit_load_r <= 1'b0;
-      resume_r      <= 1'b0;
-      ev_retrain_r  <= 1'b0;
+      ev_retrain_r <= 1'b0;
 
       if (training && timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
@@ -393,7 +327,7 @@ module rd2d_train_seq
         TS_SB_UP: begin
           if (i_sb_up && tx_free) begin
             epoch_r       <= epoch_r + 1'b1;
-            caps_ok_r     <= caps_rx_r && caps_seen_valid_r && (caps_seen_r == epoch_r + 1'b1);
+            caps_ok_r     <= caps_rx_r && caps_seen_next;
             caps_resend_r <= 1'b0;
             send(SBM_CAPS, caps_payload);
             go(TS_CAPS);
@@ -403,210 +337,21 @@ module rd2d_train_seq
         TS_CAPS: begin
           if (caps_resend_r && tx_free) begin
             caps_resend_r <= 1'b0;
-            send(SBM_CAPS, caps_payload_now());
+            send(SBM_CAPS, caps_payload_now);
           end else if (caps_ok_r && !caps_resend_r && tx_free) begin
             tx_idle();
             caps_rx_r  <= 1'b0;
             caps_ok_r  <= 1'b0;
-            phy_rate_r <= (peer_rate_r < cfg_r.rate) ? peer_rate_r : cfg_r.rate;
-            if (peer_fresh_r) begin
+            phy_rate_r <= (peer.rate < cfg_r.rate) ? peer.rate : cfg_r.rate;
+            if (peer.fresh) begin
               fresh_r <= 1'b1;
             end
             go(TS_PHY_RATE);
           end
         end
 
-        TS_PHY_RATE: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (timer_r == TIMER_W'(SETTLE_CYCLES)) begin
-                cal_req_r <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (i_phy_cal_done) begin
-                cal_req_r <= 1'b0;
-                next_phase(3'd2);
-              end
-            end
-            3'd2: begin
-              if (!i_phy_cal_done && i_phy_ready && tx_free) begin
-                send(SBM_STEP, step_payload(3'd1));
-                next_phase(3'd3);
-              end
-            end
-            default: begin
-              if (step_rx_r[1]) begin
-                step_rx_r[1] <= 1'b0;
-                cal_start_r  <= 1'b1;
-                go(TS_CLK_CAL);
-              end
-            end
-          endcase
-        end
-
-        TS_CLK_CAL: begin
-          if (timer_r >= TIMER_W'(START_HOLDOFF)) begin
-            if (i_cal_fail) begin
-              fail_attempt(FAIL_CLK_CAL);
-            end else if (i_cal_done) begin
-              track_enable_r <= 1'b1;
-              eye_start_r    <= 1'b1;
-              go(TS_EYE);
-            end
-          end
-        end
-
-        TS_EYE: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_eye_done && tx_free) begin
-                send(SBM_STEP, step_payload(3'd2));
-                next_phase(3'd1);
-              end
-            end
-            default: begin
-              // the partner's receiver is ready, so switch our pattern and confirm
-              if (step_rx_r[2] && tx_free && deskew_go) begin
-                step_rx_r[2] <= 1'b0;
-                tx_mode_r    <= TXM_DESKEW;
-                send(SBM_STEP, step_payload(3'd3));
-                go(TS_DESKEW);
-              end
-            end
-          endcase
-        end
-
-        TS_DESKEW: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (step_rx_r[3]) begin
-                step_rx_r[3] <= 1'b0;
-                dsk_start_r  <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            default: begin
-              if (timer_r >= TIMER_W'(START_HOLDOFF) && i_dsk_done) begin
-                lane_failed_r <= i_eye_fail | i_dsk_fail;
-                lane_scan_r   <= i_eye_fail | i_dsk_fail;
-                fail_count_r  <= '0;
-                fail_many_r   <= 1'b0;
-                go(TS_REPAIR);
-              end
-            end
-          endcase
-        end
-
-        // up to four failed lanes are listed, one per cycle
-        TS_REPAIR: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (scan_any) begin
-                if (fail_count_r == 3'(MAP_MAX_FAILED)) begin
-                  fail_many_r <= 1'b1;
-                  next_phase(3'd1);
-                end else begin
-                  fail_index_r[fail_count_r[1:0]] <= scan_first;
-                  fail_count_r                    <= fail_count_r + 1'b1;
-                  lane_scan_r[scan_first]         <= 1'b0;
-                end
-              end else begin
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (map_width == WIDTH_NONE) begin
-                fail_attempt(FAIL_LANE_MAP);
-              end else if (tx_free) begin
-                rx_map_r.width  <= map_width;
-                rx_map_r.failed <= (map_width == WIDTH_X64) ? lane_failed_r : '0;
-                map_sent_r      <= map_payload;
-                send(SBM_STEP, step_payload(3'd4));
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (tx_free) begin
-                send(SBM_MAP, {epoch_r, map_sent_r});
-                go(TS_AGREE);
-              end
-            end
-          endcase
-        end
-
-        // a fresh link layer is reset before our flits start, that is before the echo
-        TS_AGREE: begin
-          if (step_rx_r[4] && tx_mode_r == TXM_DESKEW) begin
-            tx_mode_r <= TXM_PRBS;
-          end
-          unique case (phase_r)
-            3'd0: begin
-              if (map_rx_r) begin
-                link_reset_r <= fresh_r;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (timer_r >= TIMER_W'(LINK_RESET_CYCLES) && tx_free) begin
-                link_reset_r  <= 1'b0;
-                credit_load_r <= fresh_r;
-                tx_map_r      <= map_from_partner;
-                tx_mode_r     <= TXM_FLIT;
-                send(SBM_MAP_ECHO, {epoch_r, map_payload_r});
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (step_rx_r[4] && echo_rx_r) begin
-                if (echo_payload_r != map_sent_r) begin
-                  fail_attempt(FAIL_ECHO);
-                end else begin
-                  step_rx_r[4] <= 1'b0;
-                  map_rx_r     <= 1'b0;
-                  echo_rx_r    <= 1'b0;
-                  go(TS_LL_INIT);
-                end
-              end
-            end
-          endcase
-        end
-
-        // the partner's echo means its link layer is ready and its flits are running
-        TS_LL_INIT: begin
-          if (tx_free) begin
-            rx_enable_r <= 1'b1;
-            send(SBM_STEP, step_payload(3'd5));
-            go(TS_MARKER);
-          end
-        end
-
-        TS_MARKER: begin
-          unique case (phase_r)
-            3'd0: begin
-              if (step_rx_r[5]) begin
-                step_rx_r[5] <= 1'b0;
-                marker_req_r <= 1'b1;
-                next_phase(3'd1);
-              end
-            end
-            3'd1: begin
-              if (i_marker_sent) begin
-                marker_req_r <= 1'b0;
-                next_phase(3'd2);
-              end
-            end
-            default: begin
-              if (marker_seen_r) begin
-                resume_r        <= !fresh_r;
-                fresh_r         <= 1'b0;
-                attempts_r      <= '0;
-                linkup_cycles_r <= linkup_cnt_r;
-                go(TS_ACTIVE);
-              end
-            end
-          endcase
+        TS_PHY_RATE, TS_CLK_CAL, TS_EYE, TS_DESKEW, TS_REPAIR, TS_AGREE, TS_LL_INIT, TS_MARKER: begin
+          take_step();
         end
 
         TS_ACTIVE: begin
@@ -646,7 +391,7 @@ module rd2d_train_seq
         end else if (training) begin
           restart_attempt();
         end
-      end else if (rx_msg) begin
+      end else if (rx.receive) begin
         receive();
       end
 
@@ -655,21 +400,67 @@ module rd2d_train_seq
         begin_training(1'b0);
         fresh_r      <= 1'b1;
         ev_retrain_r <= 1'b0;
-        resume_r     <= 1'b0;
       end
     end
   end
 
   // helpers for the sequencer; each only schedules register updates
 
-  function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [2:0] step);
-    step_payload = {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 3)'(0), step};
-  endfunction
+  task automatic take_step();
+    if (step.cal_req_set) begin
+      cal_req_r <= 1'b1;
+    end
+    if (step.cal_req_clear) begin
+      cal_req_r <= 1'b0;
+    end
+    if (step.track_enable) begin
+      track_enable_r <= 1'b1;
+    end
+    if (step.tx_mode_set) begin
+      tx_mode_r <= step.tx_mode;
+    end
+    if (step.tx_map_set) begin
+      tx_map_r <= step.tx_map;
+    end
+    if (step.rx_map_set) begin
+      rx_map_r <= step.rx_map;
+    end
+    if (step.link_reset_set) begin
+      link_reset_r <= step.link_reset;
+    end
+    if (step.rx_enable) begin
+      rx_enable_r <= 1'b1;
+    end
+    if (step.marker_req_set) begin
+      marker_req_r <= 1'b1;
+    end
+    if (step.marker_req_clear) begin
+      marker_req_r <= 1'b0;
+    end
+    if (step.step_clear != '0) begin
+      step_rx_r <= step_rx_r & ~step.step_clear;
+    end
+    if (step.agreed) begin
+      map_rx_r  <= 1'b0;
+      echo_rx_r <= 1'b0;
+    end
+    if (step.send) begin
+      send(step.send_code, step.send_payload);
+    end
+    if (step.enter_active) begin
+      fresh_r         <= 1'b0;
+      attempts_r      <= '0;
+      linkup_cycles_r <= linkup_cnt_r;
+    end
+    if (step.fail) begin
+      fail_attempt(step.fail_reason);
+    end else if (step.go) begin
+      go(step.go_state);
+    end else if (step.next) begin
+      next_phase(step.next_phase);
+    end
+  endtask
 
-  function automatic logic [SB_PAYLOAD_W-1:0] caps_payload_now();
-    caps_payload_now = caps_payload;
-    caps_payload_now[4+:EPOCH_W] = epoch_r;
-  endfunction
 
   task automatic send(input logic [SB_CODE_W-1:0] code, input logic [SB_PAYLOAD_W-1:0] payload);
     tx_valid_r       <= 1'b1;
@@ -765,22 +556,14 @@ module rd2d_train_seq
   endtask
 
   task automatic take_caps();
-    caps_rx_r         <= 1'b1;
-    caps_seen_r       <= rx_caps_seen;
-    caps_seen_valid_r <= rx_caps_seen_valid;
-    caps_ok_r         <= (state_r == TS_CAPS) && rx_caps_seen_valid && (rx_caps_seen == epoch_r);
-    peer_rate_r       <= rate_e'(rx_payload[1:0]);
-    peer_x32_r        <= rx_payload[2];
-    peer_fresh_r      <= rx_payload[3];
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      peer_credit_r[ch] <= CREDIT_W'(rx_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
-    end
+    caps_rx_r <= 1'b1;
+    caps_ok_r <= (state_r == TS_CAPS) && rx.caps_seen_now;
   endtask
 
   task automatic receive();
-    if (rx_caps) begin
+    if (rx.caps) begin
       if (caps_phase) begin
-        if (rx_caps_new) begin
+        if (rx.caps_new) begin
           clear_recorded();
           caps_resend_r <= (state_r == TS_CAPS);
         end
@@ -791,38 +574,33 @@ module rd2d_train_seq
       end else if (state_r == TS_FAILED) begin
         begin_training(1'b0);
         take_caps();
-      end else if (rx_caps_new && training) begin
+      end else if (rx.caps_new && training) begin
         restart_attempt();
         if (!last_attempt) begin
           take_caps();
         end
       end
-      peer_epoch_r       <= rx_caps_epoch;
       peer_epoch_valid_r <= 1'b1;
-    end else if (rx_fail) begin
-      if (rx_fail_final) begin
+    end else if (rx.fail) begin
+      if (rx.fail_final) begin
         if (state_r != TS_FAILED) begin
           enter_failed(1'b0);
         end
-      end else if (rx_current && state_r == TS_ACTIVE) begin
+      end else if (rx.current && state_r == TS_ACTIVE) begin
         begin_training(1'b1);
-      end else if (rx_current && training) begin
+      end else if (rx.current && training) begin
         restart_attempt();
       end
-    end else if (rx_code == SBM_RETRAIN) begin
+    end else if (rx.retrain) begin
       if (state_r == TS_ACTIVE) begin
         begin_training(1'b1);
       end
-    end else if (rx_current && state_r != TS_FAILED) begin
-      if (rx_code == SBM_STEP && rx_payload[2:0] >= 3'd1 && rx_payload[2:0] <= 3'(STEPS)) begin
-        step_rx_r[rx_payload[2:0]] <= 1'b1;
-      end else if (rx_code == SBM_MAP) begin
-        map_rx_r      <= 1'b1;
-        map_payload_r <= rx_payload[MSG_BODY_W-1:0];
-      end else if (rx_code == SBM_MAP_ECHO) begin
-        echo_rx_r      <= 1'b1;
-        echo_payload_r <= rx_payload[MSG_BODY_W-1:0];
-      end
+    end else if (rx.step) begin
+      step_rx_r[rx.step_index] <= 1'b1;
+    end else if (rx.map) begin
+      map_rx_r <= 1'b1;
+    end else if (rx.echo) begin
+      echo_rx_r <= 1'b1;
     end
   endtask
 
@@ -832,16 +610,12 @@ module rd2d_train_seq
   assign o_sb_msg = tx_msg_r;
   assign o_phy_rate = phy_rate_r;
   assign o_phy_cal_req = cal_req_r;
-  assign o_cal_start = cal_start_r;
   assign o_track_enable = track_enable_r;
-  assign o_eye_start = eye_start_r;
-  assign o_dsk_start = dsk_start_r;
   assign o_tx_mode = tx_mode_r;
   assign o_tx_map = tx_map_r;
   assign o_rx_map = rx_map_r;
   assign o_rx_enable = rx_enable_r;
-  assign o_credit_init = peer_credit_r;
-  assign o_credit_load = credit_load_r;
+  assign o_credit_init = peer.credit;
   assign o_marker_req = marker_req_r;
   assign o_state = state_r;
   assign o_active = (state_r == TS_ACTIVE);
@@ -857,7 +631,7 @@ module rd2d_train_seq
     o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0) || (state_r == TS_FAILED);
     o_ll_ctrl.failed = (state_r == TS_FAILED);
     o_ll_ctrl.active = (state_r == TS_ACTIVE);
-    o_ll_ctrl.resume = resume_r;
+    o_ll_ctrl.resume = resume;
   end
 
   // assertions

@@ -1,0 +1,188 @@
+module rd2d_train_seq_msg
+  import rd2d_pkg::*;
+#(
+    parameter int unsigned EPOCH_W = 3,
+    parameter int unsigned STEPS = 5,
+    parameter int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_sb_msg_valid,
+    input  sb_msg_t                         i_sb_msg,
+    input  logic                            i_sb_partner_new,
+    input  train_state_e                    i_state,
+    input  logic                            i_last_attempt,
+    input  logic                            i_peer_epoch_valid,
+    input  logic         [     EPOCH_W-1:0] i_epoch,
+    input  logic                            i_fresh,
+    input  rate_e                           i_rate,
+    input  logic                            i_force_x32,
+    output train_msg_t                      o_rx,
+    output logic                            o_caps_seen_next,
+    output peer_caps_t                      o_peer,
+    output logic         [  MSG_BODY_W-1:0] o_map_payload,
+    output logic         [  MSG_BODY_W-1:0] o_echo_payload,
+    output logic         [SB_PAYLOAD_W-1:0] o_caps_payload,
+    output logic         [SB_PAYLOAD_W-1:0] o_caps_payload_now
+);
+
+  localparam int unsigned EPOCH_LSB = SB_PAYLOAD_W - EPOCH_W;
+  localparam int unsigned CAPS_CREDIT_LSB = 11;
+  localparam int unsigned CAPS_CREDIT_W = 6;
+
+  // receive buffer depths announced in the capabilities
+  localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
+      RXB_DEPTH_AW,
+      RXB_DEPTH_W,
+      RXB_DEPTH_B,
+      RXB_DEPTH_AR,
+      RXB_DEPTH_R,
+      RXB_DEPTH_S
+  };
+
+  // decode
+  logic rx_receive;
+  logic rx_caps;
+  logic rx_caps_new;
+  logic rx_caps_seen_now;
+  logic rx_fail;
+  logic rx_fail_final;
+  logic rx_current;
+  logic rx_retrain;
+  logic rx_step;
+  logic [2:0] rx_step_index;
+  logic rx_map;
+  logic rx_echo;
+  rate_e peer_rate_r;
+  logic peer_x32_r;
+  logic peer_fresh_r;
+  credit_vec_t peer_credit_r;
+  logic [SB_CODE_W-1:0] code;
+  logic [SB_PAYLOAD_W-1:0] payload;
+  logic [EPOCH_W-1:0] caps_epoch;
+  logic [EPOCH_W-1:0] caps_seen;
+  logic caps_seen_valid;
+  logic training;
+  logic caps_phase;
+  logic other;
+  logic take_caps;
+
+  logic [EPOCH_W-1:0] peer_epoch_r;
+  logic [EPOCH_W-1:0] caps_seen_r;
+  logic caps_seen_valid_r;
+
+  assign code = i_sb_msg.code;
+  assign payload = i_sb_msg.payload;
+  assign caps_epoch = payload[4+:EPOCH_W];
+  assign caps_seen = payload[7+:EPOCH_W];
+  assign caps_seen_valid = payload[10];
+  assign training = (i_state != TS_RESET) && (i_state != TS_ACTIVE) && (i_state != TS_FAILED);
+  assign caps_phase = (i_state == TS_SB_UP) || (i_state == TS_CAPS);
+
+  // a partner that restarted its sideband voids this message
+  assign rx_receive = i_sb_msg_valid && !i_sb_partner_new;
+  assign rx_caps = rx_receive && (code == SBM_CAPS);
+  assign rx_caps_new = !i_peer_epoch_valid || (caps_epoch != peer_epoch_r);
+  assign rx_caps_seen_now = caps_seen_valid && (caps_seen == i_epoch);
+  assign rx_fail = rx_receive && (code == SBM_FAIL);
+  assign rx_fail_final = payload[3];
+  assign rx_current = i_peer_epoch_valid && (payload[EPOCH_LSB+:EPOCH_W] == peer_epoch_r);
+  assign rx_retrain = rx_receive && (code == SBM_RETRAIN);
+
+  // step, map and echo count only for the partner's current attempt
+  assign other = rx_receive && rx_current && (i_state != TS_FAILED) && !rx_caps && !rx_fail && !rx_retrain;
+  assign rx_step = other && (code == SBM_STEP) && (payload[2:0] >= 3'd1) && (payload[2:0] <= 3'(STEPS));
+  assign rx_step_index = payload[2:0];
+  assign rx_map = other && (code == SBM_MAP);
+  assign rx_echo = other && (code == SBM_MAP_ECHO);
+
+  // a restart on the last attempt goes to FAILED and drops the capabilities
+  assign take_caps = rx_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
+                                || (rx_caps_new && training && !i_last_attempt));
+
+  // partner record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_epoch_r      <= '0;
+      caps_seen_r       <= '0;
+      caps_seen_valid_r <= 1'b0;
+      peer_rate_r       <= RATE_4G27;
+      peer_x32_r        <= 1'b0;
+      peer_fresh_r      <= 1'b0;
+      peer_credit_r     <= '0;
+    end else begin
+      if (rx_caps) begin
+        peer_epoch_r <= caps_epoch;
+      end
+      if (take_caps) begin
+        caps_seen_r       <= caps_seen;
+        caps_seen_valid_r <= caps_seen_valid;
+        peer_rate_r       <= rate_e'(payload[1:0]);
+        peer_x32_r        <= payload[2];
+        peer_fresh_r      <= payload[3];
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          peer_credit_r[ch] <= CREDIT_W'(payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rx_map) begin
+      o_map_payload <= payload[MSG_BODY_W-1:0];
+    end
+    if (rx_echo) begin
+      o_echo_payload <= payload[MSG_BODY_W-1:0];
+    end
+  end
+
+  assign o_rx = '{
+          receive: rx_receive,
+          caps: rx_caps,
+          caps_new: rx_caps_new,
+          caps_seen_now: rx_caps_seen_now,
+          fail: rx_fail,
+          fail_final: rx_fail_final,
+          current: rx_current,
+          retrain: rx_retrain,
+          step: rx_step,
+          step_index: rx_step_index,
+          map: rx_map,
+          echo: rx_echo
+      };
+  assign o_peer = '{
+          rate: peer_rate_r,
+          x32: peer_x32_r,
+          fresh: peer_fresh_r,
+          credit: peer_credit_r
+      };
+  assign o_caps_seen_next = caps_seen_valid_r && (caps_seen_r == i_epoch + 1'b1);
+
+  // capabilities
+  always_comb begin
+    o_caps_payload = '0;
+    o_caps_payload[1:0] = i_rate;
+    o_caps_payload[2] = i_force_x32;
+    o_caps_payload[3] = i_fresh;
+    o_caps_payload[4+:EPOCH_W] = i_epoch + 1'b1;
+    o_caps_payload[7+:EPOCH_W] = peer_epoch_r;
+    o_caps_payload[10] = i_peer_epoch_valid;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      o_caps_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W] = CAPS_CREDIT_W'(RXB_DEPTHS[ch] - 1);
+    end
+  end
+
+  // a resent CAPS repeats the epoch already announced
+  always_comb begin
+    o_caps_payload_now = o_caps_payload;
+    o_caps_payload_now[4+:EPOCH_W] = i_epoch;
+  end
+
+`ifndef SYNTHESIS
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {rx_caps, rx_fail, rx_retrain, rx_step, rx_map, rx_echo}
+  ));
+`endif
+
+endmodule
