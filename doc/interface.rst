@@ -641,7 +641,9 @@ drift of one step gives a steady majority that passes it. When the count
 passes ``HYST`` (``count > HYST`` or ``count < -HYST``) the tracker clears it
 and requests a move of one step. Votes are ignored while the move waits and
 for 8 link clocks after it, so that the moved clock code reaches the samples
-before they count again.
+before they count again. A ``HYST`` below 4 acts as 4, because with a
+smaller threshold the jitter of the track samples alone walks the codes
+by up to three steps.
 
 A move is made in the first link clock in which the transmitter may start a
 flit (every clock at x64, the clock of the first half at x32), and never
@@ -2022,7 +2024,7 @@ Configuration fields
      - ``HYST``
      - 15:8
      - 8
-     - drift tracker hysteresis, votes
+     - drift tracker hysteresis, votes (values below 4 act as 4)
    * - ``REG_CFG_REPLAY``
      - ``REPLAY_TIMER``
      - 15:0

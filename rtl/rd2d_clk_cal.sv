@@ -24,6 +24,7 @@ module rd2d_clk_cal
   localparam int unsigned EDGE_RUN_MAX = 16;
   localparam int unsigned VOTE_PIPE = 4;
   localparam int unsigned BLANK_CYCLES = PHY_CODE_LAT + VOTE_PIPE;
+  localparam logic [7:0] HYST_MIN = 8'd4;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned WORD_CNT_W = 4;
   localparam int unsigned BLANK_W = 4;
@@ -291,7 +292,9 @@ module rd2d_clk_cal
   logic [BLANK_W-1:0] blank_r, blank_nxt;
 
   assign tracking = cal_ok_r & i_track_enable & (state_r == CAL_END);
-  assign hyst = VOTE_W'(i_hyst);
+  // A threshold below HYST_MIN lets jitter alone walk the codes, because a move
+  // reaches the votes only after the blanking time, so smaller settings act as it.
+  assign hyst = (i_hyst < HYST_MIN) ? VOTE_W'(HYST_MIN) : VOTE_W'(i_hyst);
 
   // The count leaks one vote towards zero every second word. At the lock point
   // the votes balance only on average, and without the leak their random walk
