@@ -31,6 +31,7 @@ class rd2d_phy_model;
   int last_lane_count = 0;
   int flit_lanes[LOG_LANES];
   bit x64_now = 1'b0;
+  bit x32_now = 1'b0;
   bit [HALF_FLIT_W-1:0] first_half;
   bit half_valid = 1'b0;
   bit x32_locked = 1'b0;
@@ -47,6 +48,7 @@ class rd2d_phy_model;
   longint unsigned naks = 0;
   longint unsigned tag_count[16];
   longint unsigned injected = 0;
+  longint unsigned corrupted = 0;
   longint unsigned tx_unknown = 0;
   longint unsigned x64_cycles = 0;
   longint unsigned down_crossings = 0;
@@ -266,6 +268,7 @@ class rd2d_phy_model;
 
     last_flit_valid = 1'b0;
     x64_now = count == LOG_LANES;
+    x32_now = count == HALF_LANES;
     if (x64_now) begin
       x64_cycles++;
       x32_locked = 1'b0;
@@ -355,13 +358,45 @@ class rd2d_phy_model;
                  ));
   endfunction
 
+  // the flit just assembled is one the test asked to corrupt
+  function bit corrupt_match();
+    flit_hdr_t hdr = last_flit[HDR_W-1:0];
+    if (cfg.corrupt_flits == 0) return 1'b0;
+    if (cfg.corrupt_kind >= 0 && int'(hdr.kind) != cfg.corrupt_kind) return 1'b0;
+    if (cfg.corrupt_nak_only && !hdr.nak) return 1'b0;
+    if (cfg.corrupt_skip > 0) begin
+      cfg.corrupt_skip--;
+      return 1'b0;
+    end
+    cfg.corrupt_flits--;
+    injected++;
+    corrupted++;
+    return 1'b1;
+  endfunction
+
   // faults injected on flit lanes before the channel, after the monitor
   function void inject(ref lane_word_t tx[LANES]);
     bit [FLIT_W-1:0] flit;
     flit_hdr_t hdr;
     bit has_hdr_tag = 1'b0;
 
-    if (!x64_now || !crc_check_en) return;
+    if (!crc_check_en) return;
+
+    // at x32 a flit is hit on its second half, once the halves pair up
+    if (x32_now && last_flit_valid && x32_locked) begin
+      if (corrupt_match()) tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
+      else if (flit_threshold != 0 && $urandom < flit_threshold) begin
+        tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
+        injected++;
+      end
+      return;
+    end
+
+    if (!x64_now) return;
+    if (corrupt_match()) begin
+      tx[flit_lanes[$urandom%LOG_LANES]][$urandom%WORD_W] ^= 1'b1;
+      return;
+    end
     if (flit_threshold != 0 && $urandom < flit_threshold) begin
       int lane = flit_lanes[$urandom%LOG_LANES];
       tx[lane][$urandom%WORD_W] ^= 1'b1;

@@ -70,6 +70,12 @@ class rd2d_phy_cfg;
   int cross_a = -1;
   int cross_b = -1;
 
+  // deliberate corruption of the next flits that match, after skipping some
+  int unsigned corrupt_flits = 0;
+  int unsigned corrupt_skip = 0;
+  int corrupt_kind = -1;
+  bit corrupt_nak_only = 1'b0;
+
   function new();
     foreach (skew[l]) begin
       skew[l]   = 0;
