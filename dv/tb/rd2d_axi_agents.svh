@@ -58,6 +58,9 @@ class rd2d_axi_manager;
   int accepted_r = 0;
   int errors = 0;
   bit aw_busy = 1'b0;
+  // the first W beat of a write may be presented with its AW, as AXI allows
+  bit early_w = 1'b0;
+  bit aw_w_early = 1'b0;
   bit w_busy = 1'b0;
   bit ar_busy = 1'b0;
   int unsigned w_bursts[$];
@@ -84,6 +87,7 @@ class rd2d_axi_manager;
     accepted_w = 0;
     accepted_r = 0;
     aw_busy = 1'b0;
+    aw_w_early = 1'b0;
     w_busy = 1'b0;
     ar_busy = 1'b0;
     w_bursts.delete();
@@ -126,13 +130,15 @@ class rd2d_axi_manager;
     // handshakes of the cycle that just ended
     if (aw_busy && vif.awready) begin
       aw_busy = 1'b0;
-      w_bursts.push_back(vif.aw.len);
+      if (!aw_w_early) w_bursts.push_back(vif.aw.len);
+      aw_w_early = 1'b0;
       accepted_w++;
       if (accepted_w > MAX_OUTSTANDING)
         fail($sformatf("write %0d accepted, expected at most %0d outstanding", accepted_w, MAX_OUTSTANDING));
     end
     if (w_busy && vif.wready) begin
       w_busy = 1'b0;
+      if (aw_busy && aw_w_early && w_bursts.size() == 1) fail("W beat accepted before the AW of its write");
       if (w_beat == w_bursts[0]) begin
         void'(w_bursts.pop_front());
         w_beat = 0;
@@ -154,6 +160,10 @@ class rd2d_axi_manager;
       req = item.request();
       vif.aw <= req;
       aw_busy = 1'b1;
+      if (early_w) begin
+        w_bursts.push_back(req.len);
+        aw_w_early = 1'b1;
+      end
       writes_left--;
       outstanding_w++;
       writes_by_id[req.id] = writes_by_id.exists(req.id) ? writes_by_id[req.id] + 1 : 1;
