@@ -271,19 +271,20 @@ task automatic apb_first_access(int die, string what);
          ));
 endtask
 
-// ready and valid outputs at the first fabric edge after a reset, with AW, AR and a stream beat presented
+// ready and valid outputs at the first fabric edge after a reset, with AW, W, AR and a stream beat presented
 function automatic void check_first_fabric_cycle(int die, bit every_output, string what);
   virtual rd2d_axi_if  s_axi = env.mgr[die].vif;
   virtual rd2d_axi_if  m_axi = env.mem[die].vif;
   virtual rd2d_axis_if s_axis = env.src[die].vif;
   virtual rd2d_axis_if m_axis = env.sink[die].vif;
-  if (s_axi.awvalid !== 1'b1 || s_axi.arvalid !== 1'b1 || s_axis.tvalid !== 1'b1)
+  if (s_axi.awvalid !== 1'b1 || s_axi.wvalid !== 1'b1 || s_axi.arvalid !== 1'b1 || s_axis.tvalid !== 1'b1)
     fail($sformatf(
-         "%s: die %s probe after the %s expected AW, AR and a stream beat presented, seen awvalid %b arvalid %b tvalid %b",
+         "%s: die %s probe after the %s expected AW, W, AR and a stream beat presented, seen awvalid %b wvalid %b arvalid %b tvalid %b",
          test_name,
          dies[die],
          what,
          s_axi.awvalid,
+         s_axi.wvalid,
          s_axi.arvalid,
          s_axis.tvalid
          ));
@@ -827,6 +828,7 @@ task automatic test_reset_alone(string domain, int die);
   env.set_backpressure(90, 80);
   env.mgr[die].valid_pct = 100;
   env.src[die].valid_pct = 100;
+  env.mgr[die].early_w   = 1'b1;
   use_random_streams();
   bring_up();
   watch_ports();
