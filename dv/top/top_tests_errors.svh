@@ -255,10 +255,20 @@ task automatic apb_raw(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [3
   bus.penable <= 1'b0;
 endtask
 
-// a write in the first sideband cycle after a reset, then a read right behind it
-task automatic apb_first_access(int die, string what);
+// a read in the first sideband cycle after a reset, then a write and a read right behind it
+task automatic apb_first_access(int die, string what, logic [31:0] offset);
   logic [31:0] value;
-  apb_raw(die, 1'b1, rd2d_reg_map::addr[RI_CFG_OFFSET], 32'h66, {"in the first cycle after the ", what}, value);
+  apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_CFG_OFFSET], '0, {"in the first cycle after the ", what}, value);
+  if (value != offset)
+    fail($sformatf(
+         "%s: die %s REG_CFG_OFFSET in the first cycle after the %s expected %0h, seen %0h",
+         test_name,
+         dies[die],
+         what,
+         offset,
+         value
+         ));
+  apb_raw(die, 1'b1, rd2d_reg_map::addr[RI_CFG_OFFSET], 32'h66, {"right after the ", what}, value);
   apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_ID], '0, {"right after the ", what}, value);
   if (value != rd2d_id_value())
     fail($sformatf(
@@ -818,6 +828,7 @@ task automatic test_reset_alone(string domain, int die);
   logic [31:0] retrains[DIES];
   logic [31:0] value;
   int partner = 1 - die;
+  bit in_reset;
   string what = {domain, "-domain reset"};
   expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
@@ -849,18 +860,39 @@ task automatic test_reset_alone(string domain, int die);
     // the port may still take what it was offered in the 2 or 3 clocks before it sees the reset
     repeat (4) @(posedge fab_clk[die]);
     guard_what[die] = "while the link domain is in reset";
-    guard_on[die]   = 1'b1;
+    guard_on[die] = 1'b1;
+    in_reset = 1'b1;
+    fork
+      while (in_reset) begin
+        @(posedge link_clk[die]);
+        if (in_reset && (env.phy[die].vif.cal_req !== 1'b0 || env.phy[partner].vif.tx_track !== 32'h5555_5555))
+          fail($sformatf(
+               "%s: die %s o_phy_cal_req low and the track pattern expected in a link-domain reset, seen %b and %08h",
+               test_name,
+               dies[die],
+               env.phy[die].vif.cal_req,
+               env.phy[partner].vif.tx_track
+               ));
+      end
+    join_none
     repeat (20) @(posedge sb_clk[die]);
     @(posedge link_clk[die]);
+    in_reset = 1'b0;
     link_rst_n[die] <= 1'b1;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
-    @(posedge fab_clk[die]);
-    guard_what[die] = "in the first 5 fabric cycles after the link-domain reset";
-    check_first_fabric_cycle(die, 1'b0, what);
-    repeat (4) @(posedge fab_clk[die]);
-    guard_on[die] = 1'b0;
-    @(posedge sb_clk[die]);
-    apb_first_access(die, what);
+    fork
+      begin
+        @(posedge fab_clk[die]);
+        guard_what[die] = "in the first 5 fabric cycles after the link-domain reset";
+        check_first_fabric_cycle(die, 1'b0, what);
+        repeat (4) @(posedge fab_clk[die]);
+        guard_on[die] = 1'b0;
+      end
+      begin
+        @(posedge sb_clk[die]);
+        apb_first_access(die, what, 32'h55);
+      end
+    join
   end else if (domain == "fabric") begin
     @(posedge fab_clk[die]);
     env.sb.link_reset(die);
@@ -877,13 +909,23 @@ task automatic test_reset_alone(string domain, int die);
     env.src[die].step();
     guard_what[die] = "in the first 5 fabric cycles after the fabric-domain reset";
     guard_on[die]   = 1'b1;
-    @(posedge fab_clk[die]);
-    check_first_fabric_cycle(die, 1'b1, what);
-    repeat (4) @(posedge fab_clk[die]);
-    guard_on[die] = 1'b0;
-    @(posedge sb_clk[die]);
-    apb_first_access(die, what);
+    fork
+      begin
+        @(posedge fab_clk[die]);
+        check_first_fabric_cycle(die, 1'b1, what);
+        repeat (4) @(posedge fab_clk[die]);
+        guard_on[die] = 1'b0;
+      end
+      begin
+        @(posedge sb_clk[die]);
+        apb_first_access(die, what, 32'h55);
+      end
+    join
   end else begin
+    // the partner's remote access to this die is cut by the reset
+    env.apb[partner].write(RI_RMT_ADDR, 32'(rd2d_reg_map::addr[RI_ID]));
+    env.apb[partner].write(RI_RMT_CTRL, 32'h1 << rd2d_reg_map::field[RF_RMT_CTRL_START]);
+    repeat (40) @(posedge sb_clk[die]);
     @(posedge sb_clk[die]);
     sb_rst_n[die] <= 1'b0;
     $display("%s: %s of die %s asserted at %0t", test_name, what, dies[die], $time);
@@ -900,7 +942,7 @@ task automatic test_reset_alone(string domain, int die);
     end
     sb_rst_n[die] <= 1'b1;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
-    apb_first_access(die, what);
+    apb_first_access(die, what, header_value("CFG_OFFSET_RESET"));
   end
   env.apb[die].busy = 1'b0;
   env.poll_on = 1'b1;
@@ -951,6 +993,17 @@ task automatic test_reset_alone(string domain, int die);
            test_name,
            dies[die],
            what,
+           value
+           ));
+    expect_within($sformatf("die %s's remote access to end", dies[partner]), 100000);
+    do read_reg(partner, RI_RMT_STATUS, value); while (value[rd2d_reg_map::field[RF_RMT_STATUS_BUSY]] === 1'b1);
+    if (value[rd2d_reg_map::field[RF_RMT_STATUS_ERROR]] !== 1'b1 || value[rd2d_reg_map::field[RF_RMT_STATUS_DONE]] !== 1'b0)
+      fail($sformatf(
+           "%s: die %s remote access in progress across the %s of die %s expected to end with ERROR, seen status %0h",
+           test_name,
+           dies[partner],
+           what,
+           dies[die],
            value
            ));
     for (int d = 0; d < DIES; d++) begin
