@@ -12,6 +12,8 @@ issued_t writes_issued[DIES][$];
 issued_t reads_issued[DIES][$];
 bit only_slverr[DIES] = '{1'b0, 1'b0};
 bit guard_on[DIES] = '{1'b0, 1'b0};
+// an outbound stream packet left open by a link loss is drained, so its beats may still be taken
+bit stream_open[DIES] = '{1'b0, 1'b0};
 string guard_what[DIES];
 int unsigned slverr_b[DIES] = '{0, 0};
 int unsigned slverr_r[DIES] = '{0, 0};
@@ -116,13 +118,14 @@ task automatic watch_port(int die);
     if (port.rst_n !== 1'b1) begin
       writes_issued[die].delete();
       reads_issued[die].delete();
+      stream_open[die] = 1'b0;
       continue;
     end
     if (guard_on[die] && ((port.awvalid === 1'b1 && port.awready === 1'b1) ||
                           (port.arvalid === 1'b1 && port.arready === 1'b1) ||
-                          (stream.tvalid === 1'b1 && stream.tready === 1'b1)))
+                          (stream.tvalid === 1'b1 && stream.tready === 1'b1 && !stream_open[die])))
       fail($sformatf(
-           "%s: die %s no AW, AR or stream beat accepted %s, seen awready %b arready %b tready %b at %0t",
+           "%s: die %s no AW, AR or beat of a new stream packet accepted %s, seen awready %b arready %b tready %b at %0t",
            test_name,
            dies[die],
            guard_what[die],
@@ -131,6 +134,7 @@ task automatic watch_port(int die);
            stream.tready,
            $time
            ));
+    if (stream.tvalid === 1'b1 && stream.tready === 1'b1) stream_open[die] = !stream.t.last;
     if (port.awvalid === 1'b1 && port.awready === 1'b1) begin
       issued.id = port.aw.id;
       issued.beats = 0;
