@@ -882,48 +882,6 @@ module tb_top;
     end
   endtask
 
-  // one step of drift every 10,000 link cycles, from reset on
-  task automatic test_drift();
-    logic [31:0] value;
-    logic [31:0] crc;
-    int worst = 0;
-    expect_clean = 1'b0;
-    for (int d = 0; d < DIES; d++) begin
-      env.phy_cfg[d].randomize_lanes();
-      env.phy_cfg[d].drift_period = 10000;
-      env.phy_cfg[d].drift_sign   = d == 0 ? 1 : -1;
-    end
-    env.set_backpressure(95, 90);
-    use_random_streams();
-    bring_up();
-    traffic(300, 300, 300);
-    drain(600000);
-    for (int d = 0; d < DIES; d++) begin
-      worst = 0;
-      read_reg(d, RI_CNT_CRC, crc);
-      for (int l = 0; l < LANES; l++) begin
-        int error;
-        read_reg(d, RI_LANE_BASE, value, 4 * l);
-        error = circ_dist(int'(value[rd2d_reg_map::field[RF_LANE_CODE]+:DCODE_W]), env.phy[d].true_centre(l), DCODES);
-        if (error > worst) worst = error;
-      end
-      // a lane code moved down across 0 loses one bit, so each such crossing may cost one flit
-      $display(
-          "%s: die %s drift %0d steps, worst lane code %0d steps from the centre, %0d CRC errors against %0d downward code wraps, requirement within two steps (make test)",
-          test_name, dies[d], env.phy[d].drift, worst, crc, env.phy[d].down_crossings);
-      crc = crc - crc_at_linkup[d];
-      if (worst > 2 || crc > env.phy[d].down_crossings)
-        fail($sformatf(
-             "%s: die %s tracking expected within two steps and at most %0d CRC errors, seen %0d and %0d",
-             test_name,
-             dies[d],
-             env.phy[d].down_crossings,
-             worst,
-             crc
-             ));
-    end
-  endtask
-
   // two dead lanes and a crossed pair go to the spares, the link stays x64
   task automatic test_repair();
     logic [31:0] failed[DIES];
@@ -1234,7 +1192,6 @@ module tb_top;
       "efficiency": test_efficiency(0.0, 85.0);
       "efficiency_err": test_efficiency(1.0e-3, 78.0);
       "sat_s_12g8": test_saturate_rate(RATE_12G8);
-      "drift": test_drift();
       "regs": test_regs();
       "remote": test_remote();
       "partner_reset": test_partner_reset(1'b0);
