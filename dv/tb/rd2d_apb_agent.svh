@@ -53,6 +53,7 @@ typedef enum int {
   RF_RMT_STATUS_DONE,
   RF_RMT_STATUS_TIMEOUT,
   RF_RMT_STATUS_ERROR,
+  RF_CFG_EYE_HYST,
   RF_COUNT
 } reg_field_e;
 
