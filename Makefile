@@ -48,6 +48,13 @@ synth:
 	$(call SYNTH_RUN,$(TOP),syn/rd2d.sdc)
 	cat $(BUILD)/synth/*.summary.txt
 
+# link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs
+SWEEP_JOBS = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
+
+.PHONY: sweep
+sweep:
+	python3 dv/sweep.py --jobs $(SWEEP_JOBS) $(SWEEP_ARGS)
+
 # protocol models, outside continuous integration
 MODELS := $(wildcard model/*.m)
 
