@@ -21,6 +21,7 @@ localparam int FAULT_PRINTS = 10;
 // code monitor results, per receiving die
 int track_worst[DIES] = '{0, 0};
 int clock_worst[DIES] = '{0, 0};
+string worst_seen[DIES] = '{"", ""};
 int crossings_up[DIES] = '{0, 0};
 int crossings_down[DIES] = '{0, 0};
 longint unsigned code_moves[DIES] = '{0, 0};
@@ -28,6 +29,7 @@ int net_moves[DIES] = '{0, 0};
 int net_peak[DIES] = '{0, 0};
 int code_faults[DIES] = '{0, 0};
 string drift_steps[DIES] = '{"", ""};
+int drift_target[DIES];
 
 // retrain requests seen on the sideband, per sending die
 int retrain_requests[DIES] = '{0, 0};
@@ -99,6 +101,15 @@ function automatic void check_codes(int die, logic [LANES-1:0][DCODE_W-1:0] prev
                strays,
                stray
                ));
+  if (worst > track_worst[die] || clock_distance > clock_worst[die])
+    worst_seen[die] = $sformatf(
+        "lane %0d at %0d and clock code at %0d steps in link cycle %0d, drift %0d",
+        worst_lane,
+        worst,
+        clock_distance,
+        env.phy[die].cycle,
+        env.phy[die].drift
+    );
   if (worst > track_worst[die]) track_worst[die] = worst;
   if (clock_distance > clock_worst[die]) clock_worst[die] = clock_distance;
   if (worst > TRACK_LIMIT || clock_distance > TRACK_LIMIT)
@@ -174,25 +185,35 @@ task automatic start_watch();
 endtask
 
 // one step per period on each direction, die A's receive direction in sign_a and die B's in the other
-task automatic drift_for(int steps, int period, int sign_a);
-  int target[DIES];
-  int done = 0;
+task automatic start_drift(int steps, int period, int sign_a);
   for (int d = 0; d < DIES; d++) begin
     int sign = d == 0 ? sign_a : -sign_a;
-    target[d] = env.phy[d].drift + sign * steps;
+    drift_target[d] = env.phy[d].drift + sign * steps;
     env.phy_cfg[d].drift_period = period;
     env.phy_cfg[d].drift_sign = sign;
     drift_steps[d] = {drift_steps[d], $sformatf(" %s%0d", sign > 0 ? "+" : "-", steps)};
   end
-  expect_within($sformatf("%0d steps of drift", steps), longint'(steps + 1) * period);
+endtask
+
+task automatic finish_drift();
+  int done = 0;
+  int left = 0;
+  for (int d = 0; d < DIES; d++)
+    if (magnitude(drift_target[d] - env.phy[d].drift) > left) left = magnitude(drift_target[d] - env.phy[d].drift);
+  expect_within($sformatf("%0d more steps of drift", left), longint'(left + 1) * env.phy_cfg[0].drift_period);
   while (done < DIES) begin
     @(posedge link_clk[0]);
     for (int d = 0; d < DIES; d++)
-    if (env.phy_cfg[d].drift_period != 0 && env.phy[d].drift == target[d]) begin
+    if (env.phy_cfg[d].drift_period != 0 && env.phy[d].drift == drift_target[d]) begin
       env.phy_cfg[d].drift_period = 0;
       done++;
     end
   end
+endtask
+
+task automatic drift_for(int steps, int period, int sign_a);
+  start_drift(steps, period, sign_a);
+  finish_drift();
 endtask
 
 task automatic saturate();
@@ -216,6 +237,7 @@ task automatic retrain_for_settings();
   env.wait_not_active(0);
   expect_within("both dies back in TS_ACTIVE after the retrain", 2 * LINKUP_LIMIT);
   env.wait_active();
+  $display("%s: both dies back in TS_ACTIVE with the new settings at link cycle %0d", test_name, env.link_cycle());
   for (int d = 0; d < DIES; d++) read_reg(d, RI_CNT_CRC, crc_at_linkup[d]);
 endtask
 
@@ -229,6 +251,7 @@ task automatic report_tracking(int retrains_expected, bit crossings_expected);
         "%s: die %s drift%s steps, code moves %0d, lane crossings 63 to 0 %0d and 0 to 63 %0d, worst lane code %0d and clock code %0d steps from the true centre, %0d CRC errors after link-up, requirement within %0d steps and no CRC error (make test)",
         test_name, dies[d], drift_steps[d], code_moves[d], crossings_up[d], crossings_down[d], track_worst[d],
         clock_worst[d], crc - crc_at_linkup[d], TRACK_LIMIT);
+    $display("%s: die %s last new worst distance: %s", test_name, dies[d], worst_seen[d]);
     if (code_faults[d] > FAULT_PRINTS)
       $display("%s: die %s %0d further code faults not printed", test_name, dies[d], code_faults[d] - FAULT_PRINTS);
     if (crc != crc_at_linkup[d])
@@ -255,14 +278,15 @@ task automatic report_tracking(int retrains_expected, bit crossings_expected);
   end
 endtask
 
-// one step per 10,000 cycles under saturated traffic, 32 steps in opposite signs, then 32 steps swapped
+// one step per 10,000 cycles under saturated traffic, 32 steps in opposite signs from reset on, then 32 swapped
 task automatic test_drift();
   for (int d = 0; d < DIES; d++) env.phy_cfg[d].randomize_lanes();
   use_random_streams();
   start_watch();
+  start_drift(32, DRIFT_PERIOD, 1);
   bring_up();
   saturate();
-  drift_for(32, DRIFT_PERIOD, 1);
+  finish_drift();
   drift_for(32, DRIFT_PERIOD, -1);
   stop_traffic();
   report_tracking(0, 1'b1);
