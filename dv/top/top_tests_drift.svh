@@ -167,6 +167,15 @@ function automatic void note_frame(int sender, logic [SB_FRAME_W-1:0] frame);
     $display("%s: SBM_RETRAIN from die %s, cause %0h, link cycle %0d", test_name, dies[sender], retrain_cause[sender],
              env.link_cycle());
   end
+  if (frame[0] == 1'b0 && frame[7:2] == SBM_FAIL)
+    $display(
+        "%s: SBM_FAIL from die %s, reason %0d, final %0b, link cycle %0d",
+        test_name,
+        dies[sender],
+        frame[8+:3],
+        frame[11],
+        env.link_cycle()
+    );
 endfunction
 
 task automatic start_watch();
