@@ -66,7 +66,7 @@ def main():
     print(f"seeds run {len(results)} of {len(tests)}, failed or not reported {len(failed)}"
           + (f" ({', '.join(str(seed) for seed in sorted(failed))})" if failed else ""))
     print(f"link-up at most {worst} link cycles, requirement at most {LINKUP_LIMIT}")
-    print(f"{centred} of {lanes} lanes ({percent:.2f}%) within one step of the true centre, "
+    print(f"{centred} of {lanes} lanes ({percent:.3f}%) within one step of the true centre, "
           f"requirement at least {CENTRED_PCT:.0f}%")
     ok = not failed and len(results) == len(tests) and worst <= LINKUP_LIMIT and percent >= CENTRED_PCT
     print("PASS" if ok else "FAIL")
