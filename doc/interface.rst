@@ -1668,6 +1668,20 @@ Stream ports.
   packet's TDEST and TUSER. It counts once in ``REG_CNT_DROP``.
 * Beats in flight at the link reset may be lost. What the partner delivers is
   a prefix, in order, of what was accepted before the reset.
+* The closing beat carries the TDEST and TUSER of the last beat delivered for
+  the packet.
+
+Every AXI channel follows the same prefix rule as the stream. On each
+channel and direction, the partner delivers a prefix of what was accepted
+before the link reset, and then everything accepted after the link is up
+again. Nothing accepted between the reset and the new link-up crosses.
+
+A response that is being presented at a subordinate port when the link loss
+is seen completes its handshake first. From the first completion on, no
+response that crossed the link is delivered on that channel until every
+completion is given. A response that the fabric gives at the manager port
+after the link reset, to a request from before it, never reaches the
+partner.
 
 A fabric-domain reset of this die resets the local ports instead, so they
 complete nothing (see `Reset of one domain alone`_).

@@ -233,23 +233,16 @@ class rd2d_axi_memory;
 
   rd2d_scoreboard sb;
 
-  // requests with the time they were accepted, so that answers to requests
-  // from before a link reset are known to be dropped by the port
   ax_req_t writes[$];
-  realtime write_at[$];
   int unsigned w_beats = 0;
   b_rsp_t b_pending[$];
-  bit b_stale[$];
   ax_req_t reads[$];
-  realtime read_at[$];
   bit b_busy = 1'b0;
   bit r_busy = 1'b0;
   bit r_open = 1'b0;
   b_rsp_t b_current;
-  bit b_current_stale;
   r_beat_t r_current;
   ax_req_t r_req;
-  bit r_stale;
   int unsigned r_beat = 0;
   bit [1:0] r_resp;
   int errors = 0;
@@ -263,12 +256,9 @@ class rd2d_axi_memory;
 
   function void forget();
     writes.delete();
-    write_at.delete();
     w_beats = 0;
     b_pending.delete();
-    b_stale.delete();
     reads.delete();
-    read_at.delete();
     b_busy = 1'b0;
     r_busy = 1'b0;
     r_open = 1'b0;
@@ -335,10 +325,7 @@ class rd2d_axi_memory;
   endfunction
 
   function void step();
-    if (vif.awvalid && vif.awready) begin
-      writes.push_back(vif.aw);
-      write_at.push_back($realtime);
-    end
+    if (vif.awvalid && vif.awready) writes.push_back(vif.aw);
     if (vif.wvalid && vif.wready) begin
       w_total++;
       if (writes.size() == 0) fail("W beat presented before its AW handshake");
@@ -358,24 +345,19 @@ class rd2d_axi_memory;
           rsp.id   = writes[0].id;
           rsp.resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
           b_pending.push_back(rsp);
-          b_stale.push_back(sb.model.before_cut(write_at[0]));
           void'(writes.pop_front());
-          void'(write_at.pop_front());
           w_beats = 0;
         end else w_beats++;
       end
     end
-    if (vif.arvalid && vif.arready) begin
-      reads.push_back(vif.ar);
-      read_at.push_back($realtime);
-    end
+    if (vif.arvalid && vif.arready) reads.push_back(vif.ar);
     if (b_busy && vif.bready) begin
       b_busy = 1'b0;
-      sb.b_in(die, b_current, b_current_stale);
+      sb.b_in(die, b_current);
     end
     if (r_busy && vif.rready) begin
       r_busy = 1'b0;
-      sb.r_in(die, r_current, r_stale);
+      sb.r_in(die, r_current);
       if (r_beat == r_req.len) r_open = 1'b0;
       else r_beat++;
     end
@@ -383,18 +365,14 @@ class rd2d_axi_memory;
     if (!b_busy && b_pending.size() > 0 && chance(valid_pct * 10)) begin
       int index = pick_b();
       b_current = b_pending[index];
-      b_current_stale = b_stale[index];
       vif.b <= b_current;
       b_pending.delete(index);
-      b_stale.delete(index);
       b_busy = 1'b1;
     end
     if (!r_open && reads.size() > 0) begin
       int index = pick(reads);
-      r_req   = reads[index];
-      r_stale = sb.model.before_cut(read_at[index]);
+      r_req = reads[index];
       reads.delete(index);
-      read_at.delete(index);
       r_open = 1'b1;
       r_beat = 0;
       r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
@@ -419,7 +397,7 @@ class rd2d_axi_memory;
 endclass
 
 // every handshake at both AXI ports and the stream ports of one die, except
-// the memory's own answers, which it reports with the age of their request
+// the memory's own answers, which it reports itself
 class rd2d_port_monitor;
   int die;
   virtual rd2d_axi_if s_axi;

@@ -10,65 +10,86 @@ typedef enum int {
 
 localparam int MODEL_W = $bits(w_beat_t);
 
+// tag names the request an entry belongs to (its own serial for AW and AR),
+// seq is the beat of a read or the place of a stream beat within its TDEST
 typedef struct {
   logic [MODEL_W-1:0] payload;
   realtime at;
   bit stale;
+  int tag;
+  int seq;
+  int packet;
 } model_entry_t;
 
-// each channel of each direction is one queue: the link delivers every
-// transfer once, in the order it was accepted, at the partner's port.
-// A link reset cuts every queue: what was accepted before it may arrive
-// as a prefix, and the ports add their completions.
+// Each channel of each direction is one queue, delivered once and in order at
+// the partner's port. A link reset loses a suffix of what was accepted before
+// it, together with whatever was accepted before the new link came up. The
+// model therefore allows one gap per channel and reset, made only of such
+// entries, and closes it at the first delivery accepted after the reset.
 class rd2d_link_model;
   model_entry_t q[MC_COUNT][DIES][$];
+  int serial[MC_COUNT][DIES];
+  int resets = 0;
   realtime reset_at = -1.0;
   realtime cut_end = -1.0;
-  bit cut[MC_COUNT][DIES];
+  bit gap_allowed[MC_COUNT][DIES];
+
+  function new();
+    foreach (serial[c, d]) begin
+      serial[c][d] = 0;
+      gap_allowed[c][d] = 1'b0;
+    end
+  endfunction
 
   function int partner(int die);
     return 1 - die;
   endfunction
 
-  function void push(model_chan_e chan, int source, logic [MODEL_W-1:0] payload, bit stale = 1'b0);
-    q[chan][source].push_back('{payload, $realtime, stale});
+  function int push(model_chan_e chan, int source, logic [MODEL_W-1:0] payload, bit stale = 1'b0, int tag = -1,
+                    int seq = 0, int packet = 0);
+    int own = serial[chan][source]++;
+    q[chan][source].push_back('{payload, $realtime, stale, tag < 0 ? own : tag, seq, packet});
+    return own;
   endfunction
 
-  // Each die cuts its queues at its own link reset, which the partner of the
-  // die that was reset reaches some time later. Everything accepted before
-  // both dies are active again is therefore old: it may arrive as a prefix.
   function void link_reset();
+    resets++;
     reset_at = $realtime;
     cut_end  = 1.0e30;
-    for (int c = 0; c < MC_COUNT; c++) for (int d = 0; d < DIES; d++) cut[c][d] = 1'b1;
+    foreach (gap_allowed[c, d]) gap_allowed[c][d] = 1'b1;
   endfunction
 
   function void link_up();
     if (reset_at >= 0.0) cut_end = $realtime;
   endfunction
 
-  function bit before_cut(realtime at);
-    return reset_at >= 0.0 && at < cut_end;
+  function int epoch(realtime at);
+    return at < reset_at ? resets - 1 : resets;
   endfunction
 
   function bit old(model_entry_t entry);
-    return entry.stale || entry.at < cut_end;
+    return entry.stale || (reset_at >= 0.0 && entry.at < cut_end);
   endfunction
 
-  // index of the entry a delivery matches, or -1; entries before it were lost at a reset
+  // index of the entry a delivery matches, or -1 if none can match
   function int match(model_chan_e chan, int source, logic [MODEL_W-1:0] payload);
     if (q[chan][source].size() == 0) return -1;
     if (q[chan][source][0].payload === payload) return 0;
-    if (!cut[chan][source]) return -1;
-    for (int i = 0; i < q[chan][source].size(); i++) if (q[chan][source][i].payload === payload) return i;
+    if (!gap_allowed[chan][source]) return -1;
+    for (int i = 0; i < q[chan][source].size(); i++) begin
+      if (q[chan][source][i].payload === payload) return q[chan][source][i].at >= reset_at ? i : -1;
+      if (!old(q[chan][source][i])) return -1;
+    end
     return -1;
   endfunction
 
-  function int lost_entries();
-    int total = 0;
-    for (int c = 0; c < MC_COUNT; c++)
-    for (int d = 0; d < DIES; d++) for (int i = 0; i < q[c][d].size(); i++) if (old(q[c][d][i])) total++;
-    return total;
+  // takes the matched entry and the lost ones before it
+  function model_entry_t take(model_chan_e chan, int source, int index);
+    model_entry_t entry;
+    repeat (index) void'(q[chan][source].pop_front());
+    entry = q[chan][source].pop_front();
+    if (index > 0 || entry.at >= reset_at) gap_allowed[chan][source] = 1'b0;
+    return entry;
   endfunction
 
   function bit empty();

@@ -1,9 +1,22 @@
+typedef struct {
+  int tag;
+  bit [ID_W-1:0] id;
+  int unsigned len;
+  int unsigned delivered;
+  realtime at;
+} sb_txn_t;
+
+typedef struct {
+  int tag;
+  realtime at;
+} sb_request_t;
+
 class rd2d_scoreboard;
   rd2d_link_model model;
   int errors = 0;
   int error_prints = 0;
 
-  // deliveries by sending die
+  // deliveries, completions and losses by sending die
   longint unsigned count[MC_COUNT][DIES];
   longint unsigned completions[MC_COUNT][DIES];
   longint unsigned lost[MC_COUNT][DIES];
@@ -13,6 +26,43 @@ class rd2d_scoreboard;
   realtime latency_max[DIES];
   realtime latency_min[DIES];
   int latency_samples[DIES];
+
+  // subordinate port of each die, in issue order
+  sb_txn_t writes[DIES][$];
+  sb_txn_t reads[DIES][$];
+  bit loss[DIES] = '{1'b0, 1'b0};
+  int b_left[DIES] = '{0, 0};
+  int r_left[DIES] = '{0, 0};
+  bit b_started[DIES] = '{1'b0, 1'b0};
+  bit r_started[DIES] = '{1'b0, 1'b0};
+
+  // manager port of each die: requests it issued, by id, and W beats still owed
+  sb_request_t aw_issued[DIES][int][$];
+  sb_request_t ar_issued[DIES][int][$];
+  sb_request_t read_serving[DIES];
+  int read_beat[DIES] = '{0, 0};
+  bit read_open[DIES] = '{1'b0, 1'b0};
+  int unsigned w_owed[DIES][$];
+  realtime w_owed_at[DIES][$];
+  bit w_zero[DIES] = '{1'b0, 1'b0};
+
+  // stream input and output of each die
+  int packet_serial[DIES] = '{0, 0};
+  int dest_seq[DIES][int];
+  int dest_last[DIES][int];
+  bit packet_open[DIES] = '{1'b0, 1'b0};
+  bit packet_drop[DIES] = '{1'b0, 1'b0};
+  bit input_cut[DIES] = '{1'b0, 1'b0};
+  bit out_open[DIES] = '{1'b0, 1'b0};
+  s_beat_t out_beat[DIES];
+  int out_packet[DIES];
+  realtime out_at[DIES];
+  int closes[DIES] = '{0, 0};
+
+  // W beats of bursts accepted at each subordinate port
+  int unsigned burst_len[DIES][$];
+  realtime burst_at[DIES][$];
+  int unsigned burst_beat[DIES] = '{0, 0};
 
   function new(rd2d_link_model model);
     this.model = model;
@@ -34,36 +84,91 @@ class rd2d_scoreboard;
     error_prints++;
   endfunction
 
-  // W beats and stream beats that the subordinate port drops after a link reset
-  int unsigned burst_len[DIES][$];
-  realtime burst_at[DIES][$];
-  int unsigned burst_beat[DIES] = '{0, 0};
-  bit packet_open[DIES] = '{1'b0, 1'b0};
-  bit packet_drop[DIES] = '{1'b0, 1'b0};
+  function string route(int source);
+    return source == 0 ? "A->B" : "B->A";
+  endfunction
 
-  // fabric_die is a die whose fabric domain was reset with the link, or -1
+  // fabric_die is a die whose fabric domain was reset with the link, or -1;
+  // its ports and agents start empty and complete nothing
   function void link_reset(int fabric_die = -1);
     model.link_reset();
-    for (int d = 0; d < DIES; d++) packet_drop[d] = packet_open[d];
-    if (fabric_die >= 0) begin
-      packet_drop[fabric_die] = 1'b0;
-      packet_open[fabric_die] = 1'b0;
-      burst_len[fabric_die].delete();
-      burst_at[fabric_die].delete();
-      burst_beat[fabric_die] = 0;
+    for (int d = 0; d < DIES; d++) begin
+      loss[d] = d != fabric_die;
+      packet_drop[d] = packet_open[d];
+      input_cut[d] = packet_open[d];
     end
+    if (fabric_die >= 0) forget(fabric_die);
+  endfunction
+
+  function void forget(int die);
+    writes[die].delete();
+    reads[die].delete();
+    loss[die] = 1'b0;
+    b_left[die] = 0;
+    r_left[die] = 0;
+    b_started[die] = 1'b0;
+    r_started[die] = 1'b0;
+    aw_issued[die].delete();
+    ar_issued[die].delete();
+    read_open[die] = 1'b0;
+    w_owed[die].delete();
+    w_owed_at[die].delete();
+    w_zero[die] = 1'b0;
+    packet_open[die] = 1'b0;
+    packet_drop[die] = 1'b0;
+    input_cut[die] = 1'b0;
+    out_open[die] = 1'b0;
+    burst_len[die].delete();
+    burst_at[die].delete();
+    burst_beat[die] = 0;
+  endfunction
+
+  // Completions are given at the loss, long before the new link is up, so by
+  // then every request from before the reset must be answered or completing.
+  function void link_up();
+    model.link_up();
+    for (int d = 0; d < DIES; d++) begin
+      if (!loss[d]) continue;
+      loss[d] = 1'b0;
+      foreach (writes[d][i])
+        if (writes[d][i].at < model.reset_at && !b_started[d])
+          fail($sformatf("die %s: write id %0h from before the link reset neither answered nor completed at link-up",
+                         die_name(d), writes[d][i].id));
+      foreach (reads[d][i])
+        if (reads[d][i].at < model.reset_at && !r_started[d])
+          fail($sformatf("die %s: read id %0h from before the link reset neither answered nor completed at link-up",
+                         die_name(d), reads[d][i].id));
+      foreach (w_owed_at[d][i])
+        if (w_owed_at[d][i] < model.reset_at && !w_zero[d])
+          fail($sformatf("die %s manager port: W beats of a write from before the link reset not completed at link-up",
+                         die_name(d)));
+      if (out_open[d] && out_at[d] < model.reset_at)
+        fail($sformatf("die %s stream output: packet to TDEST %0h left open over the link reset", die_name(d),
+                       out_beat[d].dest));
+    end
+  endfunction
+
+  // REG_CNT_DROP of die after a link reset: every packet closed at its output
+  // and at most one packet open at its input while the link was down
+  function void drop_bounds(int die, output int low, output int high);
+    low  = closes[die];
+    high = closes[die] + (input_cut[die] ? 1 : 0);
   endfunction
 
   // transfers entering the link at a port of die
   function void aw_in(int die, ax_req_t req);
-    model.push(MC_AW, die, MODEL_W'(req));
+    int tag = model.push(MC_AW, die, MODEL_W'(req));
+    if (b_left[die] != 0) fail($sformatf("die %s: AW id %0h accepted while link-reset completions were owed",
+                                         die_name(die), req.id));
+    writes[die].push_back('{tag, req.id, req.len, 0, $realtime});
     burst_len[die].push_back(req.len);
     burst_at[die].push_back($realtime);
   endfunction
 
+  // beats owed for a write from before the link reset are taken and dropped
   function void w_in(int die, w_beat_t beat);
     bit stale = burst_at[die].size() != 0 && burst_at[die][0] < model.reset_at;
-    model.push(MC_W, die, MODEL_W'(beat), stale);
+    void'(model.push(MC_W, die, MODEL_W'(beat), stale));
     if (burst_len[die].size() != 0 && burst_beat[die] == burst_len[die][0]) begin
       void'(burst_len[die].pop_front());
       void'(burst_at[die].pop_front());
@@ -72,58 +177,79 @@ class rd2d_scoreboard;
   endfunction
 
   function void ar_in(int die, ax_req_t req);
-    model.push(MC_AR, die, MODEL_W'(req));
+    int tag = model.push(MC_AR, die, MODEL_W'(req));
+    if (r_left[die] != 0) fail($sformatf("die %s: AR id %0h accepted while link-reset completions were owed",
+                                         die_name(die), req.id));
+    reads[die].push_back('{tag, req.id, req.len, 0, $realtime});
   endfunction
 
-  function void b_in(int die, b_rsp_t rsp, bit stale);
-    model.push(MC_B, die, MODEL_W'(rsp), stale);
+  // The manager port drops every answer to a request from before a link reset
+  // that the memory gives after it, so such answers are not queued.
+  function void b_in(int die, b_rsp_t rsp);
+    sb_request_t request;
+    if (!aw_issued[die].exists(rsp.id) || aw_issued[die][rsp.id].size() == 0) begin
+      fail($sformatf("die %s memory: B id %0h with no write issued at the manager port", die_name(die), rsp.id));
+      return;
+    end
+    request = aw_issued[die][rsp.id].pop_front();
+    if (model.epoch(request.at) != model.resets) lost[MC_B][die]++;
+    else void'(model.push(MC_B, die, MODEL_W'(rsp), 1'b0, request.tag));
   endfunction
 
-  function void r_in(int die, r_beat_t beat, bit stale);
-    model.push(MC_R, die, MODEL_W'(beat), stale);
+  function void r_in(int die, r_beat_t beat);
+    if (!read_open[die]) begin
+      if (!ar_issued[die].exists(beat.id) || ar_issued[die][beat.id].size() == 0) begin
+        fail($sformatf("die %s memory: R id %0h with no read issued at the manager port", die_name(die), beat.id));
+        return;
+      end
+      read_serving[die] = ar_issued[die][beat.id].pop_front();
+      read_open[die] = 1'b1;
+      read_beat[die] = 0;
+    end
+    if (model.epoch(read_serving[die].at) != model.resets) lost[MC_R][die]++;
+    else void'(model.push(MC_R, die, MODEL_W'(beat), 1'b0, read_serving[die].tag, read_beat[die]));
+    read_beat[die]++;
+    if (beat.last) read_open[die] = 1'b0;
   endfunction
 
   function void s_in(int die, s_beat_t beat);
-    model.push(MC_S, die, MODEL_W'(beat), packet_drop[die]);
-    if (beat.last) packet_drop[die] = 1'b0;
+    int seq;
+    if (!dest_seq[die].exists(beat.dest)) dest_seq[die][beat.dest] = 0;
+    seq = dest_seq[die][beat.dest]++;
+    void'(model.push(MC_S, die, MODEL_W'(beat), packet_drop[die], -1, seq, packet_serial[die]));
+    if (model.reset_at >= 0.0 && model.cut_end > $realtime && !beat.last) input_cut[die] = 1'b1;
+    if (beat.last) begin
+      packet_drop[die] = 1'b0;
+      packet_serial[die]++;
+    end
     packet_open[die] = !beat.last;
   endfunction
 
-  // a delivery at die of a transfer its partner accepted
-  function void deliver(model_chan_e chan, int die, logic [MODEL_W-1:0] payload, bit completion, string text);
+  // the entry a delivery at die matches, taking the lost ones before it
+  function bit deliver(model_chan_e chan, int die, logic [MODEL_W-1:0] payload, output model_entry_t entry);
     int source = model.partner(die);
     int index = model.match(chan, source, payload);
-    string route = source == 0 ? "A->B" : "B->A";
-
-    if (index < 0 && model.cut[chan][source] && completion) begin
-      completions[chan][source]++;
-      return;
-    end
-    if (index < 0) begin
-      if (model.q[chan][source].size() == 0)
-        fail($sformatf("%s %s delivered with none outstanding: %s", route, chan.name(), text));
-      else
-        fail($sformatf(
-             "%s %s %0d: expected %0h, seen %s",
-             route,
-             chan.name(),
-             count[chan][source],
-             model.q[chan][source][0].payload,
-             text
-             ));
-      if (model.q[chan][source].size() != 0) void'(model.q[chan][source].pop_front());
-      return;
-    end
-    for (int i = 0; i < index; i++) begin
-      if (!model.old(model.q[chan][source][0]))
-        fail($sformatf("%s %s: a transfer accepted after the link reset was skipped", route, chan.name()));
-      void'(model.q[chan][source].pop_front());
-      lost[chan][source]++;
-    end
-    if (!model.old(model.q[chan][source][0])) model.cut[chan][source] = 1'b0;
-    if (latency_on && (chan == MC_S || chan == MC_AW)) latency(source, model.q[chan][source][0].at);
-    void'(model.q[chan][source].pop_front());
+    if (index < 0) return 1'b0;
+    lost[chan][source] += index;
+    entry = model.take(chan, source, index);
     count[chan][source]++;
+    if (latency_on && (chan == MC_S || chan == MC_AW)) latency(source, entry.at);
+    return 1'b1;
+  endfunction
+
+  function void unexpected(model_chan_e chan, int die, string text);
+    int source = model.partner(die);
+    if (model.q[chan][source].size() == 0)
+      fail($sformatf("%s %s delivered with none outstanding: %s", route(source), chan.name(), text));
+    else
+      fail($sformatf(
+           "%s %s %0d: expected %0h, seen %s",
+           route(source),
+           chan.name(),
+           count[chan][source],
+           model.q[chan][source][0].payload,
+           text
+           ));
   endfunction
 
   function void latency(int source, realtime sent);
@@ -133,34 +259,161 @@ class rd2d_scoreboard;
     latency_samples[source]++;
   endfunction
 
+  // manager port
   function void aw_out(int die, ax_req_t req);
-    deliver(MC_AW, die, MODEL_W'(req), 1'b0, $sformatf("id %0h addr %0h len %0d (%0h)", req.id, req.addr, req.len, req
-            ));
+    model_entry_t entry;
+    if (!deliver(MC_AW, die, MODEL_W'(req), entry)) begin
+      unexpected(MC_AW, die, $sformatf("id %0h addr %0h len %0d", req.id, req.addr, req.len));
+      return;
+    end
+    aw_issued[die][req.id].push_back('{entry.tag, entry.at});
+    w_owed[die].push_back(req.len + 1);
+    w_owed_at[die].push_back(entry.at);
   endfunction
 
-  // zero-strobe beats close a burst the manager port had opened before a link reset
+  // After a link loss the bursts the port owes are finished with beats of
+  // WSTRB and WDATA zero, and nothing else is presented until they are done.
   function void w_out(int die, w_beat_t beat);
-    deliver(MC_W, die, MODEL_W'(beat), beat.strb == '0 && beat.data == '0, $sformatf(
-            "last %0b strb %0h data %0h...", beat.last, beat.strb, beat.data[63:0]));
+    model_entry_t entry;
+    string text = $sformatf("last %0b strb %0h data %0h...", beat.last, beat.strb, beat.data[63:0]);
+    bit zero = beat.strb == '0 && beat.data == '0;
+    if (w_owed[die].size() == 0) begin
+      fail($sformatf("die %s manager port: W beat with no burst owed: %s", die_name(die), text));
+      return;
+    end
+    if (zero && (w_zero[die] || loss[die])) begin
+      w_zero[die] = 1'b1;
+      completions[MC_W][model.partner(die)]++;
+    end else if (w_zero[die]) begin
+      fail($sformatf("die %s manager port: data beat while zero beats were owed: %s", die_name(die), text));
+    end else if (!deliver(MC_W, die, MODEL_W'(beat), entry)) begin
+      unexpected(MC_W, die, text);
+    end
+    if (--w_owed[die][0] == 0) begin
+      void'(w_owed[die].pop_front());
+      void'(w_owed_at[die].pop_front());
+      if (w_owed[die].size() == 0) w_zero[die] = 1'b0;
+    end
   endfunction
 
   function void ar_out(int die, ax_req_t req);
-    deliver(MC_AR, die, MODEL_W'(req), 1'b0, $sformatf("id %0h addr %0h len %0d", req.id, req.addr, req.len));
+    model_entry_t entry;
+    if (!deliver(MC_AR, die, MODEL_W'(req), entry)) begin
+      unexpected(MC_AR, die, $sformatf("id %0h addr %0h len %0d", req.id, req.addr, req.len));
+      return;
+    end
+    ar_issued[die][req.id].push_back('{entry.tag, entry.at});
+  endfunction
+
+  // subordinate port
+  function int oldest(const ref sb_txn_t list[$], bit [ID_W-1:0] id);
+    foreach (list[i]) if (list[i].id == id) return i;
+    return -1;
   endfunction
 
   function void b_out(int die, b_rsp_t rsp);
-    deliver(MC_B, die, MODEL_W'(rsp), rsp.resp == RESP_SLVERR, $sformatf("id %0h resp %0d", rsp.id, rsp.resp));
+    model_entry_t entry;
+    string text = $sformatf("id %0h resp %0d", rsp.id, rsp.resp);
+    int index;
+
+    if (b_left[die] == 0 && deliver(MC_B, die, MODEL_W'(rsp), entry)) begin
+      index = oldest(writes[die], rsp.id);
+      if (index < 0 || writes[die][index].tag != entry.tag)
+        fail($sformatf("die %s: B id %0h answers write %0d, expected the oldest write of that id (%0d)", die_name(die),
+                       rsp.id, entry.tag, index < 0 ? -1 : writes[die][index].tag));
+      if (index >= 0) writes[die].delete(index);
+      return;
+    end
+
+    // completions, every outstanding write in issue order
+    if (rsp.resp != RESP_SLVERR || writes[die].size() == 0 || !(loss[die] || b_left[die] != 0)) begin
+      unexpected(MC_B, die, text);
+      return;
+    end
+    if (b_left[die] == 0) begin
+      b_left[die] = writes[die].size();
+      b_started[die] = 1'b1;
+    end
+    if (rsp.id != writes[die][0].id)
+      fail($sformatf("die %s: link-reset completion B id %0h, expected id %0h of the oldest outstanding write",
+                     die_name(die), rsp.id, writes[die][0].id));
+    void'(writes[die].pop_front());
+    b_left[die]--;
+    completions[MC_B][model.partner(die)]++;
   endfunction
 
   function void r_out(int die, r_beat_t beat);
-    deliver(MC_R, die, MODEL_W'(beat), beat.resp == RESP_SLVERR && beat.data == '0, $sformatf(
-            "id %0h resp %0d last %0b data %0h...", beat.id, beat.resp, beat.last, beat.data[63:0]));
+    model_entry_t entry;
+    string text = $sformatf("id %0h resp %0d last %0b data %0h...", beat.id, beat.resp, beat.last, beat.data[63:0]);
+    int index;
+
+    if (r_left[die] == 0 && deliver(MC_R, die, MODEL_W'(beat), entry)) begin
+      index = oldest(reads[die], beat.id);
+      if (index < 0 || reads[die][index].tag != entry.tag || reads[die][index].delivered != entry.seq)
+        fail($sformatf("die %s: R id %0h is beat %0d of read %0d, expected beat %0d of the oldest read of that id (%0d)",
+                       die_name(die), beat.id, entry.seq, entry.tag, index < 0 ? -1 : reads[die][index].delivered,
+                       index < 0 ? -1 : reads[die][index].tag));
+      if (index >= 0 && ++reads[die][index].delivered > reads[die][index].len) reads[die].delete(index);
+      return;
+    end
+
+    // completions, the undelivered beats of every outstanding read in issue order
+    if (beat.resp != RESP_SLVERR || beat.data != '0 || reads[die].size() == 0 || !(loss[die] || r_left[die] != 0)) begin
+      unexpected(MC_R, die, text);
+      return;
+    end
+    if (r_left[die] == 0) begin
+      r_left[die] = reads[die].size();
+      r_started[die] = 1'b1;
+    end
+    if (beat.id != reads[die][0].id || beat.last != (reads[die][0].delivered == reads[die][0].len))
+      fail($sformatf(
+           "die %s: link-reset completion R id %0h last %0b, expected id %0h beat %0d of len %0d of the oldest read",
+           die_name(die),
+           beat.id,
+           beat.last,
+           reads[die][0].id,
+           reads[die][0].delivered,
+           reads[die][0].len
+           ));
+    completions[MC_R][model.partner(die)]++;
+    if (++reads[die][0].delivered > reads[die][0].len) begin
+      void'(reads[die].pop_front());
+      r_left[die]--;
+    end
   endfunction
 
-  // an extra zero beat with TLAST closes a packet left open by a link reset
+  // stream output, closing a packet left open by a link loss with one zero beat
   function void s_out(int die, s_beat_t beat);
-    deliver(MC_S, die, MODEL_W'(beat), beat.last && beat.data == '0, $sformatf(
-            "dest %0h user %0h last %0b data %0h...", beat.dest, beat.user, beat.last, beat.data[63:0]));
+    model_entry_t entry;
+    int source = model.partner(die);
+    string text = $sformatf("dest %0h user %0h last %0b data %0h...", beat.dest, beat.user, beat.last, beat.data[63:0]);
+
+    if (deliver(MC_S, die, MODEL_W'(beat), entry)) begin
+      if (out_open[die] && entry.packet != out_packet[die])
+        fail($sformatf("%s stream: packet to TDEST %0h left open before a beat of the next packet: %s", route(source),
+                       out_beat[die].dest, text));
+      if (dest_last[die].exists(beat.dest) && entry.seq <= dest_last[die][beat.dest])
+        fail($sformatf("%s stream: TDEST %0h beat %0d delivered after beat %0d", route(source), beat.dest, entry.seq,
+                       dest_last[die][beat.dest]));
+      dest_last[die][beat.dest] = entry.seq;
+      out_open[die] = !beat.last;
+      out_beat[die] = beat;
+      out_packet[die] = entry.packet;
+      out_at[die] = entry.at;
+      return;
+    end
+
+    if (loss[die] && out_open[die] && beat.last && beat.data == '0) begin
+      if (beat.dest != out_beat[die].dest || beat.user != out_beat[die].user)
+        fail($sformatf("%s stream: closing beat expected dest %0h user %0h, seen %s", route(source),
+                       out_beat[die].dest, out_beat[die].user, text));
+      out_open[die] = 1'b0;
+      closes[die]++;
+      completions[MC_S][source]++;
+      return;
+    end
+    unexpected(MC_S, die, text);
   endfunction
 
   // payload beats carried from die source to its partner
@@ -170,5 +423,14 @@ class rd2d_scoreboard;
 
   function void final_check();
     if (!model.empty()) fail($sformatf("transfers never delivered: %s", model.pending()));
+    for (int d = 0; d < DIES; d++) begin
+      if (model.resets != 0 && (writes[d].size() != 0 || reads[d].size() != 0))
+        fail($sformatf("die %s: %0d writes and %0d reads never answered", die_name(d), writes[d].size(),
+                       reads[d].size()));
+      if (w_owed[d].size() != 0)
+        fail($sformatf("die %s manager port: %0d bursts with W beats still owed", die_name(d), w_owed[d].size()));
+      if (out_open[d])
+        fail($sformatf("die %s stream output: packet to TDEST %0h never closed", die_name(d), out_beat[d].dest));
+    end
   endfunction
 endclass

@@ -1106,7 +1106,7 @@ module tb_top;
     env.progress_watch = 1'b1;
     env.wait_active();
     env.progress_watch = 1'b0;
-    env.sb.model.link_up();
+    env.sb.link_up();
     traffic(50, 50, 50);
     drain(600000);
     for (int d = 0; d < DIES; d++)
@@ -1127,6 +1127,18 @@ module tb_top;
       );
     read_reg(1, RI_CNT_DROP, value);
     $display("%s: die B REG_CNT_DROP %0d", test_name, value);
+    check_drop_count(0);
+  endtask
+
+  // die kept its link domain through the reset, so its counter saw every drop
+  task automatic check_drop_count(int die);
+    logic [31:0] value;
+    int low, high;
+    env.sb.drop_bounds(die, low, high);
+    read_reg(die, RI_CNT_DROP, value);
+    $display("%s: die %s REG_CNT_DROP %0d, expected %0d to %0d", test_name, dies[die], value, low, high);
+    if (int'(value) < low || int'(value) > high)
+      fail($sformatf("%s: die %s REG_CNT_DROP expected %0d to %0d, seen %0d", test_name, dies[die], low, high, value));
   endtask
 
   task automatic remote_access(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
