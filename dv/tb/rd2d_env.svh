@@ -28,6 +28,7 @@ class rd2d_env;
       string die = die_name(d);
       phy_cfg[d] = new();
       phy[d] = new($sformatf("phy %s->%s", die_name(1 - d), die), phy_if[d], phy_cfg[d]);
+      sb.phy[d] = phy[d];
       mgr[d] = new({"axi manager ", die}, d, s_axi[d]);
       mem[d] = new({"axi memory ", die}, d, m_axi[d]);
       mem[d].sb = sb;

@@ -1,3 +1,11 @@
+typedef struct {
+  realtime at;
+  int kind;
+  int seq;
+  bit x32;
+  bit corrupt;
+} flit_launch_t;
+
 class rd2d_phy_model;
   string name;
   virtual rd2d_phy_if vif;
@@ -38,6 +46,11 @@ class rd2d_phy_model;
   bit crc_check_en = 1'b0;
   int last_credit_ch = -1;
   int last_data_seq = -1;
+
+  // DATA and REPLAY flits with a good crc, logged one cycle after their last word
+  bit launch_log = 1'b0;
+  flit_launch_t launches[$];
+  bit flit_corrupt = 1'b0;
 
   // statistics
   longint unsigned flits_checked = 0;
@@ -265,6 +278,7 @@ class rd2d_phy_model;
     end
 
     last_flit_valid = 1'b0;
+    flit_corrupt = 1'b0;
     x64_now = count == LOG_LANES;
     if (x64_now) begin
       x64_cycles++;
@@ -328,6 +342,8 @@ class rd2d_phy_model;
       format_error($sformatf(
                    "credit report channel expected %0d, seen %0d", (last_credit_ch + 1) % NUM_CH, hdr.credit_ch), hdr);
     last_credit_ch = int'(hdr.credit_ch);
+    if (launch_log && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY))
+      launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt});
     if (hdr.kind == KIND_DATA) begin
       if (crc_check_en && last_data_seq >= 0 && int'(hdr.seq) != (last_data_seq + 1) % 256)
         format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_data_seq + 1) % 256, hdr.seq), hdr);
@@ -366,6 +382,7 @@ class rd2d_phy_model;
       int lane = flit_lanes[$urandom%LOG_LANES];
       tx[lane][$urandom%WORD_W] ^= 1'b1;
       injected++;
+      flit_corrupt = 1'b1;
     end
     if (tag_threshold == 0) return;
     flit = last_flit;
@@ -380,6 +397,7 @@ class rd2d_phy_model;
         tx[flit_lanes[bit_index/WORD_W]][bit_index%WORD_W] ^= 1'b1;
       end
       injected++;
+      flit_corrupt = 1'b1;
     end
   endfunction
 endclass

@@ -23,6 +23,9 @@ module tb_top;
   logic [DIES-1:0] sb_rx_clk;
   logic [DIES-1:0] sb_rx_data;
 
+  localparam int FAB_HALVES = 8;
+  int fab_half_ps[DIES][FAB_HALVES] = '{'{default: FAB_PERIOD_PS[0] / 2}, '{default: FAB_PERIOD_PS[1] / 2}};
+
   // die B's link clock lags die A's by this much at every rate
   longint link_phase_ps = 700;
 
@@ -72,7 +75,13 @@ module tb_top;
       link_clk[d] = (step % 2) == 0;
     end
 
-    always #(FAB_PERIOD_PS[d] / 2) fab_clk[d] = ~fab_clk[d];
+    // the half periods are cycled so that a test can lock the fabric clock to a link rate
+    always begin : fab_clock
+      for (int i = 0; i < FAB_HALVES; i++) begin
+        #(fab_half_ps[d][i]);
+        fab_clk[d] = ~fab_clk[d];
+      end
+    end
     always #(SB_PERIOD_PS[d] / 2) sb_clk[d] = ~sb_clk[d];
 
     // common reference pulse every 1024 link cycles, counted in absolute time so both dies agree
