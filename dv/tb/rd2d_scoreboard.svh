@@ -59,6 +59,24 @@ class rd2d_scoreboard;
   realtime out_at[DIES];
   int closes[DIES] = '{0, 0};
 
+  // deterministic release, by receiving die: phy[d] logs the flits into die d
+  rd2d_phy_model phy[DIES];
+  bit det_on = 1'b0;
+  int det_offset[DIES];
+  bit det_small[DIES];
+  int det_period_ps = LINK_PERIOD_PS[3];
+  int det_phase_ps = 0;
+  real det_fab_ps[DIES];
+  int det_scanned[DIES] = '{0, 0};
+  int det_expected[DIES] = '{-1, -1};
+  bit det_accepted[DIES][$];
+  int det_round_base[DIES] = '{0, 0};
+  longint unsigned det_late[DIES] = '{0, 0};
+  longint unsigned det_checked[DIES] = '{0, 0};
+  longint unsigned det_replayed[DIES] = '{0, 0};
+  real det_latency[DIES][$];
+  real det_release[DIES][$];
+
   // W beats of bursts accepted at each subordinate port
   int unsigned burst_len[DIES][$];
   realtime burst_at[DIES][$];
@@ -130,15 +148,15 @@ class rd2d_scoreboard;
     for (int d = 0; d < DIES; d++) begin
       if (!loss[d]) continue;
       loss[d] = 1'b0;
-      foreach (writes[d][i])
+      for (int i = 0; i < writes[d].size(); i++)
         if (writes[d][i].at < model.reset_at && !b_started[d])
           fail($sformatf("die %s: write id %0h from before the link reset neither answered nor completed at link-up",
                          die_name(d), writes[d][i].id));
-      foreach (reads[d][i])
+      for (int i = 0; i < reads[d].size(); i++)
         if (reads[d][i].at < model.reset_at && !r_started[d])
           fail($sformatf("die %s: read id %0h from before the link reset neither answered nor completed at link-up",
                          die_name(d), reads[d][i].id));
-      foreach (w_owed_at[d][i])
+      for (int i = 0; i < w_owed_at[d].size(); i++)
         if (w_owed_at[d][i] < model.reset_at && !w_zero[d])
           fail($sformatf("die %s manager port: W beats of a write from before the link reset not completed at link-up",
                          die_name(d)));
@@ -259,6 +277,69 @@ class rd2d_scoreboard;
     latency_samples[source]++;
   endfunction
 
+  // Flits into die are accepted as the receiver would take them: a good crc
+  // and the expected sequence number. Every accepted REPLAY flit is late, and
+  // so is every flit while OFFSET is too small.
+  function void det_scan(int die);
+    while (det_scanned[die] < phy[die].launches.size()) begin
+      flit_launch_t flit = phy[die].launches[det_scanned[die]++];
+      bit accepted = !flit.corrupt && (det_expected[die] < 0 || flit.seq == det_expected[die]);
+      det_accepted[die].push_back(accepted);
+      if (!accepted) continue;
+      det_expected[die] = (flit.seq + 1) % 256;
+      if (flit.kind == KIND_REPLAY || det_small[die]) det_late[die]++;
+    end
+  endfunction
+
+  // the link edge of the sending die on which a flit logged at time at drove its first word
+  function longint det_launch(int die, flit_launch_t flit);
+    longint period = det_period_ps;
+    longint sample = longint'(flit.at) - (flit.x32 ? 2 : 1) * period;
+    longint phase = (sample - (die == 0 ? 0 : det_phase_ps)) % period;
+    if (phase <= 0) phase += period;
+    return sample - phase;
+  endfunction
+
+  // A transfer handshaken at sent into an empty send queue travels in the first
+  // DATA flit launched at least 5 link clocks later (7 at x32). That flit is
+  // committed OFFSET link clocks after its launch, counted on the receiver's
+  // aligned multiframe, and reaches the fabric 1 link clock plus 2.10 to 2.95
+  // fabric clocks later, plus one fabric clock for a metastable sample.
+  function void det_check(int die, realtime sent, string what);
+    int source = model.partner(die);
+    longint period = det_period_ps;
+    longint skew = source == 0 ? det_phase_ps : -det_phase_ps;
+    real fab = det_fab_ps[die];
+    if (!det_on) return;
+    det_scan(die);
+    det_latency[source].push_back(($realtime - sent) / fab);
+    for (int i = det_round_base[die]; i < phy[die].launches.size(); i++) begin
+      flit_launch_t flit = phy[die].launches[i];
+      longint launch;
+      real commit, early, late;
+      if (flit.kind != KIND_DATA) continue;
+      launch = det_launch(source, flit);
+      if (launch < longint'(sent) + (flit.x32 ? 7 : 5) * period) continue;
+      if (!det_accepted[die][i]) begin
+        det_replayed[source]++;
+        det_release[source].push_back(-1.0);
+        return;
+      end
+      commit = real'(launch + skew + det_offset[die] * period);
+      early = commit + real'(period) + 2.10 * fab - 1.0;
+      late = commit + real'(period) + 3.95 * fab + 1.0;
+      det_checked[source]++;
+      det_release[source].push_back(($realtime - commit - real'(period)) / fab);
+      if (det_small[die]) return;
+      if ($realtime < early || $realtime > late)
+        fail($sformatf("%s %s: delivered %.2f fabric clocks after the commit cycle plus one link clock, expected 2.10 to 3.95 (flit seq %0d launched at %0d ps, OFFSET %0d)",
+                       route(source), what, ($realtime - commit - real'(period)) / fab, flit.seq, launch,
+                       det_offset[die]));
+      return;
+    end
+    fail($sformatf("%s %s: no DATA flit launched for a transfer handshaken at %0t", route(source), what, sent));
+  endfunction
+
   // manager port
   function void aw_out(int die, ax_req_t req);
     model_entry_t entry;
@@ -267,6 +348,7 @@ class rd2d_scoreboard;
       return;
     end
     aw_issued[die][req.id].push_back('{entry.tag, entry.at});
+    det_check(die, entry.at, "AW");
     w_owed[die].push_back(req.len + 1);
     w_owed_at[die].push_back(entry.at);
   endfunction
@@ -303,10 +385,11 @@ class rd2d_scoreboard;
       return;
     end
     ar_issued[die][req.id].push_back('{entry.tag, entry.at});
+    det_check(die, entry.at, "AR");
   endfunction
 
   // subordinate port
-  function int oldest(const ref sb_txn_t list[$], bit [ID_W-1:0] id);
+  function int oldest(sb_txn_t list[$], bit [ID_W-1:0] id);
     foreach (list[i]) if (list[i].id == id) return i;
     return -1;
   endfunction
@@ -322,6 +405,7 @@ class rd2d_scoreboard;
         fail($sformatf("die %s: B id %0h answers write %0d, expected the oldest write of that id (%0d)", die_name(die),
                        rsp.id, entry.tag, index < 0 ? -1 : writes[die][index].tag));
       if (index >= 0) writes[die].delete(index);
+      det_check(die, entry.at, "B");
       return;
     end
 
@@ -354,6 +438,7 @@ class rd2d_scoreboard;
                        die_name(die), beat.id, entry.seq, entry.tag, index < 0 ? -1 : reads[die][index].delivered,
                        index < 0 ? -1 : reads[die][index].tag));
       if (index >= 0 && ++reads[die][index].delivered > reads[die][index].len) reads[die].delete(index);
+      if (entry.seq == 0) det_check(die, entry.at, "R");
       return;
     end
 
@@ -401,6 +486,7 @@ class rd2d_scoreboard;
       out_beat[die] = beat;
       out_packet[die] = entry.packet;
       out_at[die] = entry.at;
+      det_check(die, entry.at, "stream");
       return;
     end
 
