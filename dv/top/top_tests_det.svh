@@ -39,8 +39,9 @@ task automatic det_settings(rate_e rate, int offset, bit x32);
 endtask
 
 // Skew and eye are drawn again while both dies train, so that no DATA flit
-// is hit by the change. dead_lane is killed in both directions.
-task automatic det_retrain(rate_e rate, int corner_lane, int dead_lane, output int latency_d[DIES]);
+// is hit by the change. dead_lane is killed and live_lane revived in both
+// directions.
+task automatic det_retrain(rate_e rate, int corner_lane, int dead_lane, int live_lane, output int latency_d[DIES]);
   logic [31:0] value;
   env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
   expect_within("both dies to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
@@ -50,6 +51,7 @@ task automatic det_retrain(rate_e rate, int corner_lane, int dead_lane, output i
     env.phy_cfg[d].randomize_lanes();
     if (corner_lane >= 0) env.phy_cfg[d].corner_skew(corner_lane);
     if (dead_lane >= 0) env.phy_cfg[d].dead[dead_lane] = 1'b1;
+    if (live_lane >= 0) env.phy_cfg[d].dead[live_lane] = 1'b0;
   end
   det_lock_fabric(rate);
   expect_within("both dies back in TS_ACTIVE after the retrain", 2 * LINKUP_LIMIT);
@@ -69,6 +71,26 @@ task automatic det_retrain(rate_e rate, int corner_lane, int dead_lane, output i
     if (value[STATUS_OFFSET_SMALL] !== env.sb.det_small[d])
       fail($sformatf("%s: die %s REG_STATUS.OFFSET_SMALL expected %0b with OFFSET %0d and D %0d, seen %0b", test_name,
                      dies[d], env.sb.det_small[d], env.sb.det_offset[d], latency_d[d], value[STATUS_OFFSET_SMALL]));
+  end
+endtask
+
+// A killed lane must leave the receive map of both dies. At x32 the map
+// shows only the half in use, which must be the one without the lane.
+task automatic det_check_repair(int lane, bit x32);
+  logic [31:0] value;
+  for (int d = 0; d < DIES; d++) begin
+    if (x32) begin
+      width_e expected = lane < HALF_LANES ? WIDTH_X32_HI : WIDTH_X32_LO;
+      read_reg(d, RI_STATUS, value);
+      if (value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2] != expected)
+        fail($sformatf("%s: die %s lane %0d killed at the retrain, expected receive width %0d, seen %0d", test_name,
+                       dies[d], lane, expected, value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2]));
+      continue;
+    end
+    read_reg(d, RI_RX_FAIL0, value, 4 * (lane / 32));
+    if (value[lane%32] !== 1'b1)
+      fail($sformatf("%s: die %s lane %0d killed at the retrain, expected in REG_RX_FAIL%0d, seen %08h", test_name,
+                     dies[d], lane, lane / 32, value));
   end
 endtask
 
@@ -172,7 +194,10 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
     bit same = 1'b1;
     int corner = retrain == 3 ? 16 : -1;
     int dead = retrain == 7 || retrain == 14 ? 20 + retrain : -1;
-    det_retrain(rate, corner, dead, latency_d);
+    // at x32 a second dead lane in the other half would leave no clean half, so the first one comes back
+    int live = x32 && retrain == 14 ? 27 : -1;
+    det_retrain(rate, corner, dead, live, latency_d);
+    if (dead >= 0) det_check_repair(dead, x32);
     env.sb.det_on = 1'b1;
     for (int d = 0; d < DIES; d++) begin
       if (latency_d[d] < d_low) d_low = latency_d[d];
@@ -259,7 +284,7 @@ task automatic test_det_offset_small();
     read_reg(d, RI_CNT_LATE, start_late[d]);
     start_model[d] = 0;
   end
-  det_retrain(RATE_17G07, -1, -1, latency_d);
+  det_retrain(RATE_17G07, -1, -1, -1, latency_d);
   for (int d = 0; d < DIES; d++) begin
     read_reg(d, RI_IRQ_STATUS, value);
     if (value[IRQ_OFFSET_SMALL] !== 1'b1)
@@ -270,11 +295,22 @@ task automatic test_det_offset_small();
   for (int i = 0; i < 4; i++) begin
     det_clear();
     det_round(RATE_17G07);
+    det_check_late($sformatf("OFFSET too small, round %0d", i), start_late, start_model);
+    for (int d = 0; d < DIES; d++) begin
+      string text = "";
+      for (int f = env.sb.det_round_base[d]; f < env.phy[d].launches.size(); f++)
+        text = {text, $sformatf(" seq %0d at link cycle %0d;", env.phy[d].launches[f].seq,
+                                longint'(env.phy[d].launches[f].at) / LINK_PERIOD_PS[RATE_17G07])};
+      $display("%s: round %0d flits %s:%s", test_name, i, route[1-d], text);
+    end
+    for (int d = 0; d < DIES; d++) begin
+      read_reg(d, RI_CNT_LATE, start_late[d]);
+      start_model[d] = env.sb.det_late[d];
+    end
   end
   env.sb.det_on = 1'b0;
   for (int d = 0; d < DIES; d++)
     if (!env.active[d]) fail($sformatf("%s: die %s expected to stay in TS_ACTIVE with OFFSET too small", test_name, dies[d]));
-  det_check_late("OFFSET too small", start_late, start_model);
 endtask
 
 task automatic run_det_test(string name, output bit found);
