@@ -23,6 +23,9 @@ module tb_top;
   logic [DIES-1:0] sb_rx_clk;
   logic [DIES-1:0] sb_rx_data;
 
+  localparam int FAB_HALVES = 8;
+  int fab_half_ps[DIES][FAB_HALVES] = '{'{default: FAB_PERIOD_PS[0] / 2}, '{default: FAB_PERIOD_PS[1] / 2}};
+
   // die B's link clock lags die A's by this much at every rate
   longint link_phase_ps = 700;
 
@@ -72,7 +75,13 @@ module tb_top;
       link_clk[d] = (step % 2) == 0;
     end
 
-    always #(FAB_PERIOD_PS[d] / 2) fab_clk[d] = ~fab_clk[d];
+    // the half periods are cycled so that a test can lock the fabric clock to a link rate
+    always begin : fab_clock
+      for (int i = 0; i < FAB_HALVES; i++) begin
+        #(fab_half_ps[d][i]);
+        fab_clk[d] = ~fab_clk[d];
+      end
+    end
     always #(SB_PERIOD_PS[d] / 2) sb_clk[d] = ~sb_clk[d];
 
     // common reference pulse every 1024 link cycles, counted in absolute time so both dies agree
@@ -1064,7 +1073,7 @@ module tb_top;
     env.progress_watch = 1'b1;
     env.wait_active();
     env.progress_watch = 1'b0;
-    env.sb.model.link_up();
+    env.sb.link_up();
     traffic(50, 50, 50);
     drain(600000);
     for (int d = 0; d < DIES; d++)
@@ -1085,6 +1094,18 @@ module tb_top;
       );
     read_reg(1, RI_CNT_DROP, value);
     $display("%s: die B REG_CNT_DROP %0d", test_name, value);
+    check_drop_count(0);
+  endtask
+
+  // die kept its link domain through the reset, so its counter saw every drop
+  task automatic check_drop_count(int die);
+    logic [31:0] value;
+    int low, high;
+    env.sb.drop_bounds(die, low, high);
+    read_reg(die, RI_CNT_DROP, value);
+    $display("%s: die %s REG_CNT_DROP %0d, expected %0d to %0d", test_name, dies[die], value, low, high);
+    if (int'(value) < low || int'(value) > high)
+      fail($sformatf("%s: die %s REG_CNT_DROP expected %0d to %0d, seen %0d", test_name, dies[die], low, high, value));
   endtask
 
   task automatic remote_access(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,

@@ -230,7 +230,7 @@ task automatic saturate();
   traffic(1000000, 1000000, 1000000);
 endtask
 
-task automatic stop_traffic();
+task automatic stop_and_drain();
   for (int d = 0; d < DIES; d++) begin
     env.mgr[d].writes_left  = 0;
     env.mgr[d].reads_left   = 0;
@@ -297,7 +297,7 @@ task automatic test_drift();
   saturate();
   finish_drift();
   drift_for(32, DRIFT_PERIOD, -1);
-  stop_traffic();
+  stop_and_drain();
   report_tracking(0, 1'b1);
 endtask
 
@@ -336,7 +336,7 @@ task automatic test_drift_settings(bit x32, int hyst);
 
   saturate();
   drift_for(16, DRIFT_PERIOD, 1);
-  stop_traffic();
+  stop_and_drain();
   report_tracking(1, 1'b0);
 endtask
 
@@ -396,7 +396,7 @@ task automatic test_drift_headroom();
   env.wait_active();
   $display("%s: headroom retrain took %0d link cycles", test_name, env.link_cycle() - exit_cycle);
   repeat (5000) @(posedge link_clk[0]);
-  stop_traffic();
+  stop_and_drain();
 
   for (int d = 0; d < DIES; d++) read_reg(d, RI_CNT_RETRAIN, retrains[d]);
   $display("%s: REG_CNT_RETRAIN die A %0d die B %0d, SBM_RETRAIN from die A %0d (cause %0h) and die B %0d", test_name,
