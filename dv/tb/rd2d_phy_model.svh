@@ -443,10 +443,13 @@ class rd2d_phy_model;
 
     // at x32 a flit is hit on its second half, once the halves pair up
     if (x32_now && last_flit_valid && x32_locked) begin
-      if (corrupt_match()) tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
-      else if (flit_threshold != 0 && $urandom < flit_threshold) begin
+      if (corrupt_match()) begin
+        tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
+        flit_corrupt = 1'b1;
+      end else if (flit_threshold != 0 && $urandom < flit_threshold) begin
         tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
         injected++;
+        flit_corrupt = 1'b1;
       end
       return;
     end
@@ -454,6 +457,7 @@ class rd2d_phy_model;
     if (!x64_now) return;
     if (corrupt_match()) begin
       tx[flit_lanes[$urandom%LOG_LANES]][$urandom%WORD_W] ^= 1'b1;
+      flit_corrupt = 1'b1;
       return;
     end
     if (flit_threshold != 0 && $urandom < flit_threshold) begin

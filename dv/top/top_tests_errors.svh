@@ -546,7 +546,7 @@ task automatic test_partner_reset_sat();
   expect_within("die A to leave TS_ACTIVE after die B's link-domain reset", 20000);
   env.wait_not_active(0);
   wait_link_up("both dies back in TS_ACTIVE after die B's link-domain reset");
-  env.sb.model.link_up();
+  env.sb.link_up();
   repeat (5000) @(posedge link_clk[0]);
   stop_traffic();
   drain(600000);
@@ -822,7 +822,7 @@ task automatic test_failed(bit lanes);
   end
   env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
   wait_link_up("both dies in TS_ACTIVE after a retrain request in TS_FAILED");
-  env.sb.model.link_up();
+  env.sb.link_up();
   traffic(60, 60, 60);
   drain(400000);
 endtask
@@ -1034,7 +1034,7 @@ task automatic test_reset_alone(string domain, int die);
   expect_within($sformatf("die %s to leave TS_ACTIVE after the %s of die %s", dies[partner], what, dies[die]), 20000);
   env.wait_not_active(partner);
   wait_link_up($sformatf("both dies back in TS_ACTIVE after the %s of die %s", what, dies[die]));
-  env.sb.model.link_up();
+  env.sb.link_up();
   traffic(50, 50, 50);
   drain(600000);
   for (int d = 0; d < DIES; d++) begin
