@@ -606,15 +606,16 @@ PHY model reports an error.
 The adapter therefore sees no change in a lane's alignment while the drift
 tracker moves its code one step at a time, and the deskew needs no
 compensation for drift. The block bounds the code movement instead. The drift
-tracker counts its net moves from the end of the eye sweep, and when the
+tracker counts its net moves from the start of clock calibration, which comes
+after the calibrate handshake has re-centred every lane, and when the
 magnitude reaches ``DRIFT_RETRAIN_STEPS`` (896, which is 14 UI) it requests a
 retrain that keeps the link-layer state (see `Retrain`_), naming the drift
-headroom cause. The request is held until the end of the next eye sweep, so a
-count that reaches the threshold during training leads to a retrain once the
-link is in ``TS_ACTIVE``. The margin of 2 UI covers the moves between the
-calibrate handshake and the end of the sweep. The sweep leaves each lane
-code 31 to 94 steps above where it started, plus the tracker moves made
-meanwhile.
+headroom cause. The request is held until clock calibration starts again, so
+a count that reaches the threshold during training leads to a retrain once
+the link is in ``TS_ACTIVE``. The sweep itself leaves each lane code 31 to 94
+steps above where it started, so at most 990 steps of ``|U_l - U0_l|`` are
+used when the request is raised, whatever the dwell, and the remaining 34
+steps cover the moves made while the request waits.
 
 Track lane
 ----------

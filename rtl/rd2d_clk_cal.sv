@@ -14,7 +14,6 @@ module rd2d_clk_cal
     input  logic               i_step_allow,
     output logic               o_drift_step,
     output logic               o_drift_dir,
-    input  logic               i_sweep_done,
     output logic               o_drift_retrain
 );
 
@@ -366,7 +365,7 @@ module rd2d_clk_cal
     end
   end
 
-  // net moves since the end of the eye sweep
+  // net moves since calibration started
   localparam int unsigned NET_W = $clog2(DRIFT_RETRAIN_STEPS) + 2;
   localparam logic signed [NET_W-1:0] NET_LIMIT = NET_W'(DRIFT_RETRAIN_STEPS);
 
@@ -382,7 +381,7 @@ module rd2d_clk_cal
     if (net_nxt >= NET_LIMIT || net_nxt <= -NET_LIMIT) begin
       retrain_nxt = 1'b1;
     end
-    if (i_sweep_done) begin
+    if (i_start) begin
       net_nxt = '0;
       retrain_nxt = 1'b0;
     end

@@ -473,7 +473,6 @@ module rd2d_top
       .i_step_allow   (flit_en),
       .o_drift_step   (drift_step),
       .o_drift_dir    (drift_dir),
-      .i_sweep_done   (eye_done),
       .o_drift_retrain(drift_retrain)
   );
 

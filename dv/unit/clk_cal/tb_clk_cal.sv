@@ -30,7 +30,6 @@ module tb_clk_cal;
   logic               i_step_allow;
   logic               o_drift_step;
   logic               o_drift_dir;
-  logic               i_sweep_done;
   logic               o_drift_retrain;
 
   rd2d_clk_cal u_dut (
@@ -47,7 +46,6 @@ module tb_clk_cal;
       .i_step_allow  (i_step_allow),
       .o_drift_step   (o_drift_step),
       .o_drift_dir    (o_drift_dir),
-      .i_sweep_done   (i_sweep_done),
       .o_drift_retrain(o_drift_retrain)
   );
 
@@ -157,7 +155,7 @@ module tb_clk_cal;
       end
       if (o_drift_step && !retrain_expected) net_moves += o_drift_dir ? 1 : -1;
       if (net_moves >= retrain_steps || net_moves <= -retrain_steps) retrain_expected = 1'b1;
-      if (i_sweep_done) begin
+      if (i_start) begin
         net_moves = 0;
         retrain_expected = 1'b0;
       end
@@ -185,7 +183,6 @@ module tb_clk_cal;
   task automatic reset_dut();
     i_rst_n = 1'b0;
     i_start = 1'b0;
-    i_sweep_done = 1'b0;
     i_track_enable <= 1'b0;
     i_hyst <= 8'd8;
     repeat (4) @(posedge i_clk);
@@ -214,12 +211,6 @@ module tb_clk_cal;
   int worst_cycles;
   track_mode_e track_limit[2] = '{TRACK_EARLY, TRACK_LATE};
 
-  task automatic pulse_sweep_done();
-    i_sweep_done <= 1'b1;
-    @(posedge i_clk);
-    i_sweep_done <= 1'b0;
-    @(posedge i_clk);
-  endtask
 
   task automatic check_phase(input int start_phase, input bit with_jitter);
     int cycles;
@@ -371,11 +362,10 @@ module tb_clk_cal;
     end
     i_track_enable <= 1'b0;
 
-    // net moves up to the retrain limit both ways, cleared by the end of a sweep
+    // net moves up to the retrain limit both ways, cleared when calibration starts
     foreach (track_limit[k]) begin
       int waited;
       check_phase(10, 1'b0);
-      pulse_sweep_done();
       mode = track_limit[k];
       allow_percent = 100;
       i_hyst <= 8'd0;
@@ -392,10 +382,9 @@ module tb_clk_cal;
         errors++;
       end
       $display("retrain request after %0d net moves in %0d cycles", net_moves, waited);
-      pulse_sweep_done();
-      @(posedge i_clk);
+      check_phase(10, 1'b0);
       if (o_drift_retrain) begin
-        $error("retrain request held after the end of a sweep");
+        $error("retrain request held after calibration started again");
         errors++;
       end
     end
