@@ -66,6 +66,9 @@ module rd2d_flit_rx
     logic [POS_W-1:0] pos_w;
     logic [POS_W-1:0] pos_r;
     logic [POS_W-1:0] pos_s;
+    logic [SLOTS-1:0] data_w;
+    logic [SLOTS-1:0] data_r;
+    logic [SLOTS-1:0] data_s;
     logic [R_CTX_W-1:0] r_ctx;
     logic [S_CTX_W-1:0] s_ctx;
     tail_tags_t tail_tags;
@@ -144,23 +147,37 @@ module rd2d_flit_rx
   logic [SLOTS-1:0] end_r;
   logic [SLOTS-1:0] end_s;
 
+  // Each copy holds the beat position before its flit and that flit's data
+  // slots, which the next flit counts from registers. This keeps the slot count
+  // of an arriving flit off the loop through the speculative copy.
+  logic [POS_W-1:0] pos_w;
+  logic [POS_W-1:0] pos_r;
+  logic [POS_W-1:0] pos_s;
+
+  assign pos_w = spec_r.pos_w + POS_W'($countones(spec_r.data_w));
+  assign pos_r = spec_r.pos_r + POS_W'($countones(spec_r.data_r));
+  assign pos_s = spec_r.pos_s + POS_W'($countones(spec_r.data_s));
+  assign next_state.pos_w = pos_w;
+  assign next_state.pos_r = pos_r;
+  assign next_state.pos_s = pos_s;
+
   rd2d_flit_rx_unpack u_unpack (
-      .i_tags (i_rx_flit.hdr.tags),
-      .i_slots(i_rx_flit.slots),
-      .i_pos_w(spec_r.pos_w),
-      .i_pos_r(spec_r.pos_r),
-      .i_pos_s(spec_r.pos_s),
-      .i_r_ctx(spec_r.r_ctx),
-      .i_s_ctx(spec_r.s_ctx),
-      .o_end_w(end_w),
-      .o_end_r(end_r),
-      .o_end_s(end_s),
-      .o_added(added),
-      .o_pos_w(next_state.pos_w),
-      .o_pos_r(next_state.pos_r),
-      .o_pos_s(next_state.pos_s),
-      .o_r_ctx(next_state.r_ctx),
-      .o_s_ctx(next_state.s_ctx)
+      .i_tags  (i_rx_flit.hdr.tags),
+      .i_slots (i_rx_flit.slots),
+      .i_pos_w (pos_w),
+      .i_pos_r (pos_r),
+      .i_pos_s (pos_s),
+      .i_r_ctx (spec_r.r_ctx),
+      .i_s_ctx (spec_r.s_ctx),
+      .o_end_w (end_w),
+      .o_end_r (end_r),
+      .o_end_s (end_s),
+      .o_added (added),
+      .o_data_w(next_state.data_w),
+      .o_data_r(next_state.data_r),
+      .o_data_s(next_state.data_s),
+      .o_r_ctx (next_state.r_ctx),
+      .o_s_ctx (next_state.s_ctx)
   );
 
   always_comb begin
@@ -240,6 +257,17 @@ module rd2d_flit_rx
     b_end_s_r <= end_s;
   end
 
+  // Data beats are counted from the beat ends, one entry per end, which keeps
+  // the slot counts of stage A off these registers.
+  logic [NUM_CH-1:0][SLOT_IDX_W-1:0] b_added;
+
+  always_comb begin
+    b_added = b_added_r;
+    b_added[CH_W] = SLOT_IDX_W'($countones(b_end_w_r));
+    b_added[CH_R] = SLOT_IDX_W'($countones(b_end_r_r));
+    b_added[CH_S] = SLOT_IDX_W'($countones(b_end_s_r));
+  end
+
   // receive buffer writes
   logic gated;
 
@@ -298,7 +326,7 @@ module rd2d_flit_rx
     c_mf_r <= b_mf_r;
     c_end_r <= b_end_r;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      c_end_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added_r[ch]);
+      c_end_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added[ch]);
     end
     for (int i = 0; i < TAIL_SLOTS; i++) begin
       c_tail_slots_r[i] <= b_slots_r[SLOTS-TAIL_SLOTS+i];
@@ -335,7 +363,7 @@ module rd2d_flit_rx
       spec_wp_r <= com_wp_r;
     end else if (b_valid_r && b_unpacked_r) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        spec_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added_r[ch]);
+        spec_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added[ch]);
       end
     end
   end
@@ -426,6 +454,13 @@ module rd2d_flit_rx
     assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       RXB_PTR_W'(o_rxb_commit[ch] - i_rxb_rdptr[ch]) <= RXB_PTR_W'(DEPTH));
   end
+
+  // a flit ends no more beats of a channel than it has write ports
+  localparam logic [SLOT_IDX_W-1:0] BEATS = SLOT_IDX_W'(MSG_PER_FLIT);
+
+  a_beat_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_valid_r |-> b_added[CH_W] <= BEATS && b_added[CH_R] <= BEATS && b_added[CH_S] <= BEATS);
 
   // two ports of a channel write different entries
   a_w_ports :

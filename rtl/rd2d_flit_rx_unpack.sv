@@ -16,15 +16,14 @@ module rd2d_flit_rx_unpack
     output logic       [  SLOTS-1:0]                 o_end_r,
     output logic       [  SLOTS-1:0]                 o_end_s,
     output logic       [ NUM_CH-1:0][SLOT_IDX_W-1:0] o_added,
-    output logic       [  POS_W-1:0]                 o_pos_w,
-    output logic       [  POS_W-1:0]                 o_pos_r,
-    output logic       [  POS_W-1:0]                 o_pos_s,
+    output logic       [  SLOTS-1:0]                 o_data_w,
+    output logic       [  SLOTS-1:0]                 o_data_r,
+    output logic       [  SLOTS-1:0]                 o_data_s,
     output logic       [R_CTX_W-1:0]                 o_r_ctx,
     output logic       [S_CTX_W-1:0]                 o_s_ctx
 );
 
   localparam int unsigned CNT_W = SLOT_IDX_W;
-  localparam int unsigned REACH_W = CNT_W + 1;
 
   logic [SLOTS-1:0] is_aw;
   logic [SLOTS-1:0] is_ar;
@@ -51,15 +50,17 @@ module rd2d_flit_rx_unpack
 
   // A beat ends on the data slot whose position in the beat is the last one.
   // Each slot counts the data slots below it on its own so that no carry chain
-  // runs across the flit. Positions wrap at BEAT_SLOTS, the range of POS_W.
+  // runs across the flit. The registered position is turned into the count that
+  // must lie below the end, which leaves a compare rather than an add behind the
+  // late slot counts. Positions wrap at BEAT_SLOTS, the range of POS_W.
   function automatic logic [SLOTS-1:0] beat_ends(logic [SLOTS-1:0] data, logic [POS_W-1:0] pos);
     logic [SLOTS-1:0] ends;
     logic [SLOTS-1:0] below;
-    logic [POS_W-1:0] at;
+    logic [POS_W-1:0] needed;
+    needed = POS_W'(BEAT_SLOTS - 1) - pos;
     for (int i = 0; i < SLOTS; i++) begin
-      below = data & ((SLOTS'(1) << i) - 1'b1);
-      at = pos + POS_W'($countones(below));
-      ends[i] = data[i] && at == POS_W'(BEAT_SLOTS - 1);
+      below   = data & ((SLOTS'(1) << i) - 1'b1);
+      ends[i] = data[i] && POS_W'($countones(below)) == needed;
     end
     return ends;
   endfunction
@@ -68,20 +69,13 @@ module rd2d_flit_rx_unpack
     return CNT_W'($countones(vec));
   endfunction
 
-  // beat ends for the writes, positions and entries from the slot counts
-  logic [REACH_W-1:0] w_reach;
-  logic [REACH_W-1:0] r_reach;
-  logic [REACH_W-1:0] s_reach;
-
-  assign o_end_w = beat_ends(is_w_data, i_pos_w);
-  assign o_end_r = beat_ends(is_r_data, i_pos_r);
-  assign o_end_s = beat_ends(is_s_data, i_pos_s);
-  assign w_reach = REACH_W'(i_pos_w) + REACH_W'(count(is_w_data));
-  assign r_reach = REACH_W'(i_pos_r) + REACH_W'(count(is_r_data));
-  assign s_reach = REACH_W'(i_pos_s) + REACH_W'(count(is_s_data));
-  assign o_pos_w = w_reach[POS_W-1:0];
-  assign o_pos_r = r_reach[POS_W-1:0];
-  assign o_pos_s = s_reach[POS_W-1:0];
+  // beat ends and data slots
+  assign o_end_w  = beat_ends(is_w_data, i_pos_w);
+  assign o_end_r  = beat_ends(is_r_data, i_pos_r);
+  assign o_end_s  = beat_ends(is_s_data, i_pos_s);
+  assign o_data_w = is_w_data;
+  assign o_data_r = is_r_data;
+  assign o_data_s = is_s_data;
 
   logic [  CNT_W-1:0] aw_count;
   logic [  CNT_W-1:0] ar_count;
@@ -103,15 +97,14 @@ module rd2d_flit_rx_unpack
     end
   end
 
-  // entries this flit adds, as many as the write ports take
+  // Entries this flit adds on the message channels, as many as the write ports
+  // take. Data beats are left at zero here and counted from the registered beat
+  // ends a stage later, because a carry out of the slot count misses the clock.
   always_comb begin
     o_added = '0;
     o_added[CH_AW] = aw_count > CNT_W'(MSG_PER_FLIT) ? CNT_W'(MSG_PER_FLIT) : aw_count;
     o_added[CH_AR] = ar_count > CNT_W'(MSG_PER_FLIT) ? CNT_W'(MSG_PER_FLIT) : ar_count;
     o_added[CH_B] = !b_found ? '0 : b_count > B_CNT_W'(B_PER_SLOT) ? CNT_W'(B_PER_SLOT) : CNT_W'(b_count);
-    o_added[CH_W] = CNT_W'(w_reach[REACH_W-1:POS_W]);
-    o_added[CH_R] = CNT_W'(r_reach[REACH_W-1:POS_W]);
-    o_added[CH_S] = CNT_W'(s_reach[REACH_W-1:POS_W]);
   end
 
   // contexts after this flit
