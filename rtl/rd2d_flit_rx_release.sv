@@ -137,8 +137,17 @@ module rd2d_flit_rx_release
     end
   end
 
+  // Each candidate source is checked against the time on its own and only the
+  // result is selected, which keeps the stamp compare off the wide head select.
+  logic stage_due;
+  logic ram_due;
+  logic in_due;
+
+  assign stage_due = stage_r[0].late || stage_r[0].stamp == now_r;
+  assign ram_due = ram_rdata.late || ram_rdata.stamp == now_r;
+  assign in_due = in_r.late || in_r.stamp == now_r;
   assign head = cand[0];
-  assign due = head.late || head.stamp == now_r;
+  assign due = stage_count_r != '0 ? stage_due : inflight_r ? ram_due : in_due;
   assign pop = cand_count != '0 && due;
 
   // a read is issued only when its data will find room in the stage
@@ -232,6 +241,10 @@ module rd2d_flit_rx_release
   a_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     cand_count != '0 && !head.late |-> overdue == '0 || overdue[STAMP_W-1]);
+
+  a_due_of_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    cand_count != '0 |-> due == (head.late || head.stamp == now_r));
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
