@@ -1399,9 +1399,21 @@ receiving fabric port is at most 16 link clocks, excluding the PHY.
      - 3 link clocks
    * - commit in the link domain to the first fabric edge at which the
        fabric can take the entry
-     - 3.10 to 3.95 clocks (1 link clock plus 2.10 to 2.95 fabric clocks)
+     - 1 link clock plus 2 + p fabric clocks (see below)
    * - fabric read of a receive entry to its credit count in the link domain
      - 2 to 3 link clocks
+
+The commit pointer is published to the fabric clock at the link edge that
+ends the commit cycle, and the fabric can take the entry at the third fabric
+edge after that link edge. ``p`` is the time from the link edge to the next
+fabric edge in fabric clocks, with 0 < p <= 1, and a fabric edge that
+coincides with the link edge does not sample the new pointer. The crossing is
+therefore above 2 and at most 3 fabric clocks after that link edge at every
+rate. With clocks of fixed frequency and phase, ``p`` follows the repeating
+phase pattern of the two clocks, so the crossing of each flit can be
+predicted exactly. The published pointer advances by one entry per link
+clock, so the second entry of one channel committed in the same cycle is
+published a link clock after the first.
 
 A metastable synchronizer sample can add one clock of the destination domain
 to each crossing.
@@ -1469,9 +1481,11 @@ to its commit at exactly ``OFFSET`` link clocks for every on-time flit,
 whatever the skew, lane repair, width, rate or retrain. The rest of the path
 is held constant only under these conditions:
 
-* The receive crossing to the fabric clock adds 1 link clock plus 2.10 to 2.95
-  fabric clocks (see `Low-latency mode`_). With link and fabric clocks of
-  fixed frequency and phase this is a constant number of fabric clocks.
+* The receive crossing to the fabric clock adds 1 link clock plus 2 + p
+  fabric clocks, with 0 < p <= 1 set by the phase of the fabric clock to the
+  link clock (see `Low-latency mode`_). With link and fabric clocks of fixed
+  frequency and phase this is a constant number of fabric clocks for flits
+  committed in the same phase.
 * The send side, from the fabric handshake to the launch boundary, is
   constant only for a transfer that finds its send queue empty, credit
   available and no flit waiting ahead of it, and at x32 only for transfers
@@ -2152,6 +2166,13 @@ else. ``REG_CNT_SB_RETX`` is kept by the sideband, clears on a sideband-domain
 reset and wraps at 2^32. ``REG_CNT_DROP`` clears on a link-domain reset.
 ``REG_LINKUP_CYCLES`` holds the link clocks from the start of the last
 completed training to ``TS_ACTIVE``.
+
+The counters reach the registers through the status mirror (see `Status`_),
+so a read returns the count as it stood when the last mirror was taken. A
+late flit is counted in the link domain 2 link clocks after its commit cycle
+begins. A read of ``REG_CNT_LATE`` that starts 16 sideband clocks plus 18
+link clocks after the commit cycle of a late flit therefore includes that
+flit.
 
 Interrupts
 ----------
