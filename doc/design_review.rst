@@ -5,8 +5,10 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, and errors
 and resets in mid-operation. Each finding below was shown with a failing case
-and the plan was fixed. Rows DR1 to DR10 come from the first reading and rows
-A to D from a second reading of the fixed plan. Every covering test named
+and the plan was fixed. Rows DR1 to DR10 come from the first reading, rows
+A to D from a second reading of the fixed plan, and rows E and F from a
+reading of the changed design (the retiming PHY and drift tracker,
+deterministic release and the split sequencer). Every covering test named
 below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -62,11 +64,14 @@ under ``make model``.
        delay of -1, or a lane at the skew limit needs a ninth word. Flits
        fail CRC, D goes stale and x32 loses its word parity.
      - missed requirement
-     - Deskew to the latest lane plus one guard word, word FIFOs of the skew
-       limit plus two words, headroom tracked per lane, and a state-keeping
-       retrain before any lane leaves its headroom.
-     - ``deskew`` (the skew corner and drift crossings of 63/0 both ways) and
-       ``top_drift`` at x64. Drift at x32 has not been run
+     - The PHY's retiming stage keeps a lane's stream in place for one-step
+       code moves in either direction over 16 UI, so drift needs no deskew
+       compensation. The tracker moves the clock code and every lane code
+       together, and a state-keeping retrain is requested after 896 net moves,
+       before the retiming range runs out.
+     - ``top_drift`` (both signs, crossings of 63/0 both ways, no CRC error),
+       ``top_drift_x32``, ``top_drift_headroom``, ``deskew`` (skew corner and
+       word-aligned latest lane) and ``clk_cal``
    * - DR6
      - The partner resets while this die's manager port has opened a 16-beat
        write and forwarded 6 beats. After link-up the next write's beats
@@ -95,8 +100,8 @@ under ``make model``.
      - hang, ordering
      - Entering FAILED performs the link-reset completions, in issue order
        per ID, before any new request is answered.
-     - ``proto_failed_mode`` at the unit level. No top-level test drives a
-       link into FAILED yet
+     - ``proto_failed_mode``, ``top_failed_sideband`` and
+       ``top_failed_lanes``
    * - DR9
      - With one write per set of units, B responses go one per slot and the
        mix needs 53 slots per 48 data slots, 84.9% against the required 85%.
@@ -111,8 +116,8 @@ under ``make model``.
      - missed requirement
      - The tracker runs from the end of clock calibration, and sweep codes
        are offset by its accumulated moves during the settle time.
-     - ``top_drift`` with drift during training, ``eye_sweep`` and the
-       eye-centre figure of ``top_linkup``
+     - ``top_drift`` with drift from reset, ``eye_sweep`` and the eye-centre
+       figure of ``make sweep``
    * - A
      - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
        sequence) is dropped and the speculative contexts are reloaded,
@@ -154,3 +159,19 @@ under ``make model``.
        fabric domain, so the local ports start empty. The partner sees a link
        reset and completes on its own ports.
      - ``proto_fabric_reset`` and ``top_fabric_reset``
+   * - E
+     - The eye sweep's one-cycle done pulse arrives while the sequencer's
+       outgoing message is still waiting for the sideband, so the sequencer
+       never sees it and the step times out.
+     - hang (attempt lost)
+     - The sequencer keeps every done pulse of a unit until its step takes
+       it.
+     - ``train_seq`` with one-cycle done pulses and a stalled sideband
+   * - F
+     - With a long dwell the tracker makes hundreds of moves during the eye
+       sweep, but the headroom count started at the end of the sweep, so a
+       lane could leave the retiming range before the retrain request.
+     - corruption
+     - The headroom count starts with clock calibration, right after the
+       calibrate handshake re-centres every lane.
+     - ``clk_cal`` and ``top_drift_headroom``
