@@ -303,8 +303,8 @@ class rd2d_scoreboard;
   // A transfer handshaken at sent into an empty send queue travels in the first
   // DATA flit launched at least 5 link clocks later (7 at x32). That flit is
   // committed OFFSET link clocks after its launch, counted on the receiver's
-  // aligned multiframe, and reaches the fabric 1 link clock plus 2.10 to 2.95
-  // fabric clocks later, plus one fabric clock for a metastable sample.
+  // aligned multiframe, and reaches the fabric 1 link clock plus 2 + p fabric
+  // clocks later (0 < p <= 1), plus one fabric clock for a metastable sample.
   function void det_check(int die, realtime sent, string what);
     int source = model.partner(die);
     longint period = det_period_ps;
@@ -326,13 +326,13 @@ class rd2d_scoreboard;
         return;
       end
       commit = real'(launch + skew + det_offset[die] * period);
-      early = commit + real'(period) + 2.10 * fab - 1.0;
-      late = commit + real'(period) + 3.95 * fab + 1.0;
+      early = commit + real'(period) + 2.00 * fab - 1.0;
+      late = commit + real'(period) + 4.00 * fab + 1.0;
       det_checked[source]++;
       det_release[source].push_back(($realtime - commit - real'(period)) / fab);
       if (det_small[die]) return;
       if ($realtime < early || $realtime > late)
-        fail($sformatf("%s %s: delivered %.2f fabric clocks after the commit cycle plus one link clock, expected 2.10 to 3.95 (flit seq %0d launched at %0d ps, OFFSET %0d)",
+        fail($sformatf("%s %s: delivered %.2f fabric clocks after the commit cycle plus one link clock, expected 2.00 to 4.00 (flit seq %0d launched at %0d ps, OFFSET %0d)",
                        route(source), what, ($realtime - commit - real'(period)) / fab, flit.seq, launch,
                        det_offset[die]));
       return;

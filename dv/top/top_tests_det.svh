@@ -131,6 +131,11 @@ endfunction
 
 // REG_CNT_LATE of each receiving die against the flits the model saw accepted late
 task automatic det_check_late(string phase, logic [31:0] start_late[DIES], longint unsigned start_model[DIES]);
+  // a late flit reaches REG_CNT_LATE 16 sideband clocks plus 18 link clocks after its commit cycle
+  for (int d = 0; d < DIES; d++) begin
+    repeat (18) @(posedge link_clk[d]);
+    repeat (16) @(posedge sb_clk[d]);
+  end
   for (int d = 0; d < DIES; d++) begin
     logic [31:0] value;
     longint unsigned expected;
@@ -231,7 +236,7 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
         "%s: %s fabric-to-fabric latency %s fabric clocks (stream, requests, responses in delivery order), %0d of %0d rounds identical, requirement all (make test)",
         test_name, route[d], det_list(reference[d]), identical, rounds);
     if (env.sb.det_checked[d] != 0)
-      $display("%s: %s delivery after commit plus one link clock %.2f to %.2f fabric clocks over %0d transfers, allowed 2.10 to 3.95",
+      $display("%s: %s delivery after commit plus one link clock %.2f to %.2f fabric clocks over %0d transfers, allowed 2.00 to 4.00",
                test_name, route[d], release_low[d], release_high[d], env.sb.det_checked[d]);
   end
   if (identical != rounds)
