@@ -204,9 +204,11 @@ module rd2d_async_fifo #(
       end
     end
 
+    // Free rows at the tail are written every cycle and only the pointer follows the push.
+    // The push carries the port's ready and reset, which then reach no row enable.
     always_ff @(posedge i_wr_clk) begin
       for (int k = 0; k < PORTS; k++) begin
-        if (i_wr_push[k]) begin
+        if (wr_up && 32'(wr_free) > k) begin
           mem[ROW_W'(wr_ptr_r+PTR_W'(k))] <= i_wr_data[k];
         end
       end
