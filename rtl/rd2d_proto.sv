@@ -183,7 +183,10 @@ module rd2d_proto
     end
   end
 
-  assign link_side_rst_n = i_link_rst_n && link_run_r;
+  // The link side of the FIFOs follows the reset through link_run_r, a cycle after the
+  // port, so the reset port stays off the packer's arbitration. The packer and the b
+  // accumulator gate their pops with the port's reset and take nothing in that cycle.
+  assign link_side_rst_n = link_run_r;
   assign o_fab_down = fab_lost_r;
 
   // resume belongs to the replay logic
@@ -694,6 +697,10 @@ module rd2d_proto
   assert property (@(posedge i_link_clk) !link_side_rst_n |-> o_txq_aw_valid == '0 &&
     o_txq_w_valid == '0 && o_txq_b_valid == '0 && o_txq_ar_valid == '0 &&
     o_txq_r_valid == '0 && o_txq_s_valid == '0);
+  a_txq_no_pop_in_reset :
+  assert property (@(posedge i_link_clk) !i_link_rst_n |-> i_txq_aw_pop == '0 &&
+    i_txq_w_pop == '0 && i_txq_b_pop == '0 && i_txq_ar_pop == '0 &&
+    i_txq_r_pop == '0 && i_txq_s_pop == '0);
   a_drop_pend_bound :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) drop_pend_r != '1);
 `endif
