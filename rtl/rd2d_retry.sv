@@ -209,7 +209,7 @@ module rd2d_retry
       ev_replay_r <= 1'b0;
       ev_timer_r  <= 1'b0;
     end else begin
-      ev_replay_r <= replay_start && replay_nxt;
+      ev_replay_r <= replay_start && (seq_t'(acked_nxt + 1'b1) != next_seq_nxt);
       ev_timer_r  <= expiry;
     end
   end
