@@ -170,12 +170,19 @@ module rd2d_lane_map
   logic [LANES-1:0][WORD_W-1:0] prbs_word;
   logic [LANES-1:0][PRBS_W-1:0] prbs_nxt;
 
+  logic reseed;
+
+  assign reseed = i_tx_mode == TXM_DESKEW && word_cnt_nxt == '0;
+
+  // The seed's extension is a constant, so the mode picks between two finished words.
   always_comb begin
-    logic [  PRBS_W-1:0] window;
+    logic [PRBS_EXT-1:0] seed_bits;
+    logic [PRBS_EXT-1:0] run_bits;
     logic [PRBS_EXT-1:0] bits;
     for (int p = 0; p < LANES; p++) begin
-      window = i_tx_mode == TXM_DESKEW && word_cnt_nxt == '0 ? rd2d_seed_pkg::LANE_SEED[p] : prbs_r[p];
-      bits = prbs_extend(window);
+      seed_bits = prbs_extend(rd2d_seed_pkg::LANE_SEED[p]);
+      run_bits = prbs_extend(prbs_r[p]);
+      bits = reseed ? seed_bits : run_bits;
       prbs_word[p] = bits[WORD_W-1:0];
       prbs_nxt[p] = bits[PRBS_EXT-1:WORD_W];
     end
@@ -195,7 +202,9 @@ module rd2d_lane_map
   logic        [LANES-1:0][WORD_W-1:0] tx_data_nxt;
 
   assign tx_words = i_tx_flit;
-  assign tx_half  = word_cnt_nxt[0] ? tx_words[LOG_LANES-1:HALF_LANES] : tx_words[HALF_LANES-1:0];
+  // Halves are sent only in flit mode, where the count never restarts, so the next count's
+  // parity is the present one inverted and the mode stays off the half select.
+  assign tx_half  = word_cnt_r[0] ? tx_words[HALF_LANES-1:0] : tx_words[LOG_LANES-1:HALF_LANES];
 
   always_comb begin
     for (int p = 0; p < LANES; p++) begin
