@@ -15,17 +15,48 @@ foreach {port name period} {
   }
 }
 
-if {[llength $unit_clocks] > 1} {
-  set groups {}
-  foreach name $unit_clocks {
-    lappend groups -group $name
+# Crossings are bounded rather than cut. Each register path from one clock to
+# another is held to one period of the capturing clock, without clock latency,
+# so that layout cannot stretch a synchronizer input into its settling time or
+# let a FIFO row or bundle word reach its reader after the pointer or request
+# that releases it. Hold is not checked between the clocks.
+foreach from_clock $unit_clocks {
+  foreach to_clock $unit_clocks {
+    if {$from_clock ne $to_clock} {
+      set to_period [get_property [get_clocks $to_clock] period]
+      set_max_delay $to_period -ignore_clock_latency \
+          -from [get_clocks $from_clock] -to [get_clocks $to_clock]
+      set_false_path -hold -from [get_clocks $from_clock] -to [get_clocks $to_clock]
+    }
   }
-  set_clock_groups -asynchronous {*}$groups
+}
+
+# A Gray pointer moves one bit per source cycle. Its bits must land within one
+# cycle of either clock, or the reader can sample two steps at once, so pointer
+# paths are held to the shorter period. Pointers cross only between the link
+# and fabric clocks.
+set gray_bits [get_cells -hierarchical -quiet {*gray_r*}]
+set gray_sync [get_cells -hierarchical -quiet {*u_sync.stage_r*}]
+if {[llength $gray_bits] > 0 && "link_clk" in $unit_clocks && "fab_clk" in $unit_clocks} {
+  set gray_limit [expr {min([get_property [get_clocks link_clk] period],
+                            [get_property [get_clocks fab_clk] period])}]
+  set_max_delay $gray_limit -ignore_clock_latency -from $gray_bits -to $gray_sync
+}
+
+# A bundle word is held from its request until the acknowledge returns, and the
+# reader takes it two capture cycles after the request. One capture period keeps
+# the word ahead of that sample.
+set bundle_words [get_cells -hierarchical -quiet {*src_data_r*}]
+if {[llength $bundle_words] > 0} {
+  foreach to_clock $unit_clocks {
+    set to_period [get_property [get_clocks $to_clock] period]
+    set_max_delay $to_period -ignore_clock_latency -from $bundle_words -to [get_clocks $to_clock]
+  }
 }
 
 # A port of a unit with several clocks is given a delay on each of them. The
-# clock groups cut every pairing but the one with the clock of the registers
-# behind the port, which leaves each port timed against its own domain.
+# false paths after this cut every pairing but the one with the clock of the
+# registers behind the port, which leaves each port timed against its own domain.
 set unit_in [all_inputs -no_clocks]
 set unit_out [all_outputs]
 foreach name $unit_clocks {
@@ -34,6 +65,16 @@ foreach name $unit_clocks {
   set_input_delay -clock $name -add_delay -min 25 $unit_in
   set_output_delay -clock $name -add_delay -max [expr {0.25 * $period}] $unit_out
   set_output_delay -clock $name -add_delay -min -20 $unit_out
+}
+
+# port paths between clocks
+set unit_ports [concat $unit_in $unit_out]
+foreach from_clock $unit_clocks {
+  foreach to_clock $unit_clocks {
+    if {$from_clock ne $to_clock} {
+      set_false_path -from [get_clocks $from_clock] -through $unit_ports -to [get_clocks $to_clock]
+    }
+  }
 }
 
 # The partner's serial sideband wires are asynchronous and enter synchronizers.
