@@ -112,6 +112,33 @@ foreach clock_obj [all_clocks] {
   }
 }
 
+# worst crossing of each pair of clocks, timed under the limits of the constraints;
+# a pair that is cut or unbounded shows as -
+set crossings {}
+set crossing_report $prefix.crossings.rpt
+close [open $crossing_report w]
+foreach from_obj [all_clocks] {
+  foreach to_obj [all_clocks] {
+    set from_name [get_name $from_obj]
+    set to_name [get_name $to_obj]
+    if {$from_name eq $to_name} {
+      continue
+    }
+    report_checks -from $from_obj -to $to_obj -path_count 1 > $prefix.crossing.tmp
+    set text [read_text $prefix.crossing.tmp]
+    set worst -
+    regexp {slack (-?[0-9.]+)} $text -> worst
+    if {$worst ne "-"} {
+      set worst [format %.0f $worst]
+    }
+    lappend crossings "$from_name>$to_name=$worst"
+    set channel [open $crossing_report a]
+    puts $channel $text
+    close $channel
+  }
+}
+file delete $prefix.crossing.tmp
+
 # one line for the summary
 set text [read_text $prefix.results.rpt]
 regexp {cells ([0-9]+)} $text -> cells
@@ -119,7 +146,8 @@ regexp {registers ([0-9]+)} $text -> registers
 regexp {area ([0-9.]+)} $text -> area
 set seconds [expr {([clock milliseconds] - $start_ms) / 1000}]
 set summary [open $prefix.summary.txt w]
-puts $summary [join [list $top $cells $registers $area [join $slacks ,] $seconds] "\t"]
+puts $summary [join [list $top $cells $registers $area [join $slacks ,] $seconds \
+    [join $crossings ,]] "\t"]
 close $summary
 
 write_netlist $prefix.v
