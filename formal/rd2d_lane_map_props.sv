@@ -3,17 +3,19 @@ module rd2d_lane_map_props
 #(
     parameter int unsigned SETTLE = 4
 ) (
-    input logic                              i_clk,
-    input logic  [    LANES-1:0]             i_failed,
-    input flit_t                             i_flit,
-    input logic  [    LANES-1:0][WORD_W-1:0] i_noise,
-    input logic  [LOG_LANES-1:0]             i_lane
+    input logic                          i_clk,
+    input logic  [LANES-1:0]             i_failed,
+    input flit_t                         i_flit,
+    input logic  [LANES-1:0][WORD_W-1:0] i_noise,
+    input logic  [      5:0]             i_lane
 );
+
+  typedef logic [LOG_LANES-1:0][WORD_W-1:0] flit_words_t;
 
   logic started_r = 1'b0;
   logic rst_n;
   logic [LANES-1:0] failed_r;
-  logic [LOG_LANES-1:0] lane_r;
+  logic [5:0] lane_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -23,28 +25,17 @@ module rd2d_lane_map_props
 
   assign rst_n = started_r;
 
-  // up to four failed lanes, fixed for the whole run
+  // up to four failed lanes and one watched logical lane, both fixed for the run
   always @(posedge i_clk) begin
     assume ($countones(i_failed) <= SPARE_LANES);
     if (started_r) begin
       assume (i_failed == failed_r);
-    end
-  end
-
-  // one logical lane, held for the run, carries data and the others carry zero
-  always @(posedge i_clk) begin
-    assume ($countones(i_lane) == 1);
-    if (started_r) begin
       assume (i_lane == lane_r);
     end
-    for (int i = 0; i < LOG_LANES; i++) begin
-      if (!i_lane[i]) begin
-        assume (i_flit[WORD_W*i+:WORD_W] == '0);
-      end
-    end
   end
 
-  // transmit and receive maps of one direction, joined by the lanes
+  // The transmit side stands for one die and the receive side for its partner. Both
+  // take the map that training exchanged, as each die does.
   lane_map_t map;
   logic [LANES-1:0][WORD_W-1:0] tx_data;
   logic [LANES-1:0][WORD_W-1:0] rx_word;
@@ -78,14 +69,31 @@ module rd2d_lane_map_props
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // every flit comes back whole two clocks later
-  flit_t flit_d1_r;
-  flit_t flit_d2_r;
+  // reference: logical lane i travels on the i-th good physical lane
+  logic [LANES-1:0][LANE_IDX_W-1:0] rank;
+
+  always_comb begin
+    logic [LANE_IDX_W-1:0] good;
+    good = '0;
+    for (int p = 0; p < LANES; p++) begin
+      rank[p] = good;
+      good = good + LANE_IDX_W'(!i_failed[p]);
+    end
+  end
+
+  // the watched word, two clocks after it was sent
+  flit_words_t flit_words;
+  flit_words_t rx_words;
+  logic [WORD_W-1:0] watched_d1_r;
+  logic [WORD_W-1:0] watched_d2_r;
   logic [2:0] settle_r;
 
+  assign flit_words = i_flit;
+  assign rx_words   = rx_flit;
+
   always_ff @(posedge i_clk) begin
-    flit_d1_r <= i_flit;
-    flit_d2_r <= flit_d1_r;
+    watched_d1_r <= flit_words[i_lane];
+    watched_d2_r <= watched_d1_r;
     if (!rst_n) begin
       settle_r <= '0;
     end else if (32'(settle_r) < SETTLE) begin
@@ -93,10 +101,23 @@ module rd2d_lane_map_props
     end
   end
 
+  // The transmit decode matches the reference, so it is a bijection from the 64 logical
+  // lanes onto the first 64 good lanes. The receive decode picks for each logical lane the
+  // lane that the transmit decode drives with it, so both dies use the same map.
   always @(posedge i_clk) begin
     if (rst_n && 32'(settle_r) >= SETTLE) begin
+      for (int p = 0; p < LANES; p++) begin
+        assert (u_map.tx_use_r[p] == (!i_failed[p] && 32'(rank[p]) < LOG_LANES));
+        if (u_map.tx_use_r[p]) begin
+          assert (32'(p) - 32'(u_map.tx_shift_r[p]) == 32'(rank[p]));
+        end
+      end
+      for (int i = 0; i < LOG_LANES; i++) begin
+        assert (!i_failed[i+u_map.rx_shift_r[i]]);
+        assert (32'(rank[i+u_map.rx_shift_r[i]]) == i);
+      end
       assert (rx_valid);
-      assert (rx_flit == flit_d2_r);
+      assert (rx_words[lane_r] == watched_d2_r);
     end
   end
 

@@ -1,16 +1,19 @@
 module rd2d_lane_map_sva
   import rd2d_pkg::*;
 (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input tx_mode_e                          i_tx_mode,
-    input lane_map_t                         i_tx_map,
-    input flit_t                             i_tx_flit,
-    input logic      [LANES-1:0][WORD_W-1:0] o_phy_tx_data,
-    input lane_map_t                         i_rx_map,
-    input logic      [LANES-1:0][WORD_W-1:0] i_rx_word,
-    input logic                              o_rx_flit_valid,
-    input flit_t                             o_rx_flit
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input tx_mode_e                              i_tx_mode,
+    input lane_map_t                             i_tx_map,
+    input flit_t                                 i_tx_flit,
+    input logic      [    LANES-1:0][WORD_W-1:0] o_phy_tx_data,
+    input lane_map_t                             i_rx_map,
+    input logic      [    LANES-1:0][WORD_W-1:0] i_rx_word,
+    input logic                                  o_rx_flit_valid,
+    input flit_t                                 o_rx_flit,
+    input logic      [    LANES-1:0]             tx_use_r,
+    input logic      [    LANES-1:0][       2:0] tx_shift_r,
+    input logic      [LOG_LANES-1:0][       2:0] rx_shift_r
 );
 
   localparam int unsigned STEADY_CYCLES = 3;
@@ -95,7 +98,14 @@ module rd2d_lane_map_sva
     end
   end
 
+  logic [LANES-1:0][LANE_IDX_W-1:0] tx_rank_r;
+  logic [LANES-1:0][LANE_IDX_W-1:0] rx_rank_r;
+  logic [LANES-1:0] rx_failed_r;
+
   always_ff @(posedge i_clk) begin
+    tx_rank_r   <= tx_rank;
+    rx_rank_r   <= rx_rank;
+    rx_failed_r <= i_rx_map.failed;
     tx_steady_r <= tx_steady;
     rx_steady_r <= rx_steady;
     tx_used_r   <= tx_used;
@@ -107,6 +117,21 @@ module rd2d_lane_map_sva
     a_tx_good_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tx_steady_r && tx_used_r[p] |-> o_phy_tx_data[p] == tx_expect_r[p]);
+  end
+
+  // decode against the reference, the same property as the lane-map proof
+  for (genvar p = 0; p < LANES; p++) begin : g_tx_decode
+    a_tx_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tx_steady_r |-> tx_use_r[p] == tx_used_r[p] &&
+        (!tx_used_r[p] || p - int'(tx_shift_r[p]) == int'(tx_rank_r[p])));
+  end
+
+  for (genvar i = 0; i < LOG_LANES; i++) begin : g_rx_decode
+    a_rx_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rx_steady_r |-> !rx_failed_r[i+int'(rx_shift_r[i])] &&
+        int'(rx_rank_r[i+int'(rx_shift_r[i])]) == i);
   end
 
   a_tx_all_logical_lanes :
