@@ -7,3 +7,4 @@ rtl/rd2d_sideband.sv
 rtl/rd2d_train_seq_map.sv
 rtl/rd2d_train_seq.sv
 dv/unit/train_seq/tb_train_seq.sv
+formal/rd2d_train_seq_sva.sv

@@ -1,0 +1,105 @@
+module rd2d_train_seq_props
+  import rd2d_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_ref_pulse,
+    input link_cfg_t             i_cfg_pending,
+    input logic                  i_sw_retrain,
+    input logic                  i_fab_down,
+    input logic                  i_sb_msg_ready,
+    input logic                  i_sb_msg_valid,
+    input sb_msg_t               i_sb_msg,
+    input logic                  i_sb_up,
+    input logic                  i_sb_partner_new,
+    input logic                  i_phy_cal_done,
+    input logic                  i_phy_ready,
+    input logic                  i_cal_done,
+    input logic                  i_cal_fail,
+    input logic                  i_eye_done,
+    input logic      [LANES-1:0] i_eye_fail,
+    input logic                  i_dsk_done,
+    input logic      [LANES-1:0] i_dsk_fail,
+    input logic                  i_dsk_headroom_low,
+    input logic                  i_marker_sent,
+    input logic                  i_marker_seen,
+    input logic      [ MF_W-1:0] i_marker_latency,
+    input logic                  i_retry_empty,
+    input logic                  i_retry_retrain
+);
+
+  // the sequencer's step timer is 22 bits and counts its timeout in units of 64 clocks
+  localparam int unsigned STEP_SHIFT = 6;
+  localparam int unsigned TIMER_W = 22;
+
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // every input is free, so the partner, the PHY and the software do anything
+  /* verilator lint_off PINCONNECTEMPTY */
+  rd2d_train_seq u_seq (
+      .i_clk             (i_clk),
+      .i_rst_n           (started_r),
+      .i_ref_pulse       (i_ref_pulse),
+      .i_cfg_pending     (i_cfg_pending),
+      .i_sw_retrain      (i_sw_retrain),
+      .i_fab_down        (i_fab_down),
+      .o_cfg             (),
+      .o_mf_cnt          (),
+      .o_sb_msg_valid    (),
+      .o_sb_msg          (),
+      .i_sb_msg_ready    (i_sb_msg_ready),
+      .i_sb_msg_valid    (i_sb_msg_valid),
+      .i_sb_msg          (i_sb_msg),
+      .o_sb_msg_ready    (),
+      .i_sb_up           (i_sb_up),
+      .i_sb_partner_new  (i_sb_partner_new),
+      .o_phy_rate        (),
+      .o_phy_cal_req     (),
+      .i_phy_cal_done    (i_phy_cal_done),
+      .i_phy_ready       (i_phy_ready),
+      .o_cal_start       (),
+      .i_cal_done        (i_cal_done),
+      .i_cal_fail        (i_cal_fail),
+      .o_track_enable    (),
+      .o_eye_start       (),
+      .i_eye_done        (i_eye_done),
+      .i_eye_fail        (i_eye_fail),
+      .o_dsk_start       (),
+      .i_dsk_done        (i_dsk_done),
+      .i_dsk_fail        (i_dsk_fail),
+      .i_dsk_headroom_low(i_dsk_headroom_low),
+      .o_tx_mode         (),
+      .o_tx_map          (),
+      .o_rx_map          (),
+      .o_ll_ctrl         (),
+      .o_rx_enable       (),
+      .o_credit_init     (),
+      .o_credit_load     (),
+      .o_marker_req      (),
+      .i_marker_sent     (i_marker_sent),
+      .i_marker_seen     (i_marker_seen),
+      .i_marker_latency  (i_marker_latency),
+      .i_retry_empty     (i_retry_empty),
+      .i_retry_retrain   (i_retry_retrain),
+      .o_state           (),
+      .o_active          (),
+      .o_failed          (),
+      .o_rate            (),
+      .o_ev_retrain      (),
+      .o_linkup_cycles   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // No training step outlives its timeout. The timer restarts at every step and phase, and
+  // counts every clock in between, so each step ends within (step_timeout + 1) * 64 clocks
+  // whatever the partner does.
+  always @(posedge i_clk) begin
+    if (started_r && u_seq.training && u_seq.cfg_r.step_timeout != '0) begin
+      assert ((u_seq.timer_r >> STEP_SHIFT) <= TIMER_W'(u_seq.cfg_r.step_timeout));
+    end
+  end
+
+endmodule
