@@ -4,6 +4,11 @@
 These are deliberate test bugs. A mutant is killed when its test fails by a
 check, an assertion or the testbench's cycle watchdog; a build error or a
 wall-clock time-out is reported as such and never counts as a kill.
+
+A mutant with an equivalence script (dv/mutants/<id>.eqy) is proved equal to
+the design by eqy instead of being run. The script reads the design from gold/
+and the faulty copy from rtl/. Anything but a finished proof fails the run,
+whether or not the mutant is listed as a known issue.
 """
 import argparse
 import concurrent.futures
@@ -19,6 +24,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+PROOF_TIMEOUT = 1800
+PROOF_JOBS = 2
 
 
 def test_line(name):
@@ -52,6 +59,10 @@ def run_mutant(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
+    if proof.exists():
+        return prove_equivalent(work, proof)
+
     words = test_line(row["test"])
     if words is None:
         return "NO TEST", row["test"]
@@ -69,6 +80,24 @@ def run_mutant(row):
     return "SURVIVED", row["test"]
 
 
+def prove_equivalent(work, proof):
+    (work / "gold").symlink_to(ROOT / "rtl")
+    log = work / "eqy.log"
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(PROOF_JOBS)],
+                                    cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=PROOF_TIMEOUT)
+    except FileNotFoundError:
+        return "NOT PROVED", "eqy not found"
+    except subprocess.TimeoutExpired:
+        return "NOT PROVED", f"time-out after {PROOF_TIMEOUT} s, {log}"
+    text = log.read_text(errors="replace")
+    if result.returncode == 0 and re.search(r"^EQY .*Successfully proved designs equivalent", text, re.M):
+        return "PROVED", proof.name
+    return "NOT PROVED", f"exit {result.returncode}, {log}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -84,8 +113,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_mutant, rows))
     for row, (verdict, detail) in zip(rows, results):
-        if verdict == "KILLED":
+        if verdict in ("KILLED", "PROVED"):
             killed += 1
+        elif verdict == "NOT PROVED":
+            failed += 1
         elif row["id"] in listed:
             known += 1
             verdict += " (known issue)"
