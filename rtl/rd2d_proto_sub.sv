@@ -334,7 +334,7 @@ module rd2d_proto_sub
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_head_id_r <= '0;
-    end else if (ar_take && rd_tail_r == (rd_head_step ? rd_head_next : rd_head_r)) begin
+    end else if (ar_take && (rd_head_step ? rd_tail_r == rd_head_next : rd_tail_r == rd_head_r)) begin
       rd_head_id_r <= i_s_axi_arid;
     end else if (rd_head_step) begin
       rd_head_id_r <= rd_id_r[TAB_W'(rd_head_next)];
