@@ -61,15 +61,21 @@ $(BUILD)/model/%.done: model/%.m
 	grep -q "No error found" $(BUILD)/model/$*.log
 	touch $@
 
-# proofs at small sizes, each in its own folder with its log beside it
+# proofs at small sizes, run side by side, each in its own folder with its log beside it
 PROOFS := $(wildcard formal/*.sby)
 
 .PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
-	@status=0; for proof in $(PROOFS); do \
+	@for proof in $(PROOFS); do \
 		name=$$(basename $$proof .sby); \
-		if sby -f $$proof -d $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; then \
+		rm -f $(BUILD)/formal/$$name.rc; \
+		( sby -f $$proof -d $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
+		  echo $$? > $(BUILD)/formal/$$name.rc ) & \
+	done; wait; \
+	status=0; for proof in $(PROOFS); do \
+		name=$$(basename $$proof .sby); \
+		if [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ]; then \
 			echo "PASS $$name"; \
 		else \
 			echo "FAIL $$name, see $(BUILD)/formal/$$name.log"; status=1; \

@@ -1,3 +1,4 @@
+# Bounded at 8 steps from reset.
 [options]
 mode bmc
 depth 8

@@ -1,10 +1,11 @@
+# Bounded at 36 steps from reset.
 [options]
 mode bmc
 depth 36
 timeout 3600
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DSYNTHESIS --top rd2d_retry_props rd2d_pkg.sv rd2d_ram_1p.sv rd2d_retry.sv rd2d_retry_props.sv
