@@ -95,6 +95,18 @@ module rd2d_sideband
 
   assign o_sb_up = sb_up;
 
+  // The up flag is decoded from the engine's phase, so it is registered before it crosses.
+  // A phase step such as QUERY to HELLO could otherwise pass a decode glitch to the link.
+  logic sb_up_r;
+
+  always_ff @(posedge i_sb_clk) begin
+    if (!i_sb_rst_n) begin
+      sb_up_r <= 1'b0;
+    end else begin
+      sb_up_r <= sb_up;
+    end
+  end
+
   // link to sideband mailbox; full levels in both directions give one message in flight
   logic link_up_sync;
   logic lmsg_full_sync;
@@ -105,7 +117,7 @@ module rd2d_sideband
   ) u_link_status_sync (
       .i_clk  (i_link_clk),
       .i_rst_n(i_link_rst_n),
-      .i_d    ({sb_up, lmsg_full}),
+      .i_d    ({sb_up_r, lmsg_full}),
       .o_q    ({link_up_sync, lmsg_full_sync})
   );
 
