@@ -1,9 +1,9 @@
-# Bounded at 6 steps, which is complete here. The map is held from the first step,
-# and every register that the properties read is reset or reloaded within the five
-# steps before the first check, so step 5 already meets every reachable value.
+# Bounded at 5 steps, which is complete here. The map is held from the first step, and
+# every register that the properties read is a function of the map and of the inputs one
+# step earlier from step 4 on, so step 4 already meets every reachable value.
 [options]
 mode bmc
-depth 6
+depth 5
 timeout 600
 
 [engines]

@@ -1,13 +1,12 @@
 module rd2d_lane_map_props
   import rd2d_pkg::*;
 #(
-    parameter int unsigned SETTLE = 4
+    parameter int unsigned SETTLE = 3
 ) (
     input logic                          i_clk,
     input logic  [LANES-1:0]             i_failed,
     input flit_t                         i_flit,
-    input logic  [LANES-1:0][WORD_W-1:0] i_noise,
-    input logic  [      5:0]             i_lane
+    input logic  [LANES-1:0][WORD_W-1:0] i_rx_word
 );
 
   typedef logic [LOG_LANES-1:0][WORD_W-1:0] flit_words_t;
@@ -15,41 +14,31 @@ module rd2d_lane_map_props
   logic started_r = 1'b0;
   logic rst_n;
   logic [LANES-1:0] failed_r;
-  logic [5:0] lane_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     failed_r  <= i_failed;
-    lane_r    <= i_lane;
   end
 
   assign rst_n = started_r;
 
-  // up to four failed lanes and one watched logical lane, both fixed for the run
-  always @(posedge i_clk) begin
+  // up to four failed lanes, fixed for the run
+  always_comb begin
     assume ($countones(i_failed) <= SPARE_LANES);
     if (started_r) begin
       assume (i_failed == failed_r);
-      assume (i_lane == lane_r);
     end
   end
 
   // The transmit side stands for one die and the receive side for its partner. Both
-  // take the map that training exchanged, as each die does.
+  // take the map that training exchanged, as each die does. The lanes between them are
+  // left free, since each direction is checked against the map on its own.
   lane_map_t map;
   logic [LANES-1:0][WORD_W-1:0] tx_data;
-  logic [LANES-1:0][WORD_W-1:0] rx_word;
   logic rx_valid;
   flit_t rx_flit;
 
   assign map = '{width: WIDTH_X64, failed: i_failed};
-
-  // a failed lane delivers anything
-  always_comb begin
-    for (int p = 0; p < LANES; p++) begin
-      rx_word[p] = i_failed[p] ? i_noise[p] : tx_data[p];
-    end
-  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_lane_map u_map (
@@ -62,7 +51,7 @@ module rd2d_lane_map_props
       .o_phy_tx_data  (tx_data),
       .o_phy_tx_track (),
       .i_rx_map       (map),
-      .i_rx_word      (rx_word),
+      .i_rx_word      (i_rx_word),
       .i_rx_phase     ('0),
       .o_rx_flit_valid(rx_valid),
       .o_rx_flit      (rx_flit)
@@ -81,19 +70,19 @@ module rd2d_lane_map_props
     end
   end
 
-  // the watched word, two clocks after it was sent
+  // last cycle's flit and lane words
   flit_words_t flit_words;
+  flit_words_t flit_d1_r;
   flit_words_t rx_words;
-  logic [WORD_W-1:0] watched_d1_r;
-  logic [WORD_W-1:0] watched_d2_r;
-  logic [2:0] settle_r;
+  logic [LANES-1:0][WORD_W-1:0] rx_word_d1_r;
+  logic [1:0] settle_r;
 
   assign flit_words = i_flit;
   assign rx_words   = rx_flit;
 
   always_ff @(posedge i_clk) begin
-    watched_d1_r <= flit_words[i_lane];
-    watched_d2_r <= watched_d1_r;
+    flit_d1_r    <= flit_words;
+    rx_word_d1_r <= i_rx_word;
     if (!rst_n) begin
       settle_r <= '0;
     end else if (32'(settle_r) < SETTLE) begin
@@ -102,22 +91,24 @@ module rd2d_lane_map_props
   end
 
   // The transmit decode matches the reference, so it is a bijection from the 64 logical
-  // lanes onto the first 64 good lanes. The receive decode picks for each logical lane the
-  // lane that the transmit decode drives with it, so both dies use the same map.
-  always @(posedge i_clk) begin
+  // lanes onto the first 64 good lanes. The receive decode takes each logical lane from
+  // the lane that the transmit decode drives with it, so both dies use the same map.
+  // Each lane word then follows its decode one clock later.
+  always_comb begin
     if (rst_n && 32'(settle_r) >= SETTLE) begin
       for (int p = 0; p < LANES; p++) begin
         assert (u_map.tx_use_r[p] == (!i_failed[p] && 32'(rank[p]) < LOG_LANES));
         if (u_map.tx_use_r[p]) begin
           assert (32'(p) - 32'(u_map.tx_shift_r[p]) == 32'(rank[p]));
+          assert (tx_data[p] == flit_d1_r[p-u_map.tx_shift_r[p]]);
         end
       end
       for (int i = 0; i < LOG_LANES; i++) begin
         assert (!i_failed[i+u_map.rx_shift_r[i]]);
         assert (32'(rank[i+u_map.rx_shift_r[i]]) == i);
+        assert (rx_words[i] == rx_word_d1_r[i+u_map.rx_shift_r[i]]);
       end
       assert (rx_valid);
-      assert (rx_words[lane_r] == watched_d2_r);
     end
   end
 
