@@ -1,4 +1,5 @@
-# Bounded at 8 steps from reset.
+# Bounded at 8 steps from reset. The checks are clocked, so the last state checked is
+# that of step 6.
 [options]
 mode bmc
 depth 8

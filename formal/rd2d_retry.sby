@@ -1,4 +1,5 @@
-# Bounded at 36 steps from reset.
+# Bounded at 36 steps from reset. The checks are clocked, so the last state checked is
+# that of step 34.
 [options]
 mode bmc
 depth 36
