@@ -289,7 +289,7 @@ module rd2d_proto_sub
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_head_id_r <= '0;
-    end else if (aw_take && wr_tail_r == (wr_head_step ? wr_head_next : wr_head_r)) begin
+    end else if (aw_take && (wr_head_step ? wr_tail_r == wr_head_next : wr_tail_r == wr_head_r)) begin
       wr_head_id_r <= i_s_axi_awid;
     end else if (wr_head_step) begin
       wr_head_id_r <= wr_id_r[TAB_W'(wr_head_next)];
