@@ -4,10 +4,10 @@
 [options]
 mode bmc
 depth 5
-timeout 600
+timeout 1500
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS --unroll-limit=20000 --top rd2d_lane_map_props rd2d_pkg.sv rd2d_seed_pkg.sv rd2d_lane_map.sv rd2d_lane_map_props.sv
