@@ -1,64 +1,44 @@
 module rd2d_lane_map_props
   import rd2d_pkg::*;
 #(
-    parameter int unsigned SETTLE = 4
+    parameter int unsigned SETTLE = 3
 ) (
-    input logic                              i_clk,
-    input logic  [    LANES-1:0]             i_failed,
-    input flit_t                             i_flit,
-    input logic  [    LANES-1:0][WORD_W-1:0] i_noise,
-    input logic  [LOG_LANES-1:0]             i_lane
+    input logic                          i_clk,
+    input logic  [LANES-1:0]             i_failed,
+    input flit_t                         i_flit,
+    input logic  [LANES-1:0][WORD_W-1:0] i_rx_word
 );
+
+  typedef logic [LOG_LANES-1:0][WORD_W-1:0] flit_words_t;
 
   logic started_r = 1'b0;
   logic rst_n;
   logic [LANES-1:0] failed_r;
-  logic [LOG_LANES-1:0] lane_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     failed_r  <= i_failed;
-    lane_r    <= i_lane;
   end
 
   assign rst_n = started_r;
 
-  // up to four failed lanes, fixed for the whole run
-  always @(posedge i_clk) begin
+  // up to four failed lanes, fixed for the run
+  always_comb begin
     assume ($countones(i_failed) <= SPARE_LANES);
     if (started_r) begin
       assume (i_failed == failed_r);
     end
   end
 
-  // one logical lane, held for the run, carries data and the others carry zero
-  always @(posedge i_clk) begin
-    assume ($countones(i_lane) == 1);
-    if (started_r) begin
-      assume (i_lane == lane_r);
-    end
-    for (int i = 0; i < LOG_LANES; i++) begin
-      if (!i_lane[i]) begin
-        assume (i_flit[WORD_W*i+:WORD_W] == '0);
-      end
-    end
-  end
-
-  // transmit and receive maps of one direction, joined by the lanes
+  // The transmit side stands for one die and the receive side for its partner. Both
+  // take the map that training exchanged, as each die does. The lanes between them are
+  // left free, since each direction is checked against the map on its own.
   lane_map_t map;
   logic [LANES-1:0][WORD_W-1:0] tx_data;
-  logic [LANES-1:0][WORD_W-1:0] rx_word;
   logic rx_valid;
   flit_t rx_flit;
 
   assign map = '{width: WIDTH_X64, failed: i_failed};
-
-  // a failed lane delivers anything
-  always_comb begin
-    for (int p = 0; p < LANES; p++) begin
-      rx_word[p] = i_failed[p] ? i_noise[p] : tx_data[p];
-    end
-  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_lane_map u_map (
@@ -71,21 +51,38 @@ module rd2d_lane_map_props
       .o_phy_tx_data  (tx_data),
       .o_phy_tx_track (),
       .i_rx_map       (map),
-      .i_rx_word      (rx_word),
+      .i_rx_word      (i_rx_word),
       .i_rx_phase     ('0),
       .o_rx_flit_valid(rx_valid),
       .o_rx_flit      (rx_flit)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // every flit comes back whole two clocks later
-  flit_t flit_d1_r;
-  flit_t flit_d2_r;
-  logic [2:0] settle_r;
+  // reference: logical lane i travels on the i-th good physical lane
+  logic [LANES-1:0][LANE_IDX_W-1:0] rank;
+
+  always_comb begin
+    logic [LANE_IDX_W-1:0] good;
+    good = '0;
+    for (int p = 0; p < LANES; p++) begin
+      rank[p] = good;
+      good = good + LANE_IDX_W'(!i_failed[p]);
+    end
+  end
+
+  // last cycle's flit and lane words
+  flit_words_t flit_words;
+  flit_words_t flit_d1_r;
+  flit_words_t rx_words;
+  logic [LANES-1:0][WORD_W-1:0] rx_word_d1_r;
+  logic [1:0] settle_r;
+
+  assign flit_words = i_flit;
+  assign rx_words   = rx_flit;
 
   always_ff @(posedge i_clk) begin
-    flit_d1_r <= i_flit;
-    flit_d2_r <= flit_d1_r;
+    flit_d1_r    <= flit_words;
+    rx_word_d1_r <= i_rx_word;
     if (!rst_n) begin
       settle_r <= '0;
     end else if (32'(settle_r) < SETTLE) begin
@@ -93,10 +90,25 @@ module rd2d_lane_map_props
     end
   end
 
-  always @(posedge i_clk) begin
+  // The transmit decode matches the reference, so it is a bijection from the 64 logical
+  // lanes onto the first 64 good lanes. The receive decode takes each logical lane from
+  // the lane that the transmit decode drives with it, so both dies use the same map.
+  // Each lane word then follows its decode one clock later.
+  always_comb begin
     if (rst_n && 32'(settle_r) >= SETTLE) begin
+      for (int p = 0; p < LANES; p++) begin
+        assert (u_map.tx_use_r[p] == (!i_failed[p] && 32'(rank[p]) < LOG_LANES));
+        if (u_map.tx_use_r[p]) begin
+          assert (32'(p) - 32'(u_map.tx_shift_r[p]) == 32'(rank[p]));
+          assert (tx_data[p] == flit_d1_r[p-u_map.tx_shift_r[p]]);
+        end
+      end
+      for (int i = 0; i < LOG_LANES; i++) begin
+        assert (!i_failed[i+u_map.rx_shift_r[i]]);
+        assert (32'(rank[i+u_map.rx_shift_r[i]]) == i);
+        assert (rx_words[i] == rx_word_d1_r[i+u_map.rx_shift_r[i]]);
+      end
       assert (rx_valid);
-      assert (rx_flit == flit_d2_r);
     end
   end
 
