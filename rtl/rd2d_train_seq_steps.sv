@@ -70,6 +70,46 @@ module rd2d_train_seq_steps
       .o_deskew_go(deskew_go)
   );
 
+  // held done pulses
+  // A done pulse lasts one cycle and can come while the step still waits for
+  // i_tx_free or the holdoff, so it is held until the next start or the end of the step.
+  logic cal_done_seen_r;
+  logic eye_done_seen_r;
+  logic dsk_done_seen_r;
+  logic cal_done;
+  logic eye_done;
+  logic dsk_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_done_seen_r <= 1'b0;
+      eye_done_seen_r <= 1'b0;
+      dsk_done_seen_r <= 1'b0;
+    end else begin
+      if (i_state != TS_CLK_CAL || o_cal_start) begin
+        cal_done_seen_r <= 1'b0;
+      end else if (i_cal_done) begin
+        cal_done_seen_r <= 1'b1;
+      end
+
+      if (i_state != TS_EYE || o_eye_start) begin
+        eye_done_seen_r <= 1'b0;
+      end else if (i_eye_done) begin
+        eye_done_seen_r <= 1'b1;
+      end
+
+      if (i_state != TS_DESKEW || o_dsk_start) begin
+        dsk_done_seen_r <= 1'b0;
+      end else if (i_dsk_done) begin
+        dsk_done_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  assign cal_done = cal_done_seen_r || i_cal_done;
+  assign eye_done = eye_done_seen_r || i_eye_done;
+  assign dsk_done = dsk_done_seen_r || i_dsk_done;
+
   // lane repair decision and map messages
   logic                       map_load;
   logic                       map_scan;
@@ -81,7 +121,7 @@ module rd2d_train_seq_steps
   width_e                     map_width;
 
   assign map_load = (i_state == TS_DESKEW) && (i_phase != '0)
-                 && (i_timer >= TIMER_W'(START_HOLDOFF)) && i_dsk_done;
+                 && (i_timer >= TIMER_W'(START_HOLDOFF)) && dsk_done;
   assign map_scan = (i_state == TS_REPAIR) && (i_phase == '0);
 
   rd2d_train_seq_map #(
@@ -158,7 +198,7 @@ module rd2d_train_seq_steps
           if (i_cal_fail) begin
             cmd.fail = 1'b1;
             cmd.fail_reason = FAIL_CLK_CAL;
-          end else if (i_cal_done) begin
+          end else if (cal_done) begin
             cmd.track_enable = 1'b1;
             cmd.go = 1'b1;
             cmd.go_state = TS_EYE;
@@ -169,7 +209,7 @@ module rd2d_train_seq_steps
       TS_EYE: begin
         unique case (i_phase)
           3'd0: begin
-            if (i_timer >= TIMER_W'(START_HOLDOFF) && i_eye_done && i_tx_free) begin
+            if (i_timer >= TIMER_W'(START_HOLDOFF) && eye_done && i_tx_free) begin
               cmd.send = 1'b1;
               cmd.send_code = SBM_STEP;
               cmd.send_payload = step_payload(3'd2);

@@ -84,6 +84,7 @@ module tb_train_seq;
   rate_e [1:0] rate;
   logic [1:0] ev_retrain;
   logic [1:0][31:0] linkup_cycles;
+  logic [1:0] tx_stall;
 
   for (genvar die = 0; die < 2; die++) begin : g_die
     rd2d_sideband u_sideband (
@@ -107,7 +108,7 @@ module tb_train_seq;
         .o_rri_req      (),
         .i_rri_rsp_valid(1'b0),
         .i_rri_rdata    ('0),
-        .i_msg_valid    (msg_tx_valid[die]),
+        .i_msg_valid    (msg_tx_valid[die] && !tx_stall[die]),
         .i_msg          (msg_tx[die]),
         .o_msg_ready    (msg_tx_ready[die]),
         .o_msg_valid    (msg_rx_valid[die]),
@@ -128,7 +129,7 @@ module tb_train_seq;
         .o_mf_cnt          (mf_cnt[die]),
         .o_sb_msg_valid    (msg_tx_valid[die]),
         .o_sb_msg          (msg_tx[die]),
-        .i_sb_msg_ready    (msg_tx_ready[die]),
+        .i_sb_msg_ready    (msg_tx_ready[die] && !tx_stall[die]),
         .i_sb_msg_valid    (msg_rx_valid[die]),
         .i_sb_msg          (msg_rx[die]),
         .o_sb_msg_ready    (msg_rx_ready[die]),
@@ -263,15 +264,18 @@ module tb_train_seq;
         end
         if (!phy_cal_req[die]) phy_cal_done[die] <= 1'b0;
 
+        // the units pulse done for one cycle
+        cal_done[die] <= 1'b0;
+        eye_done[die] <= 1'b0;
+        dsk_done[die] <= 1'b0;
+
         if (cal_start[die]) begin
-          cal_done[die] <= 1'b0;
           unit_wait = $urandom_range(300, 600);
         end else if (unit_wait > 0 && --unit_wait == 0) begin
           cal_done[die] <= 1'b1;
         end
 
         if (eye_start[die]) begin
-          eye_done[die] <= 1'b0;
           eye_wait = $urandom_range(2000, 3000);
         end else if (eye_wait > 0 && --eye_wait == 0) begin
           eye_done[die] <= 1'b1;
@@ -280,7 +284,6 @@ module tb_train_seq;
 
         // correlation needs the partner's deskew pattern the whole time
         if (dsk_start[die]) begin
-          dsk_done[die] <= 1'b0;
           dsk_wait = $urandom_range(300, 500);
         end else if (dsk_wait > 0) begin
           if (tx_mode[1-die] != TXM_DESKEW && !attempts_fail) begin
@@ -346,6 +349,40 @@ module tb_train_seq;
         if (partner_new[die]) $display("%0t die %0d partner_new", $time, die);
         if (state[die] != $past(state[die]))
           $display("%0t die %0d -> %s", $time, die, state[die].name());
+      end
+    end
+  end
+
+  // die 0 holds its first SBM_STEP 1 until 20 cycles after its eye sweep ends
+  logic stall_mode;
+  logic stall_r;
+  logic stall_used;
+  int   stall_release;
+  int   stalled_done;
+
+  initial stall_mode = $test$plusargs("stall_done");
+
+  assign tx_stall[1] = 1'b0;
+  assign tx_stall[0] = stall_r || (stall_mode && !stall_used && msg_tx_valid[0]
+      && msg_tx[0].code == SBM_STEP && msg_tx[0].payload[2:0] == 3'd1);
+
+  always @(posedge link_clk[0]) begin
+    if (!link_rst_n[0]) begin
+      stall_r <= 1'b0;
+      stall_used <= 1'b0;
+      stall_release = 0;
+      stalled_done  = 0;
+    end else begin
+      if (tx_stall[0] && !stall_r) begin
+        stall_r <= 1'b1;
+        stall_used <= 1'b1;
+      end
+      if (stall_r && eye_done[0]) begin
+        if (!msg_tx_valid[0]) $error("no message waits when the eye sweep ends");
+        stalled_done++;
+        stall_release = 20;
+      end else if (stall_release > 0 && --stall_release == 0) begin
+        stall_r <= 1'b0;
       end
     end
   end
@@ -490,6 +527,14 @@ module tb_train_seq;
       if (parity_errors != 0) $error("multiframe parity errors %0d", parity_errors);
       if (sweep_before_pulse == '0) $error("the first pulse came before the eye sweep ended");
       $display("tb_train_seq: PASS late pulse at x32, frame drops %0d", drops);
+      $finish;
+    end
+
+    // the eye sweep of die 0 ends while its step message is held
+    if (stall_mode) begin
+      wait_active("stalled message", 100000);
+      if (stalled_done == 0) $error("no eye sweep ended during the stall");
+      $display("tb_train_seq: PASS done pulse during a stalled message, frame drops %0d", drops);
       $finish;
     end
 
