@@ -6,3 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_seed_pkg.sv"
 
 // the sequencer uses the rate, width and training fields of its own copy
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_top.sv" -match "*Bits of signal are not used: 'cfg'*"
+
+// the replay buffer's empty flag is only read by its own unit testbench
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_empty'*"

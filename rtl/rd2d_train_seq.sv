@@ -31,7 +31,7 @@ module rd2d_train_seq
     output logic                     o_dsk_start,
     input  logic                     i_dsk_done,
     input  logic         [LANES-1:0] i_dsk_fail,
-    input  logic                     i_dsk_headroom_low,
+    input  logic                     i_drift_retrain,
     output tx_mode_e                 o_tx_mode,
     output lane_map_t                o_tx_map,
     output lane_map_t                o_rx_map,
@@ -42,11 +42,6 @@ module rd2d_train_seq
     output logic                     o_marker_req,
     input  logic                     i_marker_sent,
     input  logic                     i_marker_seen,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the latency goes straight to the register file, and a retrain never waits for the replay buffer
-    input  logic         [ MF_W-1:0] i_marker_latency,
-    input  logic                     i_retry_empty,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_retry_retrain,
     output train_state_e             o_state,
     output logic                     o_active,
@@ -184,7 +179,7 @@ module rd2d_train_seq
     retrain_sources[RT_SOFTWARE] = i_sw_retrain;
     retrain_sources[RT_RATE] = i_sw_retrain && (i_cfg_pending.rate != cfg_r.rate);
     retrain_sources[RT_REPLAY] = i_retry_retrain;
-    retrain_sources[RT_HEADROOM] = i_dsk_headroom_low;
+    retrain_sources[RT_HEADROOM] = i_drift_retrain;
   end
 
   assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
