@@ -456,7 +456,6 @@ module rd2d_train_seq
     end
   endtask
 
-
   task automatic send(input logic [SB_CODE_W-1:0] code, input logic [SB_PAYLOAD_W-1:0] payload);
     tx_valid_r       <= 1'b1;
     tx_msg_r.code    <= code;

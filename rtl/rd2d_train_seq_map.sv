@@ -60,7 +60,6 @@ module rd2d_train_seq_map
   assign o_scan_done   = !scan_any || (fail_count_r == 3'(MAX_FAILED));
   assign o_lane_failed = lane_failed_r;
 
-
   // width of our own receive direction
   logic half_lo_clean;
   logic half_hi_clean;
