@@ -304,6 +304,65 @@ package rd2d_pkg;
   localparam logic [SB_CODE_W-1:0] SBM_REG_RDATA = 6'h22;
   localparam logic [SB_CODE_W-1:0] SBM_REG_WACK = 6'h23;
 
+  // training message payloads, each ending in the sender's epoch
+  localparam int unsigned TRAIN_EPOCH_W = 3;
+  localparam int unsigned TRAIN_BODY_W = SB_PAYLOAD_W - TRAIN_EPOCH_W;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned CAPS_DEPTH_W = 6;
+  localparam int unsigned MAP_MAX_FAILED = 4;
+  localparam int unsigned MAP_COUNT_W = $clog2(MAP_MAX_FAILED + 1);
+
+  typedef enum logic [2:0] {
+    FAIL_NONE     = 3'd0,
+    FAIL_TIMEOUT  = 3'd1,
+    FAIL_CLK_CAL  = 3'd2,
+    FAIL_LANE_MAP = 3'd3,
+    FAIL_ECHO     = 3'd4
+  } fail_reason_e;
+
+  typedef struct packed {
+    logic [SB_PAYLOAD_W-11-NUM_CH*CAPS_DEPTH_W-1:0] unused;
+    logic [NUM_CH-1:0][CAPS_DEPTH_W-1:0] depth;
+    logic seen_valid;
+    logic [TRAIN_EPOCH_W-1:0] seen_epoch;
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    logic fresh;
+    logic force_x32;
+    rate_e rate;
+  } caps_payload_t;
+
+  typedef struct packed {
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    logic [TRAIN_BODY_W-STEP_W-1:0] unused;
+    logic [STEP_W-1:0] step;
+  } step_payload_t;
+
+  typedef struct packed {
+    logic [TRAIN_BODY_W-MAP_MAX_FAILED*LANE_IDX_W-MAP_COUNT_W-2-1:0] unused;
+    logic [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] index;
+    logic [MAP_COUNT_W-1:0] count;
+    width_e width;
+  } map_body_t;
+
+  typedef struct packed {
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    map_body_t body;
+  } map_payload_t;
+
+  typedef struct packed {
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    logic [TRAIN_BODY_W-4-1:0] unused;
+    logic last;
+    fail_reason_e reason;
+  } fail_payload_t;
+
+  typedef union packed {
+    caps_payload_t caps;
+    step_payload_t step;
+    map_payload_t  map;
+    fail_payload_t fail;
+  } train_payload_t;
+
   // run-time configuration, captured by the link domain at each retrain
   typedef struct packed {
     logic [7:0] b_age;
@@ -444,7 +503,7 @@ package rd2d_pkg;
     logic [SB_CODE_W-1:0] send_code;
     logic [SB_PAYLOAD_W-1:0] send_payload;
     logic fail;
-    logic [3:0] fail_reason;
+    fail_reason_e fail_reason;
     logic cal_req_set;
     logic cal_req_clear;
     logic track_enable;

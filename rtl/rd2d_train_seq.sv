@@ -51,18 +51,14 @@ module rd2d_train_seq
     output logic         [     31:0] o_linkup_cycles
 );
 
-  localparam int unsigned EPOCH_W = 3;
+  localparam int unsigned EPOCH_W = TRAIN_EPOCH_W;
   localparam int unsigned STEPS = 5;
   localparam int unsigned TIMER_W = 22;
   localparam int unsigned TIMER_SHIFT = 6;
   localparam int unsigned LINK_RESET_CYCLES = 16;
   localparam int unsigned RESET_CNT_W = $clog2(LINK_RESET_CYCLES + 1);
-  localparam int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W;
+  localparam int unsigned MSG_BODY_W = TRAIN_BODY_W;
   localparam int unsigned PHASE_W = 3;
-
-  // fail reasons, bit 3 marks the last attempt
-  localparam logic [3:0] FAIL_TIMEOUT = 4'd1;
-  localparam logic [3:0] FAIL_FINAL = 4'd8;
 
   // retrain sources
   localparam int unsigned RT_SOFTWARE = 0;
@@ -99,7 +95,8 @@ module rd2d_train_seq
   logic                            tx_valid_r;
   sb_msg_t                         tx_msg_r;
   logic                            fail_pend_r;
-  logic         [             3:0] fail_reason_r;
+  fail_reason_e                    fail_reason_r;
+  logic                            fail_last_r;
 
   // outputs held in registers
   logic         [             1:0] phy_rate_r;
@@ -278,7 +275,8 @@ module rd2d_train_seq
       tx_valid_r         <= 1'b0;
       tx_msg_r           <= '0;
       fail_pend_r        <= 1'b0;
-      fail_reason_r      <= '0;
+      fail_reason_r      <= FAIL_NONE;
+      fail_last_r        <= 1'b0;
       phy_rate_r         <= RATE_17G07;
       cal_req_r          <= 1'b0;
       track_enable_r     <= 1'b0;
@@ -303,10 +301,15 @@ module rd2d_train_seq
       if (tx_valid_r && (i_sb_msg_ready || !i_sb_up)) begin
         tx_valid_r <= 1'b0;
       end else if (!tx_valid_r && fail_pend_r) begin
-        tx_valid_r       <= 1'b1;
-        tx_msg_r.code    <= SBM_FAIL;
-        tx_msg_r.payload <= {epoch_r, (SB_PAYLOAD_W - EPOCH_W - 4)'(0), fail_reason_r};
-        fail_pend_r      <= 1'b0;
+        tx_valid_r <= 1'b1;
+        tx_msg_r.code <= SBM_FAIL;
+        tx_msg_r.payload <= fail_payload_t'{
+            epoch: epoch_r,
+            unused: '0,
+            last: fail_last_r,
+            reason: fail_reason_r
+        };
+        fail_pend_r <= 1'b0;
       end
 
       if (rx_enable_r && i_marker_seen) begin
@@ -509,7 +512,8 @@ module rd2d_train_seq
     fresh_r <= 1'b1;
     if (tell_partner) begin
       fail_pend_r   <= 1'b1;
-      fail_reason_r <= FAIL_FINAL;
+      fail_reason_r <= FAIL_NONE;
+      fail_last_r   <= 1'b1;
     end
     go(TS_FAILED);
   endtask
@@ -527,10 +531,11 @@ module rd2d_train_seq
     end
   endtask
 
-  task automatic fail_attempt(input logic [3:0] reason);
+  task automatic fail_attempt(input fail_reason_e reason);
     if (!last_attempt) begin
       fail_pend_r   <= 1'b1;
       fail_reason_r <= reason;
+      fail_last_r   <= 1'b0;
     end
     restart_attempt();
   endtask

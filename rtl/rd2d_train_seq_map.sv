@@ -1,31 +1,30 @@
 module rd2d_train_seq_map
   import rd2d_pkg::*;
-#(
-    parameter int unsigned MAX_FAILED = 4,
-    parameter int unsigned IDX_LSB = 5,
-    parameter int unsigned MSG_BODY_W = 45
-) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_load,
-    input  logic      [     LANES-1:0] i_failed,
-    input  logic                       i_scan,
-    output logic                       o_scan_done,
-    output logic      [     LANES-1:0] o_lane_failed,
-    input  logic                       i_force_x32,
-    input  logic      [MSG_BODY_W-1:0] i_partner_map,
-    output width_e                     o_width,
-    output logic      [MSG_BODY_W-1:0] o_map_payload,
-    output lane_map_t                  o_partner_map
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_load,
+    input  logic      [LANES-1:0] i_failed,
+    input  logic                  i_scan,
+    output logic                  o_scan_done,
+    output logic      [LANES-1:0] o_lane_failed,
+    input  logic                  i_force_x32,
+    input  map_body_t             i_partner_map,
+    output width_e                o_width,
+    output map_body_t             o_map_payload,
+    output lane_map_t             o_partner_map
 );
 
-  logic [     LANES-1:0]                 lane_failed_r;
-  logic [     LANES-1:0]                 lane_scan_r;
-  logic [           2:0]                 fail_count_r;
-  logic                                  fail_many_r;
-  logic [MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
-  logic [LANE_IDX_W-1:0]                 scan_first;
-  logic                                  scan_any;
+  localparam int unsigned MAX_FAILED = MAP_MAX_FAILED;
+  localparam int unsigned FAIL_SLOT_W = $clog2(MAX_FAILED);
+
+  logic [      LANES-1:0]                 lane_failed_r;
+  logic [      LANES-1:0]                 lane_scan_r;
+  logic [MAP_COUNT_W-1:0]                 fail_count_r;
+  logic                                   fail_many_r;
+  logic [ MAX_FAILED-1:0][LANE_IDX_W-1:0] fail_index_r;
+  logic [ LANE_IDX_W-1:0]                 scan_first;
+  logic                                   scan_any;
 
   // up to four failed lanes are listed, one per cycle
   always_ff @(posedge i_clk) begin
@@ -38,7 +37,7 @@ module rd2d_train_seq_map
       fail_count_r <= '0;
       fail_many_r  <= 1'b0;
     end else if (i_scan && scan_any) begin
-      if (fail_count_r == 3'(MAX_FAILED)) begin
+      if (fail_count_r == MAP_COUNT_W'(MAX_FAILED)) begin
         fail_many_r <= 1'b1;
       end else begin
         fail_count_r            <= fail_count_r + 1'b1;
@@ -52,12 +51,12 @@ module rd2d_train_seq_map
     if (i_load) begin
       lane_failed_r <= i_failed;
     end
-    if (!i_load && i_scan && scan_any && fail_count_r != 3'(MAX_FAILED)) begin
-      fail_index_r[fail_count_r[1:0]] <= scan_first;
+    if (!i_load && i_scan && scan_any && fail_count_r != MAP_COUNT_W'(MAX_FAILED)) begin
+      fail_index_r[fail_count_r[FAIL_SLOT_W-1:0]] <= scan_first;
     end
   end
 
-  assign o_scan_done   = !scan_any || (fail_count_r == 3'(MAX_FAILED));
+  assign o_scan_done   = !scan_any || (fail_count_r == MAP_COUNT_W'(MAX_FAILED));
   assign o_lane_failed = lane_failed_r;
 
   // width of our own receive direction
@@ -82,12 +81,12 @@ module rd2d_train_seq_map
   // map message body
   always_comb begin
     o_map_payload = '0;
-    o_map_payload[1:0] = o_width;
+    o_map_payload.width = o_width;
     if (o_width == WIDTH_X64) begin
-      o_map_payload[4:2] = fail_count_r;
+      o_map_payload.count = fail_count_r;
       for (int index = 0; index < MAX_FAILED; index++) begin
-        if (3'(index) < fail_count_r) begin
-          o_map_payload[IDX_LSB+index*LANE_IDX_W+:LANE_IDX_W] = fail_index_r[index];
+        if (MAP_COUNT_W'(index) < fail_count_r) begin
+          o_map_payload.index[index] = fail_index_r[index];
         end
       end
     end
@@ -95,12 +94,11 @@ module rd2d_train_seq_map
 
   // partner's map for our transmitter
   always_comb begin
-    o_partner_map.width  = width_e'(i_partner_map[1:0]);
+    o_partner_map.width  = i_partner_map.width;
     o_partner_map.failed = '0;
     for (int index = 0; index < MAX_FAILED; index++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (3'(index) < i_partner_map[4:2]
-            && i_partner_map[IDX_LSB+index*LANE_IDX_W+:LANE_IDX_W] == LANE_IDX_W'(lane)) begin
+        if (MAP_COUNT_W'(index) < i_partner_map.count && i_partner_map.index[index] == LANE_IDX_W'(lane)) begin
           o_partner_map.failed[lane] = 1'b1;
         end
       end

@@ -1,7 +1,7 @@
 module rd2d_train_seq_msg
   import rd2d_pkg::*;
 #(
-    parameter int unsigned EPOCH_W = 3,
+    parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
     parameter int unsigned STEPS = 5,
     parameter int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W
 ) (
@@ -25,10 +25,6 @@ module rd2d_train_seq_msg
     output logic         [SB_PAYLOAD_W-1:0] o_caps_payload,
     output logic         [SB_PAYLOAD_W-1:0] o_caps_payload_now
 );
-
-  localparam int unsigned EPOCH_LSB = SB_PAYLOAD_W - EPOCH_W;
-  localparam int unsigned CAPS_CREDIT_LSB = 11;
-  localparam int unsigned CAPS_CREDIT_W = 6;
 
   // receive buffer depths announced in the capabilities
   localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
@@ -58,7 +54,7 @@ module rd2d_train_seq_msg
   logic peer_fresh_r;
   credit_vec_t peer_credit_r;
   logic [SB_CODE_W-1:0] code;
-  logic [SB_PAYLOAD_W-1:0] payload;
+  train_payload_t payload;
   logic [EPOCH_W-1:0] caps_epoch;
   logic [EPOCH_W-1:0] caps_seen;
   logic caps_seen_valid;
@@ -73,9 +69,9 @@ module rd2d_train_seq_msg
 
   assign code = i_sb_msg.code;
   assign payload = i_sb_msg.payload;
-  assign caps_epoch = payload[4+:EPOCH_W];
-  assign caps_seen = payload[7+:EPOCH_W];
-  assign caps_seen_valid = payload[10];
+  assign caps_epoch = payload.caps.epoch;
+  assign caps_seen = payload.caps.seen_epoch;
+  assign caps_seen_valid = payload.caps.seen_valid;
   assign training = (i_state != TS_RESET) && (i_state != TS_ACTIVE) && (i_state != TS_FAILED);
   assign caps_phase = (i_state == TS_SB_UP) || (i_state == TS_CAPS);
 
@@ -85,14 +81,16 @@ module rd2d_train_seq_msg
   assign rx_caps_new = !i_peer_epoch_valid || (caps_epoch != peer_epoch_r);
   assign rx_caps_seen_now = caps_seen_valid && (caps_seen == i_epoch);
   assign rx_fail = rx_receive && (code == SBM_FAIL);
-  assign rx_fail_final = payload[3];
-  assign rx_current = i_peer_epoch_valid && (payload[EPOCH_LSB+:EPOCH_W] == peer_epoch_r);
+  assign rx_fail_final = payload.fail.last;
+  // training messages other than CAPS carry the epoch in the same place
+  assign rx_current = i_peer_epoch_valid && (payload.step.epoch == peer_epoch_r);
   assign rx_retrain = rx_receive && (code == SBM_RETRAIN);
 
   // step, map and echo count only for the partner's current attempt
   assign other = rx_receive && rx_current && (i_state != TS_FAILED) && !rx_caps && !rx_fail && !rx_retrain;
-  assign rx_step = other && (code == SBM_STEP) && (payload[2:0] >= 3'd1) && (payload[2:0] <= 3'(STEPS));
-  assign rx_step_index = payload[2:0];
+  assign rx_step = other && (code == SBM_STEP) && (payload.step.step >= STEP_W'(1))
+                && (payload.step.step <= STEP_W'(STEPS));
+  assign rx_step_index = payload.step.step;
   assign rx_map = other && (code == SBM_MAP);
   assign rx_echo = other && (code == SBM_MAP_ECHO);
 
@@ -117,11 +115,11 @@ module rd2d_train_seq_msg
       if (take_caps) begin
         caps_seen_r       <= caps_seen;
         caps_seen_valid_r <= caps_seen_valid;
-        peer_rate_r       <= rate_e'(payload[1:0]);
-        peer_x32_r        <= payload[2];
-        peer_fresh_r      <= payload[3];
+        peer_rate_r       <= payload.caps.rate;
+        peer_x32_r        <= payload.caps.force_x32;
+        peer_fresh_r      <= payload.caps.fresh;
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          peer_credit_r[ch] <= CREDIT_W'(payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W]) + 1'b1;
+          peer_credit_r[ch] <= CREDIT_W'(payload.caps.depth[ch]) + 1'b1;
         end
       end
     end
@@ -129,10 +127,10 @@ module rd2d_train_seq_msg
 
   always_ff @(posedge i_clk) begin
     if (rx_map) begin
-      o_map_payload <= payload[MSG_BODY_W-1:0];
+      o_map_payload <= payload.map.body;
     end
     if (rx_echo) begin
-      o_echo_payload <= payload[MSG_BODY_W-1:0];
+      o_echo_payload <= payload.map.body;
     end
   end
 
@@ -159,24 +157,30 @@ module rd2d_train_seq_msg
   assign o_caps_seen_next = caps_seen_valid_r && (caps_seen_r == i_epoch + 1'b1);
 
   // capabilities
+  caps_payload_t caps_tx;
+  caps_payload_t caps_tx_now;
+
   always_comb begin
-    o_caps_payload = '0;
-    o_caps_payload[1:0] = i_rate;
-    o_caps_payload[2] = i_force_x32;
-    o_caps_payload[3] = i_fresh;
-    o_caps_payload[4+:EPOCH_W] = i_epoch + 1'b1;
-    o_caps_payload[7+:EPOCH_W] = peer_epoch_r;
-    o_caps_payload[10] = i_peer_epoch_valid;
+    caps_tx = '0;
+    caps_tx.rate = i_rate;
+    caps_tx.force_x32 = i_force_x32;
+    caps_tx.fresh = i_fresh;
+    caps_tx.epoch = i_epoch + 1'b1;
+    caps_tx.seen_epoch = peer_epoch_r;
+    caps_tx.seen_valid = i_peer_epoch_valid;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      o_caps_payload[CAPS_CREDIT_LSB+ch*CAPS_CREDIT_W+:CAPS_CREDIT_W] = CAPS_CREDIT_W'(RXB_DEPTHS[ch] - 1);
+      caps_tx.depth[ch] = CAPS_DEPTH_W'(RXB_DEPTHS[ch] - 1);
     end
   end
 
   // a resent CAPS repeats the epoch already announced
   always_comb begin
-    o_caps_payload_now = o_caps_payload;
-    o_caps_payload_now[4+:EPOCH_W] = i_epoch;
+    caps_tx_now = caps_tx;
+    caps_tx_now.epoch = i_epoch;
   end
+
+  assign o_caps_payload = caps_tx;
+  assign o_caps_payload_now = caps_tx_now;
 
 `ifndef SYNTHESIS
   a_one_kind :

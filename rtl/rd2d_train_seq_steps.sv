@@ -1,7 +1,7 @@
 module rd2d_train_seq_steps
   import rd2d_pkg::*;
 #(
-    parameter int unsigned EPOCH_W = 3,
+    parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
     parameter int unsigned STEPS = 5,
     parameter int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W,
     parameter int unsigned PHASE_W = 3,
@@ -46,13 +46,6 @@ module rd2d_train_seq_steps
 
   localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned START_HOLDOFF = 4;
-  localparam int unsigned MAP_MAX_FAILED = 4;
-  localparam int unsigned MAP_IDX_LSB = 5;
-
-  // fail reasons
-  localparam logic [3:0] FAIL_CLK_CAL = 4'd2;
-  localparam logic [3:0] FAIL_LANE_MAP = 4'd3;
-  localparam logic [3:0] FAIL_ECHO = 4'd4;
 
   // multiframe counter
   logic deskew_go;
@@ -124,11 +117,7 @@ module rd2d_train_seq_steps
                  && (i_timer >= TIMER_W'(START_HOLDOFF)) && dsk_done;
   assign map_scan = (i_state == TS_REPAIR) && (i_phase == '0);
 
-  rd2d_train_seq_map #(
-      .MAX_FAILED(MAP_MAX_FAILED),
-      .IDX_LSB   (MAP_IDX_LSB),
-      .MSG_BODY_W(MSG_BODY_W)
-  ) u_map (
+  rd2d_train_seq_map u_map (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_load       (map_load),
@@ -146,8 +135,8 @@ module rd2d_train_seq_steps
   // step decisions
   step_cmd_t cmd;
 
-  function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [2:0] step);
-    step_payload = {i_epoch, (SB_PAYLOAD_W - EPOCH_W - 3)'(0), step};
+  function automatic logic [SB_PAYLOAD_W-1:0] step_payload(input logic [STEP_W-1:0] step);
+    step_payload = step_payload_t'{epoch: i_epoch, unused: '0, step: step};
   endfunction
 
   always_comb begin

@@ -85,6 +85,10 @@ module tb_train_seq;
   logic [1:0] ev_retrain;
   logic [1:0][31:0] linkup_cycles;
   logic [1:0] tx_stall;
+  train_payload_t [1:0] tx_payload;
+
+  assign tx_payload[0] = msg_tx[0].payload;
+  assign tx_payload[1] = msg_tx[1].payload;
 
   for (genvar die = 0; die < 2; die++) begin : g_die
     rd2d_sideband u_sideband (
@@ -362,7 +366,7 @@ module tb_train_seq;
 
   assign tx_stall[1] = 1'b0;
   assign tx_stall[0] = stall_r || (stall_mode && !stall_used && msg_tx_valid[0]
-      && msg_tx[0].code == SBM_STEP && msg_tx[0].payload[2:0] == 3'd1);
+      && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd1);
 
   always @(posedge link_clk[0]) begin
     if (!link_rst_n[0]) begin
@@ -443,7 +447,7 @@ module tb_train_seq;
         else if (active[die]) after_failed[die] <= 1'b0;
         if (after_failed[die] && !failed[die] && msg_tx_valid[die] && msg_tx_ready[die]
             && msg_tx[die].code == SBM_CAPS) begin
-          if (msg_tx[die].payload[3]) begin
+          if (tx_payload[die].caps.fresh) begin
             fresh_caps[die]++;
           end else begin
             $error("die %0d: capabilities after TS_FAILED do not say fresh", die);
