@@ -35,7 +35,6 @@ module rd2d_deskew
   logic [SLIP_W-1:0] period_r, period_nxt;
   logic [WALK_W-1:0] slot_r, slot_nxt;
   logic done_r, done_nxt;
-  logic tracking_r, tracking_nxt;
 
   logic init;
   logic scan;
@@ -95,7 +94,6 @@ module rd2d_deskew
     seen_nxt = seen_r;
     target_nxt = target_r;
     done_nxt = 1'b0;
-    tracking_nxt = tracking_r;
     init = 1'b0;
     scan = 1'b0;
     scan_step = 1'b0;
@@ -166,7 +164,6 @@ module rd2d_deskew
       DSK_ADJUST: begin
         adjust = 1'b1;
         done_nxt = 1'b1;
-        tracking_nxt = 1'b1;
         state_nxt = DSK_IDLE;
       end
 
@@ -177,7 +174,6 @@ module rd2d_deskew
       state_nxt = DSK_SCAN;
       period_nxt = '0;
       slot_nxt = '0;
-      tracking_nxt = 1'b0;
       done_nxt = 1'b0;
       init = 1'b1;
       scan = 1'b0;
@@ -200,7 +196,6 @@ module rd2d_deskew
       seen_r <= 1'b0;
       target_r <= '0;
       done_r <= 1'b0;
-      tracking_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       period_r <= period_nxt;
@@ -212,7 +207,6 @@ module rd2d_deskew
       seen_r <= seen_nxt;
       target_r <= target_nxt;
       done_r <= done_nxt;
-      tracking_r <= tracking_nxt;
     end
   end
 
@@ -243,6 +237,17 @@ module rd2d_deskew
   assign o_phase = phase_r - target_r;
 
 `ifndef SYNTHESIS
+  // checker only, set once the lanes follow the target
+  logic tracking_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      tracking_r <= 1'b0;
+    end else if (state_r == DSK_ADJUST) begin
+      tracking_r <= 1'b1;
+    end
+  end
+
   a_slot_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r <= SLOT_STEP);
 
