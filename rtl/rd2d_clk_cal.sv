@@ -3,7 +3,7 @@ module rd2d_clk_cal
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic [        7:0] i_hyst,
+    input  logic [ HYST_W-1:0] i_hyst,
     input  logic               i_start,
     output logic               o_done,
     output logic               o_fail,
@@ -23,7 +23,7 @@ module rd2d_clk_cal
   localparam int unsigned EDGE_RUN_MAX = 16;
   localparam int unsigned VOTE_PIPE = 4;
   localparam int unsigned BLANK_CYCLES = PHY_CODE_LAT + VOTE_PIPE;
-  localparam logic [7:0] HYST_MIN = 8'd4;
+  localparam logic [HYST_W-1:0] HYST_MIN = HYST_W'(4);
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned WORD_CNT_W = 4;
   localparam int unsigned BLANK_W = 4;

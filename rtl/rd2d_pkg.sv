@@ -13,6 +13,7 @@ package rd2d_pkg;
   localparam int unsigned CCODE_W = 7;
   localparam int unsigned CCODES = 128;
   localparam int unsigned EYE_W = 7;
+  localparam int unsigned HYST_W = 8;
 
   // a code driven in link cycle t first affects the received word of cycle t + PHY_CODE_LAT
   localparam int unsigned PHY_CODE_LAT = 4;
@@ -370,7 +371,7 @@ package rd2d_pkg;
     logic [3:0] attempts;
     logic [3:0] timer_retrain;
     logic [15:0] replay_timer;
-    logic [7:0] hyst;
+    logic [HYST_W-1:0] hyst;
     logic [EYE_W-1:0] min_eye;
     logic [7:0] settle;
     logic [15:0] dwell;

@@ -19,7 +19,7 @@ module tb_clk_cal;
   always #5 i_clk = ~i_clk;
 
   logic               i_rst_n;
-  logic [        7:0] i_hyst;
+  logic [ HYST_W-1:0] i_hyst;
   logic               i_start;
   logic               o_done;
   logic               o_fail;
@@ -33,17 +33,17 @@ module tb_clk_cal;
   logic               o_drift_retrain;
 
   rd2d_clk_cal u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_hyst        (i_hyst),
-      .i_start       (i_start),
-      .o_done        (o_done),
-      .o_fail        (o_fail),
-      .i_track_enable(i_track_enable),
-      .i_track_data  (i_track_data),
-      .i_track_edge  (i_track_edge),
-      .o_ccode       (o_ccode),
-      .i_step_allow  (i_step_allow),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hyst         (i_hyst),
+      .i_start        (i_start),
+      .o_done         (o_done),
+      .o_fail         (o_fail),
+      .i_track_enable (i_track_enable),
+      .i_track_data   (i_track_data),
+      .i_track_edge   (i_track_edge),
+      .o_ccode        (o_ccode),
+      .i_step_allow   (i_step_allow),
       .o_drift_step   (o_drift_step),
       .o_drift_dir    (o_drift_dir),
       .o_drift_retrain(o_drift_retrain)
