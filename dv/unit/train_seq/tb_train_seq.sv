@@ -84,6 +84,11 @@ module tb_train_seq;
   rate_e [1:0] rate;
   logic [1:0] ev_retrain;
   logic [1:0][31:0] linkup_cycles;
+  logic [1:0] tx_stall;
+  train_payload_t [1:0] tx_payload;
+
+  assign tx_payload[0] = msg_tx[0].payload;
+  assign tx_payload[1] = msg_tx[1].payload;
 
   for (genvar die = 0; die < 2; die++) begin : g_die
     rd2d_sideband u_sideband (
@@ -107,7 +112,7 @@ module tb_train_seq;
         .o_rri_req      (),
         .i_rri_rsp_valid(1'b0),
         .i_rri_rdata    ('0),
-        .i_msg_valid    (msg_tx_valid[die]),
+        .i_msg_valid    (msg_tx_valid[die] && !tx_stall[die]),
         .i_msg          (msg_tx[die]),
         .o_msg_ready    (msg_tx_ready[die]),
         .o_msg_valid    (msg_rx_valid[die]),
@@ -118,56 +123,54 @@ module tb_train_seq;
     );
 
     rd2d_train_seq u_seq (
-        .i_clk             (link_clk[die]),
-        .i_rst_n           (link_rst_n[die]),
-        .i_ref_pulse       (ref_pulse[die]),
-        .i_cfg_pending     (cfg_pending[die]),
-        .i_sw_retrain      (sw_retrain[die]),
-        .i_fab_down        (fab_down[die]),
-        .o_cfg             (cfg[die]),
-        .o_mf_cnt          (mf_cnt[die]),
-        .o_sb_msg_valid    (msg_tx_valid[die]),
-        .o_sb_msg          (msg_tx[die]),
-        .i_sb_msg_ready    (msg_tx_ready[die]),
-        .i_sb_msg_valid    (msg_rx_valid[die]),
-        .i_sb_msg          (msg_rx[die]),
-        .o_sb_msg_ready    (msg_rx_ready[die]),
-        .i_sb_up           (link_up[die]),
-        .i_sb_partner_new  (partner_new[die]),
-        .o_phy_rate        (phy_rate[die]),
-        .o_phy_cal_req     (phy_cal_req[die]),
-        .i_phy_cal_done    (phy_cal_done[die]),
-        .i_phy_ready       (phy_ready[die]),
-        .o_cal_start       (cal_start[die]),
-        .i_cal_done        (cal_done[die]),
-        .i_cal_fail        (1'b0),
-        .o_track_enable    (track_enable[die]),
-        .o_eye_start       (eye_start[die]),
-        .i_eye_done        (eye_done[die]),
-        .i_eye_fail        (eye_fail[die]),
-        .o_dsk_start       (dsk_start[die]),
-        .i_dsk_done        (dsk_done[die]),
-        .i_dsk_fail        (dsk_fail[die]),
-        .i_dsk_headroom_low(1'b0),
-        .o_tx_mode         (tx_mode[die]),
-        .o_tx_map          (tx_map[die]),
-        .o_rx_map          (rx_map[die]),
-        .o_ll_ctrl         (ll_ctrl[die]),
-        .o_rx_enable       (rx_enable[die]),
-        .o_credit_init     (credit_init[die]),
-        .o_credit_load     (credit_load[die]),
-        .o_marker_req      (marker_req[die]),
-        .i_marker_sent     (marker_sent[die]),
-        .i_marker_seen     (marker_seen[die]),
-        .i_marker_latency  ('0),
-        .i_retry_retrain   (retry_retrain[die]),
-        .i_retry_empty     (1'b1),
-        .o_state           (state[die]),
-        .o_active          (active[die]),
-        .o_failed          (failed[die]),
-        .o_rate            (rate[die]),
-        .o_ev_retrain      (ev_retrain[die]),
-        .o_linkup_cycles   (linkup_cycles[die])
+        .i_clk           (link_clk[die]),
+        .i_rst_n         (link_rst_n[die]),
+        .i_ref_pulse     (ref_pulse[die]),
+        .i_cfg_pending   (cfg_pending[die]),
+        .i_sw_retrain    (sw_retrain[die]),
+        .i_fab_down      (fab_down[die]),
+        .o_cfg           (cfg[die]),
+        .o_mf_cnt        (mf_cnt[die]),
+        .o_sb_msg_valid  (msg_tx_valid[die]),
+        .o_sb_msg        (msg_tx[die]),
+        .i_sb_msg_ready  (msg_tx_ready[die] && !tx_stall[die]),
+        .i_sb_msg_valid  (msg_rx_valid[die]),
+        .i_sb_msg        (msg_rx[die]),
+        .o_sb_msg_ready  (msg_rx_ready[die]),
+        .i_sb_up         (link_up[die]),
+        .i_sb_partner_new(partner_new[die]),
+        .o_phy_rate      (phy_rate[die]),
+        .o_phy_cal_req   (phy_cal_req[die]),
+        .i_phy_cal_done  (phy_cal_done[die]),
+        .i_phy_ready     (phy_ready[die]),
+        .o_cal_start     (cal_start[die]),
+        .i_cal_done      (cal_done[die]),
+        .i_cal_fail      (1'b0),
+        .o_track_enable  (track_enable[die]),
+        .o_eye_start     (eye_start[die]),
+        .i_eye_done      (eye_done[die]),
+        .i_eye_fail      (eye_fail[die]),
+        .o_dsk_start     (dsk_start[die]),
+        .i_dsk_done      (dsk_done[die]),
+        .i_dsk_fail      (dsk_fail[die]),
+        .i_drift_retrain (1'b0),
+        .o_tx_mode       (tx_mode[die]),
+        .o_tx_map        (tx_map[die]),
+        .o_rx_map        (rx_map[die]),
+        .o_ll_ctrl       (ll_ctrl[die]),
+        .o_rx_enable     (rx_enable[die]),
+        .o_credit_init   (credit_init[die]),
+        .o_credit_load   (credit_load[die]),
+        .o_marker_req    (marker_req[die]),
+        .i_marker_sent   (marker_sent[die]),
+        .i_marker_seen   (marker_seen[die]),
+        .i_retry_retrain (retry_retrain[die]),
+        .o_state         (state[die]),
+        .o_active        (active[die]),
+        .o_failed        (failed[die]),
+        .o_rate          (rate[die]),
+        .o_ev_retrain    (ev_retrain[die]),
+        .o_linkup_cycles (linkup_cycles[die])
     );
   end
 
@@ -263,15 +266,18 @@ module tb_train_seq;
         end
         if (!phy_cal_req[die]) phy_cal_done[die] <= 1'b0;
 
+        // the units pulse done for one cycle
+        cal_done[die] <= 1'b0;
+        eye_done[die] <= 1'b0;
+        dsk_done[die] <= 1'b0;
+
         if (cal_start[die]) begin
-          cal_done[die] <= 1'b0;
           unit_wait = $urandom_range(300, 600);
         end else if (unit_wait > 0 && --unit_wait == 0) begin
           cal_done[die] <= 1'b1;
         end
 
         if (eye_start[die]) begin
-          eye_done[die] <= 1'b0;
           eye_wait = $urandom_range(2000, 3000);
         end else if (eye_wait > 0 && --eye_wait == 0) begin
           eye_done[die] <= 1'b1;
@@ -280,7 +286,6 @@ module tb_train_seq;
 
         // correlation needs the partner's deskew pattern the whole time
         if (dsk_start[die]) begin
-          dsk_done[die] <= 1'b0;
           dsk_wait = $urandom_range(300, 500);
         end else if (dsk_wait > 0) begin
           if (tx_mode[1-die] != TXM_DESKEW && !attempts_fail) begin
@@ -350,6 +355,40 @@ module tb_train_seq;
     end
   end
 
+  // die 0 holds its first SBM_STEP 1 until 20 cycles after its eye sweep ends
+  logic stall_mode;
+  logic stall_r;
+  logic stall_used;
+  int   stall_release;
+  int   stalled_done;
+
+  initial stall_mode = $test$plusargs("stall_done");
+
+  assign tx_stall[1] = 1'b0;
+  assign tx_stall[0] = stall_r || (stall_mode && !stall_used && msg_tx_valid[0]
+      && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd1);
+
+  always @(posedge link_clk[0]) begin
+    if (!link_rst_n[0]) begin
+      stall_r <= 1'b0;
+      stall_used <= 1'b0;
+      stall_release = 0;
+      stalled_done  = 0;
+    end else begin
+      if (tx_stall[0] && !stall_r) begin
+        stall_r <= 1'b1;
+        stall_used <= 1'b1;
+      end
+      if (stall_r && eye_done[0]) begin
+        if (!msg_tx_valid[0]) $error("no message waits when the eye sweep ends");
+        stalled_done++;
+        stall_release = 20;
+      end else if (stall_release > 0 && --stall_release == 0) begin
+        stall_r <= 1'b0;
+      end
+    end
+  end
+
   // reference pulse, every 1024 cycles unless a test asks for a longer period or a phase
   int ref_count[2];
   int ref_period = 1024;
@@ -408,7 +447,7 @@ module tb_train_seq;
         else if (active[die]) after_failed[die] <= 1'b0;
         if (after_failed[die] && !failed[die] && msg_tx_valid[die] && msg_tx_ready[die]
             && msg_tx[die].code == SBM_CAPS) begin
-          if (msg_tx[die].payload[3]) begin
+          if (tx_payload[die].caps.fresh) begin
             fresh_caps[die]++;
           end else begin
             $error("die %0d: capabilities after TS_FAILED do not say fresh", die);
@@ -490,6 +529,14 @@ module tb_train_seq;
       if (parity_errors != 0) $error("multiframe parity errors %0d", parity_errors);
       if (sweep_before_pulse == '0) $error("the first pulse came before the eye sweep ended");
       $display("tb_train_seq: PASS late pulse at x32, frame drops %0d", drops);
+      $finish;
+    end
+
+    // the eye sweep of die 0 ends while its step message is held
+    if (stall_mode) begin
+      wait_active("stalled message", 100000);
+      if (stalled_done == 0) $error("no eye sweep ended during the stall");
+      $display("tb_train_seq: PASS done pulse during a stalled message, frame drops %0d", drops);
       $finish;
     end
 
