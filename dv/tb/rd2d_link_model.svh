@@ -92,6 +92,17 @@ class rd2d_link_model;
     return entry;
   endfunction
 
+  // entries accepted before the last link reset, which can no longer cross
+  function int drop_before_reset(model_chan_e chan, int source);
+    int dropped = 0;
+    for (int i = q[chan][source].size() - 1; i >= 0; i--) begin
+      if (q[chan][source][i].at >= reset_at) continue;
+      q[chan][source].delete(i);
+      dropped++;
+    end
+    return dropped;
+  endfunction
+
   function bit empty();
     for (int c = 0; c < MC_COUNT; c++)
     for (int d = 0; d < DIES; d++) for (int i = 0; i < q[c][d].size(); i++) if (!old(q[c][d][i])) return 1'b0;

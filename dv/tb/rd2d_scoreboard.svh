@@ -118,7 +118,17 @@ class rd2d_scoreboard;
     if (fabric_die >= 0) forget(fabric_die);
   endfunction
 
+  // Responses still queued towards die from before the link reset were
+  // dropped with it. Remove them so that a newer response with the same ID and
+  // code cannot be paired with one of them.
+  function void drop_responses(int die);
+    int source = model.partner(die);
+    lost[MC_B][source] += model.drop_before_reset(MC_B, source);
+    lost[MC_R][source] += model.drop_before_reset(MC_R, source);
+  endfunction
+
   function void forget(int die);
+    drop_responses(die);
     writes[die].delete();
     reads[die].delete();
     loss[die] = 1'b0;
@@ -146,6 +156,7 @@ class rd2d_scoreboard;
   function void link_up();
     model.link_up();
     for (int d = 0; d < DIES; d++) begin
+      drop_responses(d);
       if (!loss[d]) continue;
       loss[d] = 1'b0;
       for (int i = 0; i < writes[d].size(); i++)
@@ -417,6 +428,7 @@ class rd2d_scoreboard;
     if (b_left[die] == 0) begin
       b_left[die] = writes[die].size();
       b_started[die] = 1'b1;
+      lost[MC_B][model.partner(die)] += model.drop_before_reset(MC_B, model.partner(die));
     end
     if (rsp.id != writes[die][0].id)
       fail($sformatf("die %s: link-reset completion B id %0h, expected id %0h of the oldest outstanding write",
@@ -450,6 +462,7 @@ class rd2d_scoreboard;
     if (r_left[die] == 0) begin
       r_left[die] = reads[die].size();
       r_started[die] = 1'b1;
+      lost[MC_R][model.partner(die)] += model.drop_before_reset(MC_R, model.partner(die));
     end
     if (beat.id != reads[die][0].id || beat.last != (reads[die][0].delivered == reads[die][0].len))
       fail($sformatf(
