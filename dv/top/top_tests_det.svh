@@ -318,6 +318,106 @@ task automatic test_det_offset_small();
     if (!env.active[d]) fail($sformatf("%s: die %s expected to stay in TS_ACTIVE with OFFSET too small", test_name, dies[d]));
 endtask
 
+// link-domain reset of die A in mid-traffic, with a checked round before and after it
+task automatic test_det_link_reset();
+  int die = 0;
+  int partner = 1;
+  int latency_d[DIES];
+  real reference[DIES][$];
+  longint unsigned completed;
+  longint unsigned checked[DIES];
+  logic [31:0] value;
+
+  det_setup();
+  for (int d = 0; d < DIES; d++) env.sb.det_offset[d] = DET_OFFSET;
+  det_settings(RATE_17G07, DET_OFFSET, 1'b0);
+  for (int d = 0; d < DIES; d++) env.phy[d].launch_log = 1'b1;
+  det_retrain(RATE_17G07, -1, -1, -1, latency_d);
+  env.sb.det_on = 1'b1;
+  det_clear();
+  det_round(RATE_17G07);
+  env.sb.det_on = 1'b0;
+  for (int d = 0; d < DIES; d++) reference[d] = env.sb.det_latency[d];
+
+  // reset in mid-traffic
+  env.set_backpressure(90, 80);
+  expect_within("traffic running up to the link-domain reset", 20000);
+  traffic(2000, 2000, 2000);
+  repeat (3000) @(posedge link_clk[0]);
+  @(posedge link_clk[die]);
+  env.sb.link_reset();
+  for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
+  link_rst_n[die] <= 1'b0;
+  $display("%s: link-domain reset of die %s asserted at %0t, link cycle %0d", test_name, dies[die], $time,
+           env.link_cycle());
+  repeat (20) @(posedge sb_clk[die]);
+  @(posedge link_clk[die]);
+  link_rst_n[die] <= 1'b1;
+  $display("%s: link-domain reset of die %s released at %0t", test_name, dies[die], $time);
+  expect_within($sformatf("die %s to leave TS_ACTIVE after the link-domain reset of die %s", dies[partner], dies[die]),
+                20000);
+  env.wait_not_active(partner);
+  wait_link_up($sformatf("both dies back in TS_ACTIVE after the link-domain reset of die %s", dies[die]));
+  env.sb.link_up();
+
+  // sequence numbers restart with the new link layer
+  for (int d = 0; d < DIES; d++) begin
+    env.sb.det_scan(d);
+    env.sb.det_expected[d] = -1;
+  end
+
+  completed = 0;
+  for (int d = 0; d < DIES; d++) completed += env.sb.completions[MC_B][d] + env.sb.completions[MC_R][d];
+  $display("%s: link-reset completions B %0d and %0d, R beats %0d and %0d (from die A, from die B)", test_name,
+           env.sb.completions[MC_B][0], env.sb.completions[MC_B][1], env.sb.completions[MC_R][0],
+           env.sb.completions[MC_R][1]);
+  if (completed == 0)
+    fail($sformatf("%s: no write or read outstanding at the link-domain reset, so no completion was checked",
+                   test_name));
+
+  // settings kept in the sideband domain
+  for (int d = 0; d < DIES; d++) begin
+    read_reg(d, RI_CFG_LINK, value);
+    if (value[CFG_LINK_LAT_DET] !== 1'b1)
+      fail($sformatf("%s: die %s REG_CFG_LINK.LAT_DET expected kept over the link-domain reset, seen %08h",
+                     test_name, dies[d], value));
+    read_reg(d, RI_CFG_OFFSET, value);
+    if (value != DET_OFFSET)
+      fail($sformatf("%s: die %s REG_CFG_OFFSET expected %0d kept over the link-domain reset, seen %0d", test_name,
+                     dies[d], DET_OFFSET, value));
+    read_reg(d, RI_LATENCY, value);
+    latency_d[d] = int'(value[LATENCY_D_W-1:0]);
+    env.sb.det_small[d] = env.sb.det_offset[d] < latency_d[d] + 3;
+    read_reg(d, RI_STATUS, value);
+    if (value[STATUS_OFFSET_SMALL] !== env.sb.det_small[d])
+      fail($sformatf("%s: die %s REG_STATUS.OFFSET_SMALL expected %0b with OFFSET %0d and D %0d, seen %0b", test_name,
+                     dies[d], env.sb.det_small[d], env.sb.det_offset[d], latency_d[d], value[STATUS_OFFSET_SMALL]));
+  end
+
+  drain(600000);
+
+  // round after the link comes back
+  for (int d = 0; d < DIES; d++) checked[d] = env.sb.det_checked[d];
+  env.sb.det_on = 1'b1;
+  det_clear();
+  det_round(RATE_17G07);
+  env.sb.det_on = 1'b0;
+  // a metastable sample may add one fabric clock at each of the two crossings
+  for (int d = 0; d < DIES; d++) begin
+    bit close = env.sb.det_latency[d].size() == reference[d].size();
+    for (int i = 0; close && i < reference[d].size(); i++)
+      if (env.sb.det_latency[d][i] - reference[d][i] > 2.001 || reference[d][i] - env.sb.det_latency[d][i] > 2.001)
+        close = 1'b0;
+    $display("%s: %s fabric-to-fabric latency %s fabric clocks after the link-domain reset, %s before it",
+             test_name, route[d], det_list(env.sb.det_latency[d]), det_list(reference[d]));
+    if (!close)
+      fail($sformatf("%s: %s fabric-to-fabric latency expected within 2 fabric clocks of the round before the link-domain reset",
+                     test_name, route[d]));
+    if (env.sb.det_checked[d] == checked[d])
+      fail($sformatf("%s: %s no transfer checked against its commit cycle", test_name, route[d]));
+  end
+endtask
+
 task automatic run_det_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -327,6 +427,7 @@ task automatic run_det_test(string name, output bit found);
     "det_latency_17g07": test_det_latency(RATE_17G07, 1'b0, 1'b1);
     "det_latency_x32": test_det_latency(RATE_17G07, 1'b1, 1'b0);
     "det_offset_small": test_det_offset_small();
+    "det_link_reset": test_det_link_reset();
     default: found = 1'b0;
   endcase
 endtask
