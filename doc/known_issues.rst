@@ -58,6 +58,14 @@ Missed targets and weaknesses
 - Verilator 5.052 crashes when it builds the sequencer's unit testbench with
   ``--timing``, so that testbench runs only in the simulator.
 
+Failing tests
+=============
+
+- ``top_det_link_reset``: after a link-domain reset of die A in deterministic
+  mode, flits into die A are committed as in low-latency mode (about 44 fabric
+  clocks before their commit cycle) until the next retrain, although
+  ``LAT_DET`` and ``OFFSET`` still read back as written.
+
 Mutants that cannot be caught
 =============================
 
