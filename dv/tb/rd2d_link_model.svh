@@ -83,12 +83,15 @@ class rd2d_link_model;
     return -1;
   endfunction
 
-  // takes the matched entry and the lost ones before it
+  // Takes the matched entry and the lost ones before it. Tests note the reset
+  // before the link is actually lost, so an entry accepted after it can still
+  // cross in order before the loss. Such a delivery leaves the gap open until
+  // the link is up again.
   function model_entry_t take(model_chan_e chan, int source, int index);
     model_entry_t entry;
     repeat (index) void'(q[chan][source].pop_front());
     entry = q[chan][source].pop_front();
-    if (index > 0 || entry.at >= reset_at) gap_allowed[chan][source] = 1'b0;
+    if (index > 0 || (entry.at >= reset_at && $realtime >= cut_end)) gap_allowed[chan][source] = 1'b0;
     return entry;
   endfunction
 
