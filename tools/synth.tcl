@@ -59,7 +59,13 @@ set_layout_estimate -figures {hand_over 0 pin_trees 4}
 
 set_thread_count 2
 read_sdc $sdc
-synthesize
+
+# inner stages guide the equivalence check of the layout
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 report_results > $prefix.results.rpt

@@ -1,0 +1,48 @@
+# router and equivalence checker runs behind make pnr, and gate-level simulator runs
+
+LAYOUT_BIN ?= laypnr
+EQUIV_BIN  ?= eqcheck
+
+PNR_BUILD  := $(BUILD)/pnr
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_CORES  ?= $(shell nproc)
+PNR_INPUTS := $(shell sed 's://.*::' $(FLIST)) syn/unit.sdc $(SYNTH_SCRIPT)
+
+# The stock flow writes some constraint files as side effects of other
+# targets, so each unit runs it serially even under make -j.
+PNR_FLOW = $(MAKE) -j1 --no-keep-going --no-print-directory -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) NUM_CORES=$(PNR_CORES) \
+	OPENROAD_EXE=$$(command -v $(LAYOUT_BIN))
+
+# slow-corner synthesis with the inner stages that guide the equivalence check
+$(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
+	rm -rf $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv
+	mkdir -p $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv/in
+	SYNTH_STAGES=$(PNR_BUILD)/$*/equiv/in/stages $(SYNTH_BIN) $(SYNTH_SCRIPT) $* syn/unit.sdc \
+		$(PNR_BUILD)/$*/synth $(FLIST) > $(PNR_BUILD)/$*/synth/$*.log 2>&1 \
+		|| { tail -20 $(PNR_BUILD)/$*/synth/$*.log; exit 1; }
+	touch $@
+
+# stock flow to the final layout, then the sign-off figures of both corners
+$(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done syn/pnr/config.mk syn/pnr/signoff.tcl
+	rm -rf $(addprefix $(PNR_BUILD)/$*/,results logs reports objects)
+	$(call PNR_FLOW,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
+		|| { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/pnr/signoff.tcl) RUN_LOG_NAME_STEM=7_signoff \
+		> $(PNR_BUILD)/$*/signoff.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/signoff.log; exit 1; }
+	touch $@
+
+$(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done tools/pnr_equiv.sh
+	EQUIV_BIN=$(EQUIV_BIN) SYNTH_BIN=$(SYNTH_BIN) tools/pnr_equiv.sh $* $(PNR_BUILD)/$* $(FLIST)
+	touch $@
+
+# netlist of the whole top for the gate-level runs
+GATE_BUILD := $(BUILD)/gate
+
+$(GATE_BUILD)/rd2d_top.v: $(PNR_INPUTS) syn/rd2d.sdc
+	mkdir -p $(GATE_BUILD)
+	$(SYNTH_BIN) $(SYNTH_SCRIPT) rd2d_top syn/rd2d.sdc $(GATE_BUILD) $(FLIST) > $(GATE_BUILD)/rd2d_top.log 2>&1 \
+		|| { tail -20 $(GATE_BUILD)/rd2d_top.log; exit 1; }
+
+# cell models without timing checks, and registers that start at x
+gate xstart: export SIM_RUN = $(SIM_BIN) sim -nospecify -f {filelist} --top {top} --seed {seed} -sv_lib {dpi} {plusargs}
