@@ -30,15 +30,15 @@ def known_issues():
     return issues
 
 
-def parse_tests(selected):
+def parse_tests(selected, listing="dv/tests.txt"):
     tests = []
-    for number, line in enumerate((ROOT / "dv" / "tests.txt").read_text().splitlines(), 1):
+    for number, line in enumerate((ROOT / listing).read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
         words = line.split()
         if len(words) < 4 or not words[3].isdigit():
-            sys.exit(f"dv/tests.txt:{number}: expected 'name filelist top seed [args]'")
+            sys.exit(f"{listing}:{number}: expected 'name filelist top seed [args]'")
         name, filelist, top, seed = words[:4]
         if selected and not any(re.fullmatch(pattern, name) for pattern in selected):
             continue
@@ -91,6 +91,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
+    parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     args = parser.parse_args()
 
     if shutil.which(os.environ.get("SIM_TOOL", "")) is None:
@@ -100,7 +101,7 @@ def main():
     outdir = ROOT / args.out
     outdir.mkdir(parents=True, exist_ok=True)
     dpi = build_dpi(outdir)
-    tests = parse_tests(args.tests)
+    tests = parse_tests(args.tests, args.list)
     issues = known_issues()
     if not tests:
         print("no test selected")

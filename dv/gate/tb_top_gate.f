@@ -1,0 +1,8 @@
+-f dv/gate/rd2d_gate.f
++incdir+dv/tb
++incdir+dv/top
+dv/tb/rd2d_tb_if.sv
+dv/tb/rd2d_hs_check.sv
+dv/tb/rd2d_sb_channel.sv
+dv/tb/rd2d_tb_pkg.sv
+dv/top/tb_top.sv
