@@ -7,6 +7,7 @@ BUILD := build
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean
 
@@ -47,6 +48,24 @@ synth:
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
 	$(call SYNTH_RUN,$(TOP),syn/rd2d.sdc)
 	cat $(BUILD)/synth/*.summary.txt
+
+# place and route of each unit at both corners, outside continuous integration
+PNR_UNITS ?= $(SYNTH_UNITS)
+PNR_JOBS ?= 2
+
+.PHONY: pnr
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	-$(MAKE) -k -j$(PNR_JOBS) $(PNR_UNITS:%=$(BUILD)/pnr/%/equiv.done)
+	python3 syn/pnr/check_reports.py $(BUILD)/pnr $(PNR_UNITS)
+
+# synthesized top in one top-level test, and its reset from unknown state
+.PHONY: gate xstart
+gate: $(BUILD)/gate/rd2d_top.v
+	python3 dv/run_tests.py --list dv/gate/tests.txt --out $(BUILD)/gate/test --timeout 7200 gate_top_linkup
+
+xstart: $(BUILD)/gate/rd2d_top.v
+	python3 dv/run_tests.py --list dv/gate/tests.txt --out $(BUILD)/gate/test xstart
 
 # protocol models, outside continuous integration
 MODELS := $(wildcard model/*.m)

@@ -1,0 +1,35 @@
+# one config for every unit, picked by DESIGN_NAME
+export PLATFORM = asap7
+export DESIGN_NAME ?= rd2d_regs
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+PROJECT_DIR := $(abspath $(PNR_DIR)/../..)
+
+# netlist from the project's own synthesis
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/pnr/$(DESIGN_NAME)/synth/$(DESIGN_NAME).v
+export SDC_FILE = $(PROJECT_DIR)/syn/unit.sdc
+
+# memory macros of the RAM wrappers
+PNR_MACROS = fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# timing repair
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 10
+export TNS_END_PERCENT = 100
