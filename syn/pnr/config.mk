@@ -29,7 +29,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
+# The fabric-facing units have thousands of ports, more than every second
+# track of the die edge can hold, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # timing repair
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_hold.tcl
