@@ -14,6 +14,9 @@ PNR_FLOW = $(MAKE) -j1 --no-keep-going --no-print-directory -C $(PNR_BUILD)/$(1)
 	DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) NUM_CORES=$(PNR_CORES) \
 	OPENROAD_EXE=$$(command -v $(LAYOUT_BIN))
 
+# the stamps of a unit's steps are kept, so that a rerun redoes only what changed
+.PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
+
 # slow-corner synthesis with the inner stages that guide the equivalence check
 $(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
 	rm -rf $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv
