@@ -27,7 +27,7 @@ $(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
 	touch $@
 
 # stock flow to the final layout, then the sign-off figures of both corners
-$(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done syn/pnr/config.mk syn/pnr/signoff.tcl
+$(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $(wildcard syn/pnr/*.mk syn/pnr/*.tcl)
 	rm -rf $(addprefix $(PNR_BUILD)/$*/,results logs reports objects)
 	$(call PNR_FLOW,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
