@@ -28,7 +28,7 @@ $(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
 
 # stock flow to the final layout, then the sign-off figures of both corners
 $(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $(wildcard syn/pnr/*.mk syn/pnr/*.tcl)
-	rm -rf $(addprefix $(PNR_BUILD)/$*/,results logs reports objects)
+	rm -rf $(addprefix $(PNR_BUILD)/$*/,results logs reports objects equiv/result)
 	$(call PNR_FLOW,$*) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/pnr/signoff.tcl) RUN_LOG_NAME_STEM=7_signoff \
