@@ -15,7 +15,9 @@ PNR_MACROS = fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A halo of 2 um left a 5 um channel between a RAM on the die edge and the
+# edge, too narrow for the replay buffer's pins, so the halo is 10 um.
+export MACRO_PLACE_HALO = 10 10
 
 # slow and fast corners
 export CORNER = WC
