@@ -698,7 +698,8 @@ waits in ``TS_EYE`` until the step times out.
 Training
 ========
 
-Training starts by itself when the link domain leaves reset. Both directions
+Training starts by itself when the link domain leaves reset, as soon as the
+first settings mirror from the register file has arrived. Both directions
 train at the same time, because each receiver needs only the partner's
 transmitter to send the right pattern. The training state is reported in
 ``REG_STATUS.STATE`` with the ``train_state_e`` encoding.
@@ -824,7 +825,9 @@ Settings
 
 The settings are captured from the mirrored registers when training starts
 after reset, at every retrain, when a fabric-domain reset restarts training
-and when leaving ``TS_FAILED``, but not when an attempt restarts. The
+and when leaving ``TS_FAILED``, but not when an attempt restarts. After a
+reset the sequencer waits in ``TS_RESET`` for the first mirror, so a
+link-domain reset alone keeps the settings that software wrote. The
 requested rate and ``FORCE_X32`` go into the capabilities.
 ``REG_LINKUP_CYCLES`` holds the link clocks from the start of
 training (the end of reset or the retrain request) to ``TS_ACTIVE`` of the

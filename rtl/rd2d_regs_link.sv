@@ -9,6 +9,7 @@ module rd2d_regs_link
     input  logic                     i_retrain_toggle,
     input  logic                     i_clear_toggle,
     output link_cfg_t                o_cfg_pending,
+    output logic                     o_cfg_seen,
     output logic                     o_sw_retrain,
     input  train_state_e             i_state,
     input  logic                     i_active,
@@ -67,6 +68,7 @@ module rd2d_regs_link
   end
 
   assign o_cfg_pending = (cfg_seen_r || i_cfg_valid) ? i_cfg : LINK_CFG_DEFAULT;
+  assign o_cfg_seen = cfg_seen_r || i_cfg_valid;
   assign o_sw_retrain = i_cfg_valid && cfg_seen_r && !i_cfg_first
       && (i_retrain_toggle != retrain_toggle_seen_r);
   assign cnt_clear = i_cfg_valid && cfg_seen_r && !i_cfg_first

@@ -163,6 +163,7 @@ module rd2d_top
 
   // link-domain control
   link_cfg_t                                      cfg_pending;
+  logic                                           cfg_seen;
   link_cfg_t                                      cfg;
   logic                                           sw_retrain;
   logic         [        MF_W-1:0]                mf_cnt;
@@ -355,6 +356,7 @@ module rd2d_top
       .o_rri_rsp_valid  (rri_rsp_valid),
       .o_rri_rdata      (rri_rdata),
       .o_cfg_pending    (cfg_pending),
+      .o_cfg_seen       (cfg_seen),
       .o_sw_retrain     (sw_retrain),
       .i_state          (train_state),
       .i_active         (link_active),
@@ -410,6 +412,7 @@ module rd2d_top
       .i_rst_n         (i_link_rst_n),
       .i_ref_pulse     (i_ref_pulse),
       .i_cfg_pending   (cfg_pending),
+      .i_cfg_seen      (cfg_seen),
       .i_sw_retrain    (sw_retrain),
       .i_fab_down      (fab_down),
       .o_cfg           (cfg),

@@ -5,6 +5,7 @@ module rd2d_train_seq
     input  logic                     i_rst_n,
     input  logic                     i_ref_pulse,
     input  link_cfg_t                i_cfg_pending,
+    input  logic                     i_cfg_seen,
     input  logic                     i_sw_retrain,
     input  logic                     i_fab_down,
     output link_cfg_t                o_cfg,
@@ -318,8 +319,11 @@ module rd2d_train_seq
 
       // main sequence
       unique case (state_r)
+        // the settings mirror reaches the link domain a few sideband clocks after reset
         TS_RESET: begin
-          begin_training(1'b0);
+          if (i_cfg_seen) begin
+            begin_training(1'b0);
+          end
         end
 
         TS_SB_UP: begin
@@ -547,9 +551,11 @@ module rd2d_train_seq
     if (!retrain) begin
       tx_idle();
     end
-    attempts_r   <= '0;
-    cfg_r        <= i_cfg_pending;
-    linkup_cnt_r <= '0;
+    attempts_r <= '0;
+    cfg_r      <= i_cfg_pending;
+    if (state_r != TS_RESET) begin
+      linkup_cnt_r <= '0;
+    end
     ev_retrain_r <= retrain;
     go(TS_SB_UP);
   endtask

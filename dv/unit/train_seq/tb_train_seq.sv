@@ -127,6 +127,7 @@ module tb_train_seq;
         .i_rst_n         (link_rst_n[die]),
         .i_ref_pulse     (ref_pulse[die]),
         .i_cfg_pending   (cfg_pending[die]),
+        .i_cfg_seen      (1'b1),
         .i_sw_retrain    (sw_retrain[die]),
         .i_fab_down      (fab_down[die]),
         .o_cfg           (cfg[die]),
