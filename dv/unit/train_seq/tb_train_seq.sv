@@ -246,23 +246,30 @@ module tb_train_seq;
 
         if (phy_cal_req[die] && !phy_cal_done[die]) begin
           if (cal_wait == 0) cal_wait = $urandom_range(200, 1500);
-          else if (--cal_wait == 0) phy_cal_done[die] <= 1'b1;
+          else begin
+            cal_wait--;
+            if (cal_wait == 0) phy_cal_done[die] <= 1'b1;
+          end
         end
         if (!phy_cal_req[die]) phy_cal_done[die] <= 1'b0;
 
         if (cal_start[die]) begin
           cal_done[die] <= 1'b0;
           unit_wait = $urandom_range(300, 600);
-        end else if (unit_wait > 0 && --unit_wait == 0) begin
-          cal_done[die] <= 1'b1;
+        end else if (unit_wait > 0) begin
+          unit_wait--;
+          if (unit_wait == 0) cal_done[die] <= 1'b1;
         end
 
         if (eye_start[die]) begin
           eye_done[die] <= 1'b0;
           eye_wait = $urandom_range(2000, 3000);
-        end else if (eye_wait > 0 && --eye_wait == 0) begin
-          eye_done[die] <= 1'b1;
-          eye_fail[die] <= sweep_fail_plan[die];
+        end else if (eye_wait > 0) begin
+          eye_wait--;
+          if (eye_wait == 0) begin
+            eye_done[die] <= 1'b1;
+            eye_fail[die] <= sweep_fail_plan[die];
+          end
         end
 
         // correlation needs the partner's deskew pattern the whole time
@@ -274,7 +281,8 @@ module tb_train_seq;
             deskew_errors++;
             $error("die %0d correlates while the partner sends %s", die, tx_mode[1-die].name());
           end
-          if (--dsk_wait == 0) begin
+          dsk_wait--;
+          if (dsk_wait == 0) begin
             dsk_done[die] <= 1'b1;
             dsk_fail[die] <= corr_fail_plan[die];
           end
@@ -299,9 +307,12 @@ module tb_train_seq;
         if (marker_sent[die] && tx_mode[die] == TXM_FLIT) begin
           marker_fly <= 1'b1;
           marker_delay = 12;
-        end else if (marker_fly && --marker_delay == 0) begin
-          marker_fly <= 1'b0;
-          marker_seen[1-die] <= rx_enable[1-die];
+        end else if (marker_fly) begin
+          marker_delay--;
+          if (marker_delay == 0) begin
+            marker_fly <= 1'b0;
+            marker_seen[1-die] <= rx_enable[1-die];
+          end
         end
       end
     end
