@@ -1,4 +1,4 @@
-# raritan-d2d build: lint, elab, mutants and test run in continuous integration
+# raritan-d2d build: lint, elab, mutants, test, coverage and formal run in continuous integration
 
 SHELL := /bin/bash
 TOP   := rd2d_top
@@ -8,11 +8,11 @@ BUILD := build
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage model clean
 
 all: lint test elab
 
-ci: lint elab mutants test
+ci: lint elab mutants test coverage formal
 
 lint: lint-verilator lint-slang
 
@@ -32,6 +32,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(ELAB_TOOL) >/dev/null || { echo "synthesis tool not found"; exit 1; }
 	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
+
+# line and branch coverage of rtl/ and the cover points, from every test rebuilt with Verilator
+coverage:
+	python3 dv/coverage/run.py $(TESTS)
 
 # deliberate test bugs, applied to copies of rtl/
 mutants:

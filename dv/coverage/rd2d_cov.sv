@@ -1,0 +1,200 @@
+module rd2d_top_cov
+  import rd2d_pkg::*;
+(
+    input logic                                   i_clk,
+    input logic                                   i_link_rst_n,
+    input logic                                   i_fab_rst_n,
+    input logic                                   i_sb_rst_n,
+    input train_state_e                           i_state,
+    input rate_e                                  i_rate,
+    input lane_map_t                              i_tx_map,
+    input lane_map_t                              i_rx_map,
+    input link_cfg_t                              i_cfg,
+    input logic                                   i_sb_msg_valid,
+    input logic                                   i_sb_msg_ready,
+    input sb_msg_t                                i_sb_msg,
+    input logic                                   i_pack_valid,
+    input logic                                   i_pack_ready,
+    input logic         [SLOTS-1:0][  TAG_W-1:0] i_pack_tags,
+    input logic                                   i_chk_valid,
+    input logic                                   i_chk_crc_ok,
+    input flit_kind_e                             i_chk_kind,
+    input logic         [SEQ_W-1:0]               i_chk_seq,
+    input logic         [SEQ_W-1:0]               i_exp_seq,
+    input logic                                   i_chk_nak,
+    input logic                                   i_hdr_nak,
+    input logic                                   i_ev_timer,
+    input logic                                   i_ev_late,
+    input logic         [LANES-1:0][DCODE_W-1:0] i_dcode
+);
+
+  // training
+  train_state_e state_r;
+
+  covergroup train_cg;
+    coverpoint i_state {bins state[] = {[TS_RESET : TS_FAILED]};}
+  endgroup
+
+  logic [3:0] fail_reason;
+  logic       fail_final;
+
+  covergroup fail_cg;
+    coverpoint fail_reason {
+      bins timeout = {4'd1};
+      bins clk_cal = {4'd2};
+      bins lane_map = {4'd3};
+      bins echo = {4'd4};
+    }
+    coverpoint fail_final {bins attempt = {1'b0}; bins final_attempt = {1'b1};}
+  endgroup
+
+  // rate and width at link-up
+  covergroup linkup_cg;
+    coverpoint i_rate {bins rate[] = {[RATE_4G27 : RATE_17G07]};}
+    coverpoint i_tx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
+    coverpoint i_rx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
+  endgroup
+
+  // flit kinds and slot tags
+  covergroup flit_cg;
+    coverpoint i_chk_kind {bins kind[] = {[KIND_IDLE : KIND_MARKER]};}
+  endgroup
+
+  logic [TAG_W-1:0] slot_tag;
+
+  covergroup tag_cg;
+    coverpoint slot_tag {bins tag[] = {[TAG_EMPTY : TAG_S_DATA_LAST]};}
+  endgroup
+
+  train_cg  train_cov = new();
+  fail_cg   fail_cov = new();
+  linkup_cg linkup_cov = new();
+  flit_cg   flit_cov = new();
+  tag_cg    tag_cov = new();
+
+  always @(posedge i_clk) begin
+    state_r <= i_state;
+    if (i_state != state_r) train_cov.sample();
+    if (i_state == TS_ACTIVE && state_r != TS_ACTIVE) linkup_cov.sample();
+
+    if (i_sb_msg_valid && i_sb_msg_ready && i_sb_msg.code == SBM_FAIL) begin
+      fail_reason = {1'b0, i_sb_msg.payload[2:0]};
+      fail_final  = i_sb_msg.payload[3];
+      fail_cov.sample();
+    end
+
+    if (i_chk_valid && i_chk_crc_ok) flit_cov.sample();
+
+    if (i_pack_valid && i_pack_ready) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_tag = i_pack_tags[slot];
+        tag_cov.sample();
+      end
+    end
+  end
+
+  // replay cases
+  logic [SEQ_W-1:0] behind;
+  assign behind = i_exp_seq - i_chk_seq;
+
+  c_nak_sent :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) $rose(i_hdr_nak));
+  c_nak_received :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n)
+    i_chk_valid && i_chk_crc_ok && i_chk_nak);
+  c_replay_timer :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_ev_timer);
+  c_duplicate :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n)
+    i_chk_valid && i_chk_crc_ok && i_chk_kind inside {KIND_DATA, KIND_REPLAY}
+      && behind >= SEQ_W'(1) && behind <= SEQ_W'(REPLAY_DEPTH));
+
+  // late flits count only in deterministic mode
+  c_late_deterministic :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_ev_late && i_cfg.lat_det);
+
+  // lane code wraps
+  logic [LANES-1:0][DCODE_W-1:0] dcode_r;
+  logic                          wrap_up;
+  logic                          wrap_down;
+
+  always_comb begin
+    wrap_up   = 1'b0;
+    wrap_down = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dcode_r[lane] == '1 && i_dcode[lane] == '0) wrap_up = 1'b1;
+      if (dcode_r[lane] == '0 && i_dcode[lane] == '1) wrap_down = 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) dcode_r <= i_dcode;
+
+  c_drift_wrap_up :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_state == TS_ACTIVE && wrap_up);
+  c_drift_wrap_down :
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_state == TS_ACTIVE && wrap_down);
+
+  // each reset alone, entered from an active link
+  c_link_reset_alone :
+  cover property (@(posedge i_clk)
+    state_r == TS_ACTIVE && $fell(i_link_rst_n) && i_fab_rst_n && i_sb_rst_n);
+  c_fab_reset_alone :
+  cover property (@(posedge i_clk)
+    state_r == TS_ACTIVE && $fell(i_fab_rst_n) && i_link_rst_n && i_sb_rst_n);
+  c_sb_reset_alone :
+  cover property (@(posedge i_clk)
+    state_r == TS_ACTIVE && $fell(i_sb_rst_n) && i_link_rst_n && i_fab_rst_n);
+
+endmodule
+
+module rd2d_credit_cov
+  import rd2d_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input credit_vec_t i_init,
+    input credit_vec_t i_avail
+);
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
+    c_zero :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init[ch] != '0 && i_avail[ch] == '0);
+  end
+
+endmodule
+
+bind rd2d_top rd2d_top_cov u_cov (
+    .i_clk         (i_link_clk),
+    .i_link_rst_n  (i_link_rst_n),
+    .i_fab_rst_n   (i_fab_rst_n),
+    .i_sb_rst_n    (i_sb_rst_n),
+    .i_state       (train_state),
+    .i_rate        (link_rate),
+    .i_tx_map      (tx_map),
+    .i_rx_map      (rx_map),
+    .i_cfg         (cfg),
+    .i_sb_msg_valid(sbm_tx_valid),
+    .i_sb_msg_ready(sbm_tx_ready),
+    .i_sb_msg      (sbm_tx),
+    .i_pack_valid  (pack_valid),
+    .i_pack_ready  (pack_ready),
+    .i_pack_tags   (pack_tags),
+    .i_chk_valid   (chk_valid),
+    .i_chk_crc_ok  (chk_crc_ok),
+    .i_chk_kind    (chk_kind),
+    .i_chk_seq     (chk_seq),
+    .i_exp_seq     (exp_seq),
+    .i_chk_nak     (chk_nak),
+    .i_hdr_nak     (hdr_nak),
+    .i_ev_timer    (ev_timer),
+    .i_ev_late     (ev_late),
+    .i_dcode       (o_phy_rx_dcode)
+);
+
+bind rd2d_flit_tx_credit rd2d_credit_cov u_cov (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_init (init_r),
+    .i_avail(avail_r)
+);

@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ and the test plan's cover points, measured with Verilator."""
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+HERE = Path(__file__).resolve().parent
+COVER_FILE = "dv/coverage/rd2d_cov.sv"
+TARGET = 90.0
+
+VERILATOR = [
+    "verilator", "--binary", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+]
+
+
+def flatten(filelist, sources, cfiles):
+    for line in (ROOT / filelist).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            flatten(line[3:].strip(), sources, cfiles)
+        elif line.endswith(".c"):
+            cfiles.append(line)
+        else:
+            sources.append(line)
+
+
+def build(filelist, top, outdir, options):
+    name = Path(filelist).stem
+    bench = outdir / "bench" / name
+    bench.mkdir(parents=True, exist_ok=True)
+    sources, cfiles = [], []
+    flatten(filelist, sources, cfiles)
+    if filelist == "dv/top/tb_top.f":
+        sources.append(COVER_FILE)
+    (bench / "files.f").write_text("\n".join(sources) + "\n")
+
+    # C files are built apart, because Verilator would compile them as C++ and mangle the DPI names
+    cfiles += [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "c").glob("*.c"))]
+    library = bench / "libdpi.so"
+    log = bench / "build.log"
+    with open(log, "w") as out:
+        code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
+                              + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+        if code == 0:
+            code = subprocess.run(VERILATOR + [
+                "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
+                "-o", str(bench / "sim"), *options,
+                "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
+                stderr=subprocess.STDOUT).returncode
+    return filelist, code, log
+
+
+def run(test, outdir, timeout):
+    name, filelist, top, seed, extra = test
+    bench = outdir / "bench" / Path(filelist).stem
+    data = outdir / "data" / f"{name}.dat"
+    data.unlink(missing_ok=True)
+    args = [f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}", "+verilator+error+limit+100"]
+    for word in extra:
+        args.append("+verilator+rand+reset+2" if word.startswith("init=") else word)
+    log = outdir / "log" / f"{name}.log"
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            code = subprocess.run([str(bench / "sim")] + args, cwd=ROOT, stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    text = log.read_text(errors="replace")
+    if code == 0 and re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", text, re.M):
+        code = "error in log"
+    if code == 0 and not data.exists():
+        code = "no coverage data"
+    return name, code, time.time() - start, log
+
+
+def points(paths):
+    """Merged hit counts by source point, over every instance of a module.
+
+    A cover point is named by its path below the bound instance, so the two dies merge and
+    the channels of a generate loop stay apart.
+    """
+    merged = collections.Counter()
+    for path in paths:
+        for line in path.read_text(errors="replace").splitlines():
+            match = re.match(r"^C '(.*)' (\d+)$", line)
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            page = fields.get("page", "")
+            if page.startswith(("v_line/", "v_branch/")):
+                key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), page,
+                       fields.get("o", ""))
+            else:
+                key = (fields.get("f", ""), int(fields.get("l", 0)), "", page,
+                       fields.get("h", "").split("u_cov.")[-1])
+            merged[key] += int(match.group(2))
+    return merged
+
+
+def load_exclusions():
+    """Excluded source lines by file, from rules of the form 'glob selector reason'."""
+    rules = []
+    for number, line in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"^(\S+)\s+(assertions|function \w+|lines \d+-\d+)\s+(\S.*)$", line)
+        if not match:
+            sys.exit(f"dv/coverage/exclusions.txt:{number}: expected 'file selector reason'")
+        rules.append((match.group(1), match.group(2)))
+
+    excluded = collections.defaultdict(set)
+    for pattern, selector in rules:
+        files = sorted(ROOT.glob(pattern))
+        if not files:
+            sys.exit(f"dv/coverage/exclusions.txt: no file matches {pattern}")
+        for path in files:
+            lines = path.read_text().splitlines()
+            name = str(path.relative_to(ROOT))
+            if selector.startswith("lines "):
+                first, last = map(int, selector[6:].split("-"))
+                excluded[name].update(range(first, last + 1))
+                continue
+            if selector == "assertions":
+                start, stop = r"^\s*`ifndef SYNTHESIS\b", r"^\s*`endif\b"
+            else:
+                start, stop = rf"^\s*function\b.*\b{selector[9:]}\s*\(", r"^\s*endfunction\b"
+            inside = False
+            for index, text in enumerate(lines, 1):
+                if re.match(start, text):
+                    inside = True
+                if inside:
+                    excluded[name].add(index)
+                if inside and re.match(stop, text):
+                    inside = False
+    return excluded
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*", help="regular expressions of test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="simulations at once")
+    parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
+    args = parser.parse_args()
+
+    outdir = ROOT / args.out
+    for folder in ("bench", "data", "log"):
+        (outdir / folder).mkdir(parents=True, exist_ok=True)
+    tests = run_tests.parse_tests(args.tests)
+    issues = run_tests.known_issues()
+    failed = 0
+
+    # The top bench is built first and split finer, because a few of its default groups take most of the time.
+    benches = sorted({(filelist, top) for _, filelist, top, _, _ in tests},
+                     key=lambda bench: bench[0] != "dv/top/tb_top.f")
+    broken = set()
+    if args.report:
+        benches = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
+        options = [["-j", str(args.build_jobs), "--output-groups", "32"]] + [["-j", "2"]] * len(benches)
+        jobs = [pool.submit(build, filelist, top, outdir, options[index])
+                for index, (filelist, top) in enumerate(benches)]
+        for job in concurrent.futures.as_completed(jobs):
+            filelist, code, log = job.result()
+            if code != 0:
+                broken.add(filelist)
+                print(f"{'BUILD FAIL':20} {filelist:40} {log.relative_to(ROOT)}", flush=True)
+
+    passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run, test, outdir, args.timeout) for test in tests
+                if test[1] not in broken and not args.report]
+        for job in concurrent.futures.as_completed(jobs):
+            name, code, seconds, log = job.result()
+            if code == 0:
+                passed += 1
+                verdict = "PASS"
+            elif name in issues:
+                verdict = "FAIL (known issue)"
+            else:
+                failed += 1
+                verdict = "FAIL"
+            print(f"{verdict:20} {name:40} {seconds:7.1f} s  {log.relative_to(ROOT)}"
+                  + ("" if code == 0 else f"  ({code})"), flush=True)
+    for name, filelist, *_ in tests:
+        if filelist in broken:
+            failed += 1
+            print(f"{'FAIL (not built)':20} {name}")
+
+    # merged database and annotated sources, for finding what was missed
+    data_files = [outdir / "data" / f"{test[0]}.dat" for test in tests]
+    data_files = [path for path in data_files if path.exists()]
+    merged = points(data_files)
+    if data_files:
+        subprocess.run(["verilator_coverage", "--write", str(outdir / "merged.dat")]
+                       + [str(path) for path in data_files], cwd=ROOT, check=False)
+        subprocess.run(["verilator_coverage", "--annotate", str(outdir / "annotated"),
+                        str(outdir / "merged.dat")], cwd=ROOT, check=False,
+                       stdout=subprocess.DEVNULL)
+    excluded = load_exclusions()
+
+    # line and branch figures of rtl/
+    figures = {}
+    missed = collections.defaultdict(list)
+    for kind in ("line", "branch"):
+        total = hit = skipped = 0
+        for (path, line, column, page, comment), count in sorted(merged.items()):
+            if not path.startswith("rtl/") or not page.startswith(f"v_{kind}/"):
+                continue
+            if line in excluded[path]:
+                skipped += 1
+                continue
+            total += 1
+            if count:
+                hit += 1
+            else:
+                missed[kind].append(f"{path}:{line} {comment}")
+        figures[kind] = (hit, total, skipped)
+
+    # cover points of the test plan
+    cover_total = cover_hit = 0
+    for (path, line, column, page, comment), count in sorted(merged.items()):
+        if path != COVER_FILE or page.startswith(("v_line/", "v_branch/")):
+            continue
+        cover_total += 1
+        if count:
+            cover_hit += 1
+        else:
+            missed["cover point"].append(f"{path}:{line} {page} {comment}")
+
+    for kind, items in missed.items():
+        print(f"missed {kind}s: {len(items)}")
+        for item in items:
+            print(f"  {item}")
+    print(f"tests under Verilator: {passed} passed, {failed} failed")
+    short = failed > 0
+    for kind, (hit, total, skipped) in figures.items():
+        percent = 100.0 * hit / total if total else 0.0
+        print(f"{kind} coverage: {hit}/{total} = {percent:.1f}% ({skipped} excluded), target {TARGET:.0f}%")
+        short |= total == 0 or percent < TARGET
+    print(f"cover points: {cover_hit}/{cover_total} hit")
+    short |= cover_total == 0 or cover_hit < cover_total
+    print("coverage " + ("short" if short else "met"))
+    return 1 if short else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
