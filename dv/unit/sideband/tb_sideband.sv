@@ -285,10 +285,15 @@ module tb_sideband;
     disable fork;
   endtask
 
+  // The wait reads a module variable, because Verilator 5.052 dereferences a null pointer when a
+  // wait inside a fork reads an argument of the task.
+  int traffic_target;
+
   task automatic wait_traffic(input int target);
+    traffic_target = target;
     fork
       begin
-        wait (sent_count[0] >= target && sent_count[1] >= target
+        wait (sent_count[0] >= traffic_target && sent_count[1] >= traffic_target
               && last_rx[1] == sent_count[0] && last_rx[0] == sent_count[1]
               && !msg_in_valid[0] && !msg_in_valid[1]);
       end
