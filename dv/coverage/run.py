@@ -24,6 +24,8 @@ VERILATOR = [
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+    # unoptimized C++ builds the top bench about twenty times faster, which outweighs the slower runs
+    "-MAKEFLAGS", "OPT_FAST=-O0",
 ]
 
 
@@ -249,7 +251,7 @@ def main():
             missed["cover point"].append(f"{path}:{line} {page} {comment}")
 
     for kind, items in missed.items():
-        print(f"missed {kind}s: {len(items)}")
+        print(f"missed {kind} points: {len(items)}")
         for item in items:
             print(f"  {item}")
     print(f"tests under Verilator: {passed} passed, {failed} failed")
