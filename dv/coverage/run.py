@@ -108,10 +108,10 @@ def points(paths):
             page = fields.get("page", "")
             if page.startswith(("v_line/", "v_branch/")):
                 key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), page,
-                       fields.get("o", ""))
+                       fields.get("o", ""), fields.get("S", ""))
             else:
                 key = (fields.get("f", ""), int(fields.get("l", 0)), "", page,
-                       fields.get("h", "").split("u_cov.")[-1])
+                       fields.get("h", "").split("u_cov.")[-1], "")
             merged[key] += int(match.group(2))
     return merged
 
@@ -221,14 +221,27 @@ def main():
                        stdout=subprocess.DEVNULL)
     excluded = load_exclusions()
 
-    # line and branch figures of rtl/
+    # Lines are the source lines that a line point spans, so a long block weighs more than a short one.
+    lines = collections.defaultdict(int)
+    branches = {}
+    for (path, line, column, page, comment, span), count in merged.items():
+        if not path.startswith("rtl/"):
+            continue
+        if page.startswith("v_line/"):
+            for part in (span or str(line)).split(","):
+                first, _, last = part.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    lines[(path, number)] += count
+        elif page.startswith("v_branch/"):
+            key = (path, line, column, comment)
+            branches[key] = branches.get(key, 0) + count
+
     figures = {}
     missed = collections.defaultdict(list)
-    for kind in ("line", "branch"):
+    for kind, table in (("line", lines), ("branch", branches)):
         total = hit = skipped = 0
-        for (path, line, column, page, comment), count in sorted(merged.items()):
-            if not path.startswith("rtl/") or not page.startswith(f"v_{kind}/"):
-                continue
+        for key, count in sorted(table.items()):
+            path, line = key[0], key[1]
             if line in excluded[path]:
                 skipped += 1
                 continue
@@ -236,12 +249,12 @@ def main():
             if count:
                 hit += 1
             else:
-                missed[kind].append(f"{path}:{line} {comment}")
+                missed[kind].append(f"{path}:{line}" + (f" {key[3]}" if kind == "branch" else ""))
         figures[kind] = (hit, total, skipped)
 
     # cover points of the test plan
     cover_total = cover_hit = 0
-    for (path, line, column, page, comment), count in sorted(merged.items()):
+    for (path, line, column, page, comment, span), count in sorted(merged.items()):
         if path != COVER_FILE or page.startswith(("v_line/", "v_branch/")):
             continue
         cover_total += 1
