@@ -14,9 +14,13 @@ Features not yet built
   flits as in low-latency mode, ``OFFSET_SMALL`` is never raised and
   ``REG_CNT_LATE`` stays 0. The deterministic-latency target (identical
   latency over 20 retrains at each rate) has not been measured.
-- Line and branch coverage is not measured, and the testbench has not been
-  built with Verilator. ``make formal`` is not part of continuous
-  integration.
+- The two-die tests have not finished a run under Verilator, so line and
+  branch coverage with them, the cover points and the run time of
+  ``make coverage`` have not been measured. The unit tests all pass under
+  Verilator and reach 98.7% of lines and 97.1% of branches of the RTL files
+  they build.
+- The cover point for late flits in deterministic mode cannot be hit while
+  the release queue is not built, so ``make coverage`` fails on it.
 - Place and route (``make pnr``), equivalence of routed netlists and the
   gate-level test have not been run.
 
@@ -47,16 +51,18 @@ Missed targets and weaknesses
   seeds.
 - No test injects flit errors at x32.
 - The lane-map proof (``formal/rd2d_lane_map.sby``) does not finish, so the
-  bijection of the lane map is checked only by simulation and its assertion.
+  bijection of the lane map is checked only by simulation and its assertion,
+  and ``make formal`` fails in continuous integration.
   The replay and credit proofs are bounded (depths 36 and 8), not
   unbounded.
 - ``rtl/rd2d_train_seq.sv`` holds about 800 lines of logic, past the
   600-line guideline for one file.
-- Continuous integration took 10 minutes on 8 cores, at the aim. Each
-  top-level test trains both dies first, so on 2 cores it will take about
-  four times as long.
-- Verilator 5.052 crashes when it builds the sequencer's unit testbench with
-  ``--timing``, so that testbench runs only in the simulator.
+- Without coverage and formal, continuous integration took 10 minutes on 8
+  cores. Each top-level test trains both dies first, so on 2 cores it will
+  take about four times as long. On a heavily loaded 8-core machine the
+  two-die coverage bench took 12 minutes to build and ``make formal`` took 22
+  minutes, 15 of them in the lane-map proof's time limit, so the half-hour
+  aim is not shown to be met.
 
 Mutants that cannot be caught
 =============================

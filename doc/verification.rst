@@ -72,8 +72,8 @@ and the final FAIL message.
 Proofs
 ======
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``. It is not part of
-continuous integration.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` one after another,
+in continuous integration.
 
 .. list-table::
    :header-rows: 1
@@ -103,6 +103,63 @@ continuous integration.
 Each property is also bound into the unit testbenches as concurrent SVA
 (``retry_props``, ``retry_props_small``, ``lane_map_props``,
 ``flit_tx_props_x64`` and ``flit_tx_props_x32``).
+
+Coverage
+========
+
+``make coverage`` rebuilds every testbench of ``dv/tests.txt`` with Verilator
+and runs every test with its own seed and plusargs. A test marked ``init=``
+starts from random register values (``+verilator+rand+reset+2``). The
+databases of all tests are merged, and points of the same source are merged
+over the two dies, the parameter sets and the unit testbenches. The line
+figure counts the source lines that Verilator's line points span, and the
+branch figure counts the arms of every ``if``, ``case`` and ``?:``. Both
+count the files of ``rtl/`` only, and each must reach 90%. The target fails
+when a figure is short, a cover point is missed, a testbench does not build
+or a test fails under Verilator. The merged database and annotated sources
+are left in ``build/coverage``.
+
+``dv/coverage/exclusions.txt`` takes lines out of the figures, each rule with
+its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
+failure actions no passing test reaches, and the two constant functions of
+the CRC unit, which are evaluated at elaboration.
+
+The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
+``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
+counts when it is hit on either die.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover point
+     - Hit when
+   * - training states
+     - each of the 14 states of ``train_state_e`` is entered
+   * - failure causes
+     - ``SBM_FAIL`` is sent with each reason (timeout, clock calibration,
+       lane map, echo mismatch), with and without the final flag
+   * - rate and width
+     - the link enters ``TS_ACTIVE`` at each of the four rates, and with
+       each of x64, lower x32 and upper x32 in each direction
+   * - flit kinds
+     - a flit of each kind is received with a good CRC
+   * - slot tags
+     - a packed flit carries each of the 13 slot tags
+   * - replay cases
+     - a NAK is sent, a NAK is received, the replay timer expires, and a
+       good flit arrives 1 to 64 sequence numbers behind the expected one
+   * - credits
+     - the available credit of each of the six channels reaches zero after
+       it was loaded
+   * - resets
+     - the link, fabric and sideband resets are each asserted alone while
+       the link is active
+   * - drift
+     - a lane code moves from 63 to 0 and from 0 to 63 while the link is
+       active
+   * - late flits
+     - a late flit is counted in deterministic mode
 
 Mutants
 =======
