@@ -51,8 +51,8 @@ module rd2d_top_cov
   // rate and width at link-up
   covergroup linkup_cg;
     coverpoint i_rate {bins rate[] = {[RATE_4G27 : RATE_17G07]};}
-    coverpoint i_tx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
-    coverpoint i_rx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
+    tx_width: coverpoint i_tx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
+    rx_width: coverpoint i_rx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
   endgroup
 
   // flit kinds and slot tags

@@ -18,6 +18,7 @@ ROOT = run_tests.ROOT
 HERE = Path(__file__).resolve().parent
 COVER_FILE = "dv/coverage/rd2d_cov.sv"
 TARGET = 90.0
+PLURAL = {"line": "lines", "branch": "branches", "cover point": "cover points"}
 
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert",
@@ -264,10 +265,11 @@ def main():
             missed["cover point"].append(f"{path}:{line} {page} {comment}")
 
     for kind, items in missed.items():
-        print(f"missed {kind} points: {len(items)}")
+        print(f"missed {PLURAL[kind]}: {len(items)}")
         for item in items:
             print(f"  {item}")
-    print(f"tests under Verilator: {passed} passed, {failed} failed")
+    if not args.report:
+        print(f"tests under Verilator: {passed} passed, {failed} failed")
     short = failed > 0
     for kind, (hit, total, skipped) in figures.items():
         percent = 100.0 * hit / total if total else 0.0
