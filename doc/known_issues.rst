@@ -14,13 +14,14 @@ Features not yet built
   flits as in low-latency mode, ``OFFSET_SMALL`` is never raised and
   ``REG_CNT_LATE`` stays 0. The deterministic-latency target (identical
   latency over 20 retrains at each rate) has not been measured.
-- ``make coverage`` has not finished a full run. Under Verilator 28 unit
-  tests and 11 of the 23 two-die tests ran, and all passed. Merged, they
+- ``make coverage`` has not finished a full run. Under Verilator 30 of 39 unit
+  tests and 11 of the 26 two-die tests ran, and all passed. Merged, they
   reach 93.0% of lines and 96.5% of branches of ``rtl/`` and 41 of 58 cover
-  bins. The register, deskew and protocol-case unit tests and the two-die
-  tests from ``top_efficiency`` on were not part of that figure, so the
-  failure causes, the lower rates, x32, drift wraps and resets alone are
-  still open. Each two-die test took about 4.5 CPU minutes under Verilator.
+  bins. The register, deskew and protocol-case unit tests, ``top_retrain``
+  and the two-die tests listed after ``top_latency`` were not part of that
+  figure, so the failure causes, the lower rates, x32, drift wraps and
+  resets alone are still open. Each two-die test took about 4.5 CPU minutes
+  under Verilator.
 - The cover point for late flits in deterministic mode cannot be hit while
   the release queue is not built, so ``make coverage`` fails on it.
 - Place and route (``make pnr``), equivalence of routed netlists and the
