@@ -25,7 +25,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 PROOF_TIMEOUT = 1800
-PROOF_JOBS = 2
+PROOF_JOBS = os.cpu_count() or 2
 
 
 def test_line(name):
