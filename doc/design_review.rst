@@ -166,7 +166,8 @@ under ``make model``.
      - hang (attempt lost)
      - The sequencer keeps every done pulse of a unit until its step takes
        it.
-     - ``train_seq`` with one-cycle done pulses and a stalled sideband
+     - ``train_seq_stall_done`` (one-cycle done pulses and a stalled
+       sideband)
    * - F
      - With a long dwell the tracker makes hundreds of moves during the eye
        sweep, but the headroom count started at the end of the sweep, so a

@@ -72,8 +72,10 @@ and the final FAIL message.
 Proofs
 ======
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` one after another,
-in continuous integration.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` side by side, in
+continuous integration. A bounded proof states its depth in its ``.sby``
+file. The clocked assertions are sampled one step late, so the last checked
+step is one less than the depth.
 
 .. list-table::
    :header-rows: 1
@@ -95,14 +97,52 @@ in continuous integration.
      - bounded, 8
      - passes
    * - ``rd2d_lane_map``
-     - the x64 map carries every logical lane to a good lane and back for up
-       to four failures
-     - bounded, 8
-     - undecided
+     - the transmit and receive decode of the map against reference ranks:
+       every logical lane goes to a good lane and back for up to four
+       failures, and both directions agree for the same map
+     - bounded, 5
+     - passes
+   * - ``rd2d_train_seq``
+     - no training step outlives its step timeout
+     - unbounded (induction)
+     - passes
 
-Each property is also bound into the unit testbenches as concurrent SVA
-(``retry_props``, ``retry_props_small``, ``lane_map_props``,
-``flit_tx_props_x64`` and ``flit_tx_props_x32``).
+A planted fault in the lane-map decode fails its proof at step 4. Training
+progress to ``TS_ACTIVE`` or ``TS_FAILED`` is not proved, because a partner
+that keeps sending new capabilities can hold a die in ``TS_SB_UP`` and
+``TS_CAPS``. Each property is also bound into the unit testbenches as
+concurrent SVA (``retry_props``, ``retry_props_small``, ``lane_map_props``,
+``flit_tx_props_x64``, ``flit_tx_props_x32`` and the ``train_seq`` tests).
+
+Two-die tests
+=============
+
+Every requirement figure is measured by a two-die test or by ``make sweep``
+and is quoted with its make target in the README. Beyond the traffic,
+saturation, workload and retrain tests, the two-die suite covers:
+
+* the skew corner (one lane at 8 words plus 31 bits beside a lane at zero)
+  at each rate, crossed lanes that fail correlation and are repaired, a NAK
+  during replay while the flit carrying the ack is corrupted, a partner
+  reset under saturated traffic, and a rate change through every rate with
+  the replay buffer non-empty;
+* flit errors at x32, degraded and forced, at 1e-3 and in bursts, a replay
+  timer that reaches the retrain limit, and sideband retransmission limits;
+* ``TS_FAILED`` through a silent sideband and through too many dead lanes,
+  with the completions, the SLVERR answers afterwards and a retrain that
+  brings the link back;
+* each domain reset alone on each die in mid-traffic, with an access on every
+  port in the first cycle after the reset;
+* drift in both signs, at x32, at the smallest and largest hysteresis and up
+  to the drift headroom retrain;
+* deterministic release over 20 retrains at each rate and at x32, a small
+  ``OFFSET``, and a link-domain reset in deterministic mode.
+
+``make sweep`` trains 200 seeded PHY models at 17.07 GT/s and x64 and prints
+every seed's link-up time and every lane whose code is more than one step
+from the true centre. It runs outside continuous integration. Its last full
+run was made before the drift vote was registered, and seeds 1 to 24 were
+run again after that change.
 
 Coverage
 ========
@@ -164,7 +204,10 @@ counts when it is hit on either die.
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults
-drawn once across the units, half in control logic. ``make mutants`` applies
-each to a copy of ``rtl/`` and runs its unit test. Mutants that are not
-caught are listed in the known issues.
+``dv/mutants/mutants.tsv`` holds 32 deliberate test bugs, one-line faults
+drawn across the units, half in control logic. Two rows whose lines were
+rewritten left the table, and rows were drawn for the release queue and the
+split sequencer. ``make mutants`` applies each to a copy of ``rtl/`` and runs
+its unit test. Three rows are proved equivalent by the eqy scripts beside the
+table, which ``make mutants`` runs, and two are waived with their reasons in
+the known issues.
