@@ -156,8 +156,10 @@ figure counts the source lines that Verilator's line points span, and the
 branch figure counts the arms of every ``if``, ``case`` and ``?:``. Both
 count the files of ``rtl/`` only, and each must reach 90%. The target fails
 when a figure is short, a cover point is missed, a testbench does not build
-or a test fails under Verilator. The merged database and annotated sources
-are left in ``build/coverage``.
+or a test fails under Verilator. A missed cover point that the known issues
+list by name is reported and does not fail the target, as a listed failing
+test does not. The merged database and annotated sources are left in
+``build/coverage``.
 
 ``dv/coverage/exclusions.txt`` takes lines out of the figures, each rule with
 its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose

@@ -253,14 +253,17 @@ def main():
                 missed[kind].append(f"{path}:{line}" + (f" {key[3]}" if kind == "branch" else ""))
         figures[kind] = (hit, total, skipped)
 
-    # cover points of the test plan
-    cover_total = cover_hit = 0
+    # cover points of the test plan; a missed one listed in the known issues is reported, not counted
+    cover_total = cover_hit = cover_known = 0
     for (path, line, column, page, comment, span), count in sorted(merged.items()):
         if path != COVER_FILE or page.startswith(("v_line/", "v_branch/")):
             continue
         cover_total += 1
         if count:
             cover_hit += 1
+        elif comment in issues:
+            cover_known += 1
+            missed["cover point"].append(f"{path}:{line} {page} {comment} (known issue)")
         else:
             missed["cover point"].append(f"{path}:{line} {page} {comment}")
 
@@ -275,8 +278,8 @@ def main():
         percent = 100.0 * hit / total if total else 0.0
         print(f"{kind} coverage: {hit}/{total} = {percent:.1f}% ({skipped} excluded), target {TARGET:.0f}%")
         short |= total == 0 or percent < TARGET
-    print(f"cover points: {cover_hit}/{cover_total} hit")
-    short |= cover_total == 0 or cover_hit < cover_total
+    print(f"cover points: {cover_hit}/{cover_total} hit, {cover_known} missed and listed as known issues")
+    short |= cover_total == 0 or cover_hit + cover_known < cover_total
     print("coverage " + ("short" if short else "met"))
     return 1 if short else 0
 
