@@ -48,7 +48,7 @@ def run_mutant(row):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    for name in ("dv", "sw", "doc"):
+    for name in ("dv", "sw", "doc", "formal"):
         (work / name).symlink_to(ROOT / name)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
