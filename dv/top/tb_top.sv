@@ -1182,6 +1182,23 @@ module tb_top;
     drain(300000);
   endtask
 
+  // clock edges of one die, named by a constant index because the coverage build
+  // cannot wait on an edge picked by a task's own variable
+  task automatic die_edges(string clock, int die, int count = 1);
+    repeat (count) begin
+      unique case ({clock, die == 0 ? "0" : "1"})
+        "link0": @(posedge link_clk[0]);
+        "link1": @(posedge link_clk[1]);
+        "fab0": @(posedge fab_clk[0]);
+        "fab1": @(posedge fab_clk[1]);
+        "fab_fall0": @(negedge fab_clk[0]);
+        "fab_fall1": @(negedge fab_clk[1]);
+        "sb0": @(posedge sb_clk[0]);
+        default: @(posedge sb_clk[1]);
+      endcase
+    end
+  endtask
+
   `include "top_tests_errors.svh"
   `include "top_tests_det.svh"
   `include "top_tests_drift.svh"

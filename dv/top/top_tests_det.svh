@@ -96,7 +96,7 @@ endtask
 
 task automatic det_wait_slot(int die, rate_e rate);
   longint offset = die == 0 ? 0 : link_phase_ps;
-  do @(posedge link_clk[die]); while ((($time - offset) / LINK_PERIOD_PS[rate]) % DET_SLOT != 0);
+  do die_edges("link", die); while ((($time - offset) / LINK_PERIOD_PS[rate]) % DET_SLOT != 0);
 endtask
 
 // one stream beat, one write and one read from each die, each handshaken at
@@ -106,7 +106,7 @@ task automatic det_round(rate_e rate);
   for (int slot = 0; slot < 3 * DIES; slot++) begin
     int die = slot % DIES;
     det_wait_slot(die, rate);
-    @(negedge fab_clk[die]);
+    die_edges("fab_fall", die);
     case (slot / DIES)
       0: env.src[die].packets_left++;
       1: env.mgr[die].writes_left++;
@@ -133,8 +133,8 @@ endfunction
 task automatic det_check_late(string phase, logic [31:0] start_late[DIES], longint unsigned start_model[DIES]);
   // a late flit reaches REG_CNT_LATE 16 sideband clocks plus 18 link clocks after its commit cycle
   for (int d = 0; d < DIES; d++) begin
-    repeat (18) @(posedge link_clk[d]);
-    repeat (16) @(posedge sb_clk[d]);
+    die_edges("link", d, 18);
+    die_edges("sb", d, 16);
   end
   for (int d = 0; d < DIES; d++) begin
     logic [31:0] value;
@@ -344,14 +344,14 @@ task automatic test_det_link_reset();
   expect_within("traffic running up to the link-domain reset", 20000);
   traffic(2000, 2000, 2000);
   repeat (3000) @(posedge link_clk[0]);
-  @(posedge link_clk[die]);
+  die_edges("link", die);
   env.sb.link_reset();
   for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
   link_rst_n[die] <= 1'b0;
   $display("%s: link-domain reset of die %s asserted at %0t, link cycle %0d", test_name, dies[die], $time,
            env.link_cycle());
-  repeat (20) @(posedge sb_clk[die]);
-  @(posedge link_clk[die]);
+  die_edges("sb", die, 20);
+  die_edges("link", die);
   link_rst_n[die] <= 1'b1;
   $display("%s: link-domain reset of die %s released at %0t", test_name, dies[die], $time);
   expect_within($sformatf("die %s to leave TS_ACTIVE after the link-domain reset of die %s", dies[partner], dies[die]),

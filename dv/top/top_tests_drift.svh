@@ -133,7 +133,7 @@ task automatic watch_codes(int die);
   bit armed = 1'b0;
   bit seen_inactive = 1'b0;
   forever begin
-    @(posedge vif.rx_clk);
+    die_edges("link", die);
 
     // training sweeps the codes, so the check stops at a calibrate request and resumes in TS_ACTIVE
     if (vif.cal_req === 1'b1) armed = 1'b0;

@@ -12,6 +12,8 @@ issued_t writes_issued[DIES][$];
 issued_t reads_issued[DIES][$];
 bit only_slverr[DIES] = '{1'b0, 1'b0};
 bit guard_on[DIES] = '{1'b0, 1'b0};
+// a module variable, because a process forked from a task reads it after the task has moved on
+bit link_in_reset[DIES] = '{1'b0, 1'b0};
 // an outbound stream packet left open by a link loss is drained, so its beats may still be taken
 bit stream_open[DIES] = '{1'b0, 1'b0};
 string guard_what[DIES];
@@ -114,7 +116,7 @@ task automatic watch_port(int die);
   virtual rd2d_axis_if stream = env.src[die].vif;
   issued_t issued;
   forever begin
-    @(posedge port.clk);
+    die_edges("fab", die);
     if (port.rst_n !== 1'b1) begin
       writes_issued[die].delete();
       reads_issued[die].delete();
@@ -226,7 +228,7 @@ task automatic expect_irq(int die, string cause);
 endtask
 
 task automatic grab_apb(int die);
-  while (env.apb[die].busy) @(posedge sb_clk[die]);
+  while (env.apb[die].busy) die_edges("sb", die);
   env.apb[die].busy = 1'b1;
 endtask
 
@@ -240,9 +242,9 @@ task automatic apb_raw(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [3
   bus.paddr <= addr;
   bus.pwdata <= wdata;
   bus.pstrb <= write ? 4'hF : 4'h0;
-  @(posedge bus.clk);
+  die_edges("sb", die);
   bus.penable <= 1'b1;
-  @(posedge bus.clk);
+  die_edges("sb", die);
   rdata = bus.prdata;
   if (bus.pready !== 1'b1 || bus.pslverr !== 1'b0)
     fail($sformatf(
@@ -832,7 +834,6 @@ task automatic test_reset_alone(string domain, int die);
   logic [31:0] retrains[DIES];
   logic [31:0] value;
   int partner = 1 - die;
-  bit in_reset;
   string what = {domain, "-domain reset"};
   expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
@@ -856,20 +857,20 @@ task automatic test_reset_alone(string domain, int die);
   grab_apb(die);
 
   if (domain == "link") begin
-    @(posedge link_clk[die]);
+    die_edges("link", die);
     env.sb.link_reset();
     for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
     link_rst_n[die] <= 1'b0;
     $display("%s: %s of die %s asserted at %0t", test_name, what, dies[die], $time);
     // the port may still take what it was offered in the 2 or 3 clocks before it sees the reset
-    repeat (4) @(posedge fab_clk[die]);
+    die_edges("fab", die, 4);
     guard_what[die] = "while the link domain is in reset";
     guard_on[die] = 1'b1;
-    in_reset = 1'b1;
+    link_in_reset[die] = 1'b1;
     fork
-      while (in_reset) begin
-        @(posedge link_clk[die]);
-        if (in_reset && (env.phy[die].vif.cal_req !== 1'b0 || env.phy[partner].vif.tx_track !== 32'h5555_5555))
+      while (link_in_reset[die]) begin
+        die_edges("link", die);
+        if (link_in_reset[die] && (env.phy[die].vif.cal_req !== 1'b0 || env.phy[partner].vif.tx_track !== 32'h5555_5555))
           fail($sformatf(
                "%s: die %s o_phy_cal_req low and the track pattern expected in a link-domain reset, seen %b and %08h",
                test_name,
@@ -879,32 +880,32 @@ task automatic test_reset_alone(string domain, int die);
                ));
       end
     join_none
-    repeat (20) @(posedge sb_clk[die]);
-    @(posedge link_clk[die]);
-    in_reset = 1'b0;
+    die_edges("sb", die, 20);
+    die_edges("link", die);
+    link_in_reset[die] = 1'b0;
     link_rst_n[die] <= 1'b1;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
     fork
       begin
-        @(posedge fab_clk[die]);
+        die_edges("fab", die);
         guard_what[die] = "in the first 5 fabric cycles after the link-domain reset";
         check_first_fabric_cycle(die, 1'b0, what);
-        repeat (4) @(posedge fab_clk[die]);
+        die_edges("fab", die, 4);
         guard_on[die] = 1'b0;
       end
       begin
-        @(posedge sb_clk[die]);
+        die_edges("sb", die);
         apb_first_access(die, what, 32'h55);
       end
     join
   end else if (domain == "fabric") begin
-    @(posedge fab_clk[die]);
+    die_edges("fab", die);
     env.sb.link_reset(die);
     for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
     fab_rst_n[die] <= 1'b0;
     $display("%s: %s of die %s asserted at %0t", test_name, what, dies[die], $time);
-    repeat (20) @(posedge sb_clk[die]);
-    @(posedge fab_clk[die]);
+    die_edges("sb", die, 20);
+    die_edges("fab", die);
     fab_rst_n[die] <= 1'b1;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
     // the agents present their next requests so that the port sees them in its first cycle
@@ -915,13 +916,13 @@ task automatic test_reset_alone(string domain, int die);
     guard_on[die]   = 1'b1;
     fork
       begin
-        @(posedge fab_clk[die]);
+        die_edges("fab", die);
         check_first_fabric_cycle(die, 1'b1, what);
-        repeat (4) @(posedge fab_clk[die]);
+        die_edges("fab", die, 4);
         guard_on[die] = 1'b0;
       end
       begin
-        @(posedge sb_clk[die]);
+        die_edges("sb", die);
         apb_first_access(die, what, 32'h55);
       end
     join
@@ -929,11 +930,11 @@ task automatic test_reset_alone(string domain, int die);
     // the partner's remote access to this die is cut by the reset
     env.apb[partner].write(RI_RMT_ADDR, 32'(rd2d_reg_map::addr[RI_ID]));
     env.apb[partner].write(RI_RMT_CTRL, 32'h1 << rd2d_reg_map::field[RF_RMT_CTRL_START]);
-    repeat (40) @(posedge sb_clk[die]);
-    @(posedge sb_clk[die]);
+    die_edges("sb", die, 40);
+    die_edges("sb", die);
     sb_rst_n[die] <= 1'b0;
     $display("%s: %s of die %s asserted at %0t", test_name, what, dies[die], $time);
-    repeat (2) @(posedge sb_clk[die]);
+    die_edges("sb", die, 2);
     for (int i = 2; i < 20; i++) begin
       if (env.apb[die].vif.pready !== 1'b0)
         fail($sformatf(
@@ -942,7 +943,7 @@ task automatic test_reset_alone(string domain, int die);
              dies[die],
              env.apb[die].vif.pready
              ));
-      @(posedge sb_clk[die]);
+      die_edges("sb", die);
     end
     sb_rst_n[die] <= 1'b1;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
