@@ -148,7 +148,9 @@ Coverage
 ========
 
 ``make coverage`` rebuilds every testbench of ``dv/tests.txt`` with Verilator
-and runs every test with its own seed and plusargs. A test marked ``init=``
+and runs every test with its own seed and plusargs, except those that
+``dv/coverage/skipped_tests.txt`` lists with their reasons (``top_drift``,
+which takes over 30 minutes under Verilator). A test marked ``init=``
 starts from random register values (``+verilator+rand+reset+2``). The
 databases of all tests are merged, and points of the same source are merged
 over the two dies, the parameter sets and the unit testbenches. The line

@@ -173,6 +173,17 @@ def main():
     issues = run_tests.known_issues()
     failed = 0
 
+    # tests left out of the coverage run, each with its reason
+    skipped = {}
+    for line in (HERE / "skipped_tests.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.strip().partition(" ")
+            skipped[name] = reason
+    for name in sorted(skipped):
+        if any(test[0] == name for test in tests):
+            print(f"{'SKIPPED':20} {name}: {skipped[name]}")
+    tests = [test for test in tests if test[0] not in skipped]
+
     # The top bench is built first and split finer, because a few of its default groups take most of the time.
     benches = sorted({(filelist, top) for _, filelist, top, _, _ in tests},
                      key=lambda bench: bench[0] != "dv/top/tb_top.f")
