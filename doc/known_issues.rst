@@ -38,9 +38,11 @@ Missed targets and weaknesses
   true corners.
 - Release 1.0 is not marked, because the timing and layout items above are
   open.
-- ``make coverage`` rebuilds every test with Verilator, which takes about
-  4.5 processor minutes per two-die test, so continuous integration takes
-  well over its half-hour aim. The figures are in the verification summary.
+- ``make coverage`` rebuilds every test with Verilator, where a two-die test
+  runs about ten times slower than in the simulator, so continuous
+  integration takes over an hour against its half-hour aim, and ``top_drift``
+  is left out of the coverage run. The figures are in the verification
+  summary.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows by induction that no step outlives its
   timeout, but not that training reaches ``TS_ACTIVE`` or ``TS_FAILED``: a
@@ -70,6 +72,18 @@ Missed targets and weaknesses
 
 Failing tests
 =============
+
+- ``top_failed_lanes``: passes in the simulator, but in the coverage build,
+  whose random stream differs, die A answered a read of ID 1 with SLVERR
+  after entering ``TS_FAILED`` while an older read of ID 5 was still
+  outstanding, where the link-reset completions must follow read issue
+  order. The run has not been analysed, so the fault may be in the design or
+  in the test's order check.
+- ``top_timer_retrain``: passes in the simulator, but in the coverage build,
+  which starts every register from a random value, the assertions
+  ``a_write_in_range`` and ``a_rdptr_step`` of die B's protocol unit fail at
+  the first clock edge (700 ps), before the reset has taken effect. The run
+  has not been analysed.
 
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus
