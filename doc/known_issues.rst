@@ -41,7 +41,7 @@ Missed targets and weaknesses
 - ``make coverage`` rebuilds every test with Verilator, where a two-die test
   runs about ten times slower than in the simulator, so continuous
   integration takes over an hour against its half-hour aim, and ``top_drift``
-  is left out of the coverage run. The figures are in the verification
+  and the five ``top_det_latency`` tests are left out of the coverage run. The figures are in the verification
   summary.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows by induction that no step outlives its

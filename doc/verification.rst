@@ -149,8 +149,9 @@ Coverage
 
 ``make coverage`` rebuilds every testbench of ``dv/tests.txt`` with Verilator
 and runs every test with its own seed and plusargs, except those that
-``dv/coverage/skipped_tests.txt`` lists with their reasons (``top_drift``,
-which takes over 30 minutes under Verilator). A test marked ``init=``
+``dv/coverage/skipped_tests.txt`` lists with their reasons (``top_drift`` and
+the five ``top_det_latency`` tests, each of which takes over 25 minutes under
+Verilator). A test marked ``init=``
 starts from random register values (``+verilator+rand+reset+2``). The
 databases of all tests are merged, and points of the same source are merged
 over the two dies, the parameter sets and the unit testbenches. The line
