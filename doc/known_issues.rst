@@ -92,6 +92,22 @@ Failing tests
   entry of one flit becomes visible a link clock later, and the testbench
   check does not model that.
 
+Cover points not hit
+====================
+
+Each item names a cover point of the test plan that the coverage run misses.
+``make coverage`` reports it and does not fail on it.
+
+- ``fail_cg.fail_reason.clk_cal``: no two-die test makes clock calibration
+  fail, because the PHY model has no fault of the track lane. The unit test
+  ``clk_cal`` drives the failure inside the unit.
+- ``fail_cg.fail_reason.lane_map``: ``SBM_FAIL`` with the lane-map reason is
+  sent only in ``top_failed_lanes``, which fails in the coverage build (see
+  the failing tests).
+- ``fail_cg.fail_reason.echo``: no test makes a map echo differ from the
+  map. A corrupted echo is dropped by the sideband CRC, and the partner
+  applies the map it received, so the testbench cannot produce one.
+
 Mutants that cannot be caught
 =============================
 

@@ -169,6 +169,13 @@ its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
 failure actions no passing test reaches, and the two constant functions of
 the CRC unit, which are evaluated at elaboration.
 
+Over the tests that finished in the last run (every test but the six left
+out, with ``top_failed_lanes`` and ``top_timer_retrain`` failing in the
+coverage build as the known issues say), the figures were 1,534 of 1,538
+lines (99.7%, 97 excluded) and 987 of 1,002 branches (98.5%, 12 excluded),
+and 55 of the 58 cover points were hit. The three missed cover points are
+listed in the known issues.
+
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
 counts when it is hit on either die.
