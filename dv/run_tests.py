@@ -59,6 +59,11 @@ def build_dpi(outdir):
     return library
 
 
+def error_in_log(log):
+    """A run that stopped on an error message but still exited 0 is a failure too."""
+    return re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", log.read_text(errors="replace"), re.M)
+
+
 def run_one(test, dpi, outdir, timeout):
     name, filelist, top, seed, extra = test
     plusargs, init = [], []
@@ -78,9 +83,7 @@ def run_one(test, dpi, outdir, timeout):
         code = result.returncode
     except subprocess.TimeoutExpired:
         code = "timeout"
-    text = log.read_text(errors="replace")
-    # a run that stopped on an error message but still exited 0 is a failure too
-    if code == 0 and re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", text, re.M):
+    if code == 0 and error_in_log(log):
         code = "error in log"
     return name, code, time.time() - start, log
 

@@ -85,8 +85,7 @@ def run(test, outdir, timeout):
                                   stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         code = "timeout"
-    text = log.read_text(errors="replace")
-    if code == 0 and re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", text, re.M):
+    if code == 0 and run_tests.error_in_log(log):
         code = "error in log"
     if code == 0 and not data.exists():
         code = "no coverage data"
