@@ -54,15 +54,15 @@ Missed targets and weaknesses
   multiframe counter.
 - A software retrain request made in ``TS_ACTIVE`` while a sideband message
   of the sequencer is still waiting to be sent is lost. It was seen in a
-  review of the sequencer and no test drives it.
+  review of the sequencer. ``top_retrain_sb_waiting`` makes the request while
+  the sequencer's ``SBM_STEP`` 5 is still unanswered and while a remote read
+  holds the sideband, and both retrains start, so the losing case is not
+  reproduced at the ports.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: a lane that fails correlation by carrying a shifted copy
-  of another lane's pattern (only crossed lanes are modelled), sideband
-  retransmission limits during training (only during remote accesses), the
-  placement of drift moves between the two halves of a x32 flit, and
-  ``REG_CNT_DROP`` on a die whose link domain was reset. Each error-path test
-  runs on one seed.
+  of another lane's pattern (only crossed lanes are modelled). Each
+  error-path test runs on one seed.
 - A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
   specification does not say whether it should be.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
@@ -84,6 +84,17 @@ Failing tests
   ``a_write_in_range`` and ``a_rdptr_step`` of die B's protocol unit fail at
   the first clock edge (700 ps), before the reset has taken effect. The run
   has not been analysed.
+
+- ``top_sb_retx_training``: die A sent its lost ``SBM_STEP`` 1 again about
+  1,056 sideband clocks after the end of the previous copy, where
+  ``REG_CFG_SB.TIMEOUT`` is 1,024 (seed 81, the first copy ended at link
+  cycle 80,696). The 32 extra clocks match the 8 idle bit times between
+  frames. The first copy came about 1,344 clocks after the end of the
+  request, because die A's reply to die B's ``SBM_STEP`` 1 went out in
+  between and the wait was counted from the end of that reply. Every other
+  check of the test passes. Either the specification counts the timeout from
+  the end of the die's last frame and its idle gap, or the sideband must
+  count it from the end of the request.
 
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus

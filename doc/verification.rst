@@ -127,14 +127,20 @@ saturation, workload and retrain tests, the two-die suite covers:
   reset under saturated traffic, and a rate change through every rate with
   the replay buffer non-empty;
 * flit errors at x32, degraded and forced, at 1e-3 and in bursts, a replay
-  timer that reaches the retrain limit, and sideband retransmission limits;
+  timer that reaches the retrain limit, and sideband retransmission limits
+  during a remote access and during training, where a lost ``SBM_STEP`` is
+  sent again until the partner's step timeout fails the attempt;
 * ``TS_FAILED`` through a silent sideband and through too many dead lanes,
   with the completions, the SLVERR answers afterwards and a retrain that
   brings the link back;
 * each domain reset alone on each die in mid-traffic, with an access on every
-  port in the first cycle after the reset;
+  port in the first cycle after the reset, and ``REG_CNT_DROP`` on both dies
+  when a stream packet is held open across a link-domain reset of its sender;
+* software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
+  is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
-  to the drift headroom retrain;
+  to the drift headroom retrain, and at x32 with drift steps in both halves
+  of a flit, where every code move must follow a first half;
 * deterministic release over 20 retrains at each rate and at x32, a small
   ``OFFSET``, and a link-domain reset in deterministic mode.
 
