@@ -1567,9 +1567,11 @@ reply frame for every request it takes, and a reply goes out ahead of any
 request waiting for the wire.
 
 * A request is retransmitted unchanged, with the same ``seq``, when no
-  matching reply has arrived ``REG_CFG_SB.TIMEOUT`` sideband clocks after the
-  end of its last transmission. Each retransmission counts in
-  ``REG_CNT_SB_RETX``. A request is never abandoned within a session.
+  matching reply has arrived after ``REG_CFG_SB.TIMEOUT`` sideband clocks of
+  idle transmit wire. The count starts at the end of the idle gap (8 bit times) that
+  follows the request's last transmission, and it pauses while the die sends
+  a reply and its gap. Each retransmission counts in ``REG_CNT_SB_RETX``. A
+  request is never abandoned within a session.
 * A reply matches when ``ack`` is 1, ``seq`` equals that of the outstanding
   request, and its code is the expected one: the request code itself for
   training messages (payload 0), ``SBM_REG_RDATA`` for ``SBM_REG_READ``,

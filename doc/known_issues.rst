@@ -85,17 +85,6 @@ Failing tests
   the first clock edge (700 ps), before the reset has taken effect. The run
   has not been analysed.
 
-- ``top_sb_retx_training``: die A sent its lost ``SBM_STEP`` 1 again about
-  1,056 sideband clocks after the end of the previous copy, where
-  ``REG_CFG_SB.TIMEOUT`` is 1,024 (seed 81, the first copy ended at link
-  cycle 80,696). The 32 extra clocks match the 8 idle bit times between
-  frames. The first copy came about 1,344 clocks after the end of the
-  request, because die A's reply to die B's ``SBM_STEP`` 1 went out in
-  between and the wait was counted from the end of that reply. Every other
-  check of the test passes. Either the specification counts the timeout from
-  the end of the die's last frame and its idle gap, or the sideband must
-  count it from the end of the request.
-
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus
   one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B

@@ -20,6 +20,9 @@ typedef struct {
 
 localparam int TRAIN_TIMEOUT_CYCLES = 2048 * 64;
 
+// idle bit times between sideband frames, at four sideband clocks a bit
+localparam int SB_GAP_CLOCKS = 8 * 4;
+
 // sideband frames by sending die
 sb_frame_t frames_from[DIES][$];
 realtime frame_start[DIES];
@@ -227,30 +230,49 @@ task automatic test_sb_retx_training();
     real slow_first = 0.0;
     realtime previous = frames_from[0][first].finish;
     realtime previous_start = frames_from[0][first].start;
+    real busy = 0.0;
+    int between = 0;
+    real slow_expected = 0.0;
     for (int i = first + 1; i < frames_from[0].size(); i++) begin
       sb_frame_t frame = frames_from[0][i];
-      if (frame.bits[0] || frame.bits[SB_FRAME_W-9:0] != frames_from[0][first].bits[SB_FRAME_W-9:0]) continue;
-      copies++;
       // the channel sees a frame end 19 sideband clocks after the last bit, and a start 2 clocks after the first
+      if (frame.bits[0] || frame.bits[SB_FRAME_W-9:0] != frames_from[0][first].bits[SB_FRAME_W-9:0]) begin
+        busy += (frame.finish - frame.start) / real'(SB_PERIOD_PS[0]) - 17.0 + real'(SB_GAP_CLOCKS);
+        between++;
+        continue;
+      end
+      copies++;
       waited = (frame.start - previous) / real'(SB_PERIOD_PS[0]) + 17.0;
       if (copies <= 3)
-        $display("%s: die A SBM_STEP 1 copy %0d starts %.1f sideband clocks after the previous start, %.1f after its end",
-                 test_name, copies, (frame.start - previous_start) / real'(SB_PERIOD_PS[0]), waited);
-      if (waited < real'(timeout_sb) || waited > real'(timeout_sb) + 4.0) begin
-        if (slow == 0) slow_first = waited;
+        $display("%s: die A SBM_STEP 1 copy %0d starts %.1f sideband clocks after the previous start, %.1f after its end, %.1f of them sending other frames",
+                 test_name, copies, (frame.start - previous_start) / real'(SB_PERIOD_PS[0]), waited, busy);
+
+      // the timeout counts idle wire only, from the end of the gap after the request
+      // a frame's length is seen to within one clock, so each frame sent between widens the window by one
+      if (waited < real'(timeout_sb + SB_GAP_CLOCKS) + busy - real'(between)
+          || waited > real'(timeout_sb + SB_GAP_CLOCKS) + busy + 4.0) begin
+        $display("%s: die A SBM_STEP 1 copy %0d %.1f sideband clocks after the previous end, %.1f of them sending other frames",
+                 test_name, copies, waited, busy);
+        if (slow == 0) begin
+          slow_first = waited;
+          slow_expected = real'(timeout_sb + SB_GAP_CLOCKS) + busy;
+        end
         slow++;
       end
       previous = frame.finish;
       previous_start = frame.start;
+      busy = 0.0;
+      between = 0;
     end
     if (slow != 0)
       fail($sformatf(
-           "%s: die A SBM_STEP 1 expected again %0d to %0d sideband clocks after the end of the previous copy, seen %0d copies outside, the first at %.1f",
+           "%s: die A SBM_STEP 1 expected again TIMEOUT %0d plus the %0d-clock gap plus other frames sent between, after the end of the previous copy, seen %0d copies outside, the first at %.1f against %.1f",
            test_name,
            timeout_sb,
-           timeout_sb + 4,
+           SB_GAP_CLOCKS,
            slow,
-           slow_first
+           slow_first,
+           slow_expected
            ));
     $display("%s: die A sent SBM_STEP 1 %0d times, %0d frames corrupted", test_name, copies + 1, killed_frames[0]);
     if (copies < 10)
