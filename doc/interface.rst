@@ -646,11 +646,12 @@ before they count again. A ``HYST`` below 4 acts as 4, because with a
 smaller threshold the jitter of the track samples alone walks the codes
 by up to three steps.
 
-A move is made in the first link clock in which the transmitter may start a
-flit (every clock at x64, the clock of the first half at x32), and never
-between the two halves of a x32 flit. The clock code and all 68 lane codes
-change together at the end of that clock, each by one step in the same
-direction. During the eye sweep the lane codes take the moves that fall in a
+A move is made in the first link clock in which the die's own transmitter
+may start a flit (every clock at x64, the clock of the first half at x32).
+The clock code and all 68 lane codes change together at the end of that
+clock, each by one step in the same direction. The retiming stage keeps the
+received stream in place across a move, so the move may fall between the two
+halves of a received x32 flit. During the eye sweep the lane codes take the moves that fall in a
 dwell later, in the settle time before the next code is measured, so the
 sweep measures every code relative to the tracked drift.
 
