@@ -848,7 +848,10 @@ In ``TS_ACTIVE`` a retrain starts on any of these:
 For a local cause the die sends ``SBM_RETRAIN``, naming the cause, and both
 dies go back to ``TS_CAPS``. A die that receives ``SBM_RETRAIN`` does not send
 one back. A retrain request in any training state is ignored, so requests
-made by both dies at once merge into one retrain.
+made by both dies at once merge into one retrain. A software request made
+while the sequencer still waits to hand an earlier message to the sideband is
+held until ``SBM_RETRAIN`` can be sent. It is dropped if the die leaves
+``TS_ACTIVE`` first, because the training then under way takes its place.
 
 A retrain keeps the link-layer state unless either die's capabilities say
 fresh: sequence numbers, replay buffer, R and S contexts, straddle positions,

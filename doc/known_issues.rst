@@ -52,9 +52,6 @@ Missed targets and weaknesses
   the deskew step, a training can wait up to one period in ``TS_EYE``,
   because the deskew pattern starts only after a pulse has aligned the
   multiframe counter.
-- A software retrain request made in ``TS_ACTIVE`` while a sideband message
-  of the sequencer is still waiting to be sent is lost. It was seen in a
-  review of the sequencer and no test drives it.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: a lane that fails correlation by carrying a shifted copy

@@ -171,11 +171,28 @@ module rd2d_train_seq
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
+  // The software request is a single pulse from the settings mirror. It is held here
+  // until SBM_RETRAIN can be sent, and dropped once the die leaves TS_ACTIVE.
+  logic sw_retrain_held_r;
+  logic sw_request;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_retrain_held_r <= 1'b0;
+    end else if (state_r != TS_ACTIVE || retrain_local) begin
+      sw_retrain_held_r <= 1'b0;
+    end else if (i_sw_retrain) begin
+      sw_retrain_held_r <= 1'b1;
+    end
+  end
+
+  assign sw_request = i_sw_retrain || sw_retrain_held_r;
+
   // a new RATE only names the cause of a software request and never starts a retrain itself
   always_comb begin
     retrain_sources = '0;
-    retrain_sources[RT_SOFTWARE] = i_sw_retrain;
-    retrain_sources[RT_RATE] = i_sw_retrain && (i_cfg_pending.rate != cfg_r.rate);
+    retrain_sources[RT_SOFTWARE] = sw_request;
+    retrain_sources[RT_RATE] = sw_request && (i_cfg_pending.rate != cfg_r.rate);
     retrain_sources[RT_REPLAY] = i_retry_retrain;
     retrain_sources[RT_HEADROOM] = i_drift_retrain;
   end

@@ -85,6 +85,14 @@ module tb_train_seq;
   logic [1:0] ev_retrain;
   logic [1:0][31:0] linkup_cycles;
   logic [1:0] tx_stall;
+  logic [1:0] seq_tx_ready;
+  logic hold_mode;
+  logic hold_armed;
+  logic hold_release;
+  logic hold_r;
+  logic hold_used;
+  logic tx_hold;
+  logic copied_r;
   train_payload_t [1:0] tx_payload;
 
   assign tx_payload[0] = msg_tx[0].payload;
@@ -112,7 +120,7 @@ module tb_train_seq;
         .o_rri_req      (),
         .i_rri_rsp_valid(1'b0),
         .i_rri_rdata    ('0),
-        .i_msg_valid    (msg_tx_valid[die] && !tx_stall[die]),
+        .i_msg_valid    (msg_tx_valid[die] && !tx_stall[die] && !(die == 0 && copied_r)),
         .i_msg          (msg_tx[die]),
         .o_msg_ready    (msg_tx_ready[die]),
         .o_msg_valid    (msg_rx_valid[die]),
@@ -134,7 +142,7 @@ module tb_train_seq;
         .o_mf_cnt        (mf_cnt[die]),
         .o_sb_msg_valid  (msg_tx_valid[die]),
         .o_sb_msg        (msg_tx[die]),
-        .i_sb_msg_ready  (msg_tx_ready[die] && !tx_stall[die]),
+        .i_sb_msg_ready  (seq_tx_ready[die]),
         .i_sb_msg_valid  (msg_rx_valid[die]),
         .i_sb_msg        (msg_rx[die]),
         .o_sb_msg_ready  (msg_rx_ready[die]),
@@ -380,13 +388,37 @@ module tb_train_seq;
   assign tx_stall[0] = stall_r || (stall_mode && !stall_used && msg_tx_valid[0]
       && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd1);
 
+  // The engine of die 0 takes its SBM_STEP 5 at once while the sequencer is kept waiting
+  // for the handshake, so that the sequencer enters TS_ACTIVE with the message pending.
+  initial hold_mode = $test$plusargs("sw_retrain_held");
+
+  assign tx_hold = hold_r || (hold_armed && !hold_used && msg_tx_valid[0]
+      && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd5);
+  assign seq_tx_ready[0] = !tx_hold && (copied_r || (msg_tx_ready[0] && !tx_stall[0]));
+  assign seq_tx_ready[1] = msg_tx_ready[1];
+
   always @(posedge link_clk[0]) begin
     if (!link_rst_n[0]) begin
       stall_r <= 1'b0;
       stall_used <= 1'b0;
       stall_release = 0;
       stalled_done  = 0;
+      hold_r <= 1'b0;
+      hold_used <= 1'b0;
+      copied_r <= 1'b0;
     end else begin
+      if (hold_release) begin
+        hold_r <= 1'b0;
+      end else if (tx_hold && !hold_r) begin
+        hold_r <= 1'b1;
+        hold_used <= 1'b1;
+      end
+      if (copied_r) begin
+        if (msg_tx_valid[0] && seq_tx_ready[0]) copied_r <= 1'b0;
+      end else if (tx_hold && msg_tx_valid[0] && msg_tx_ready[0] && !tx_stall[0]) begin
+        copied_r <= 1'b1;
+      end
+
       if (tx_stall[0] && !stall_r) begin
         stall_r <= 1'b1;
         stall_used <= 1'b1;
@@ -512,6 +544,8 @@ module tb_train_seq;
     track_errors = '{0, 0};
     fresh_caps = '{0, 0};
     retrains = '{0, 0};
+    hold_armed = 1'b0;
+    hold_release = 1'b0;
     fab_reset = '0;
     drop_now = '0;
     sw_retrain = '0;
@@ -541,6 +575,37 @@ module tb_train_seq;
       if (parity_errors != 0) $error("multiframe parity errors %0d", parity_errors);
       if (sweep_before_pulse == '0) $error("the first pulse came before the eye sweep ended");
       $display("tb_train_seq: PASS late pulse at x32, frame drops %0d", drops);
+      $finish;
+    end
+
+    // software retrain of die 0 in TS_ACTIVE while its SBM_STEP 5 still waits for the handshake
+    if (hold_mode) begin
+      int cycles;
+      wait_active("start", 200000);
+      @(posedge link_clk[1]);
+      hold_armed = 1'b1;
+      sw_retrain[1] = 1'b1;
+      @(posedge link_clk[1]);
+      sw_retrain[1] = 1'b0;
+      wait (active != 2'b11);
+      wait_active("held step message", 200000);
+      if (!hold_r || !msg_tx_valid[0]) $fatal(1, "die 0 active with no message waiting");
+      retrains_before = retrains;
+      @(posedge link_clk[0]);
+      sw_retrain[0] = 1'b1;
+      @(posedge link_clk[0]);
+      sw_retrain[0] = 1'b0;
+      repeat (100) @(posedge link_clk[0]);
+      if (!active[0]) $error("die 0 left TS_ACTIVE before its message was taken");
+      hold_release = 1'b1;
+      for (cycles = 0; active[0] && cycles < 5000; cycles++) @(posedge link_clk[0]);
+      if (active[0]) $fatal(1, "software retrain made while a message waited was lost");
+      wait_active("retrain after the held message", 200000);
+      if (retrains[0] != retrains_before[0] + 1 || retrains[1] != retrains_before[1] + 1)
+        $error("retrains counted %0d and %0d, expected one each", retrains[0] - retrains_before[0],
+               retrains[1] - retrains_before[1]);
+      $display("tb_train_seq: PASS software retrain held behind a waiting message, frame drops %0d",
+               drops);
       $finish;
     end
 
