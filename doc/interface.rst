@@ -843,7 +843,7 @@ In ``TS_ACTIVE`` a retrain starts on any of these:
 * ``TIMER_RETRAIN`` replay timer expiries in a row without ack progress;
 * net drift tracker moves since the eye sweep reaching ``DRIFT_RETRAIN_STEPS``
   (see `Retiming and the code wrap`_);
-* ``SBM_RETRAIN`` or ``SBM_CAPS`` from the partner.
+* ``SBM_RETRAIN`` from the partner.
 
 For a local cause the die sends ``SBM_RETRAIN``, naming the cause, and both
 dies go back to ``TS_CAPS``. A die that receives ``SBM_RETRAIN`` does not send
@@ -852,6 +852,11 @@ made by both dies at once merge into one retrain. A software request made
 while the sequencer still waits to hand an earlier message to the sideband is
 held until ``SBM_RETRAIN`` can be sent. It is dropped if the die leaves
 ``TS_ACTIVE`` first, because the training then under way takes its place.
+
+A die in ``TS_ACTIVE`` also trains again, as for a retrain, on ``SBM_CAPS``
+from the partner, which has restarted after a reset, and on ``SBM_FAIL`` from
+a partner whose attempt of the same training has failed. Neither message is a
+retrain request, and the die does not send ``SBM_RETRAIN`` for it.
 
 A retrain keeps the link-layer state unless either die's capabilities say
 fresh: sequence numbers, replay buffer, R and S contexts, straddle positions,
@@ -2185,7 +2190,18 @@ Counters
 ``REG_CNT_RETRAIN`` are 32-bit event counters in the link domain. Each counts
 one per event and saturates at ``0xFFFF_FFFF``. They clear on a link-domain
 reset and when 1 is written to ``REG_CTRL.CNT_CLEAR``, which clears nothing
-else. ``REG_CNT_SB_RETX`` is kept by the sideband, clears on a sideband-domain
+else.
+
+``REG_CNT_RETRAIN`` counts the retrain requests that a die acts on in
+``TS_ACTIVE``: its own local causes and ``SBM_RETRAIN`` from the partner. Each
+retrain therefore counts once on each die. A training that a reset of either
+die starts is not a retrain and is not counted. This covers the die's own
+link-domain or fabric-domain reset, and the partner's reset, which reaches the
+die as ``SBM_CAPS`` in ``TS_ACTIVE``. ``SBM_FAIL`` from the partner in
+``TS_ACTIVE`` continues the training that the partner has not finished, and
+is not counted either.
+
+``REG_CNT_SB_RETX`` is kept by the sideband, clears on a sideband-domain
 reset and wraps at 2^32. ``REG_CNT_DROP`` clears on a link-domain reset.
 ``REG_LINKUP_CYCLES`` holds the link clocks from the start of the last
 completed training to ``TS_ACTIVE``.
@@ -2362,4 +2378,5 @@ Requests that meet
    * - sideband request repeated while its register answer is pending
      - The copy is ignored and the single answer is sent when ready.
    * - ``SBM_CAPS`` from the partner in ``TS_ACTIVE``
-     - Taken as a retrain request from the partner.
+     - Taken as the partner's restart after a reset, and the die trains again
+       as for a retrain (see `Retrain`_).

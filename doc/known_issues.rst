@@ -60,8 +60,6 @@ Missed targets and weaknesses
   placement of drift moves between the two halves of a x32 flit, and
   ``REG_CNT_DROP`` on a die whose link domain was reset. Each error-path test
   runs on one seed.
-- A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
-  specification does not say whether it should be.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so

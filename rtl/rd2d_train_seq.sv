@@ -377,6 +377,7 @@ module rd2d_train_seq
           if (retrain_local) begin
             send(SBM_RETRAIN, SB_PAYLOAD_W'(retrain_sources));
             begin_training(1'b1);
+            ev_retrain_r <= 1'b1;
           end
         end
 
@@ -573,7 +574,6 @@ module rd2d_train_seq
     if (state_r != TS_RESET) begin
       linkup_cnt_r <= '0;
     end
-    ev_retrain_r <= retrain;
     go(TS_SB_UP);
   endtask
 
@@ -616,6 +616,7 @@ module rd2d_train_seq
     end else if (rx.retrain) begin
       if (state_r == TS_ACTIVE) begin
         begin_training(1'b1);
+        ev_retrain_r <= 1'b1;
       end
     end else if (rx.step) begin
       step_rx_r[rx.step_index] <= 1'b1;

@@ -660,6 +660,7 @@ module tb_train_seq;
     sweep_fail_plan = '0;
     corr_fail_plan  = '0;
     resets_before   = link_resets;
+    retrains_before = retrains;
     @(posedge sb_clk[1]);
     sb_rst_n[1]   = 1'b0;
     link_rst_n[1] = 1'b0;
@@ -673,6 +674,7 @@ module tb_train_seq;
     wait_active("partner reset", 300000);
     if (link_resets[0] == resets_before[0])
       $error("die 0 kept its link layer after the partner reset");
+    if (retrains != retrains_before) $error("partner reset counted as a retrain");
 
     // sideband-only reset of die 0 leaves the link active, with its mirror back at the defaults
     @(posedge sb_clk[0]);
