@@ -1615,7 +1615,8 @@ A hello whose session differs from the one held, or that arrives while none is
 held, starts a new session at the receiver. The receiver records the number,
 resets its expected bit to 0, clears its stored reply, abandons a pending
 register answer and drops any request the link side has not yet taken. The
-link side learns of the new partner session before any message of it. If the
+link side learns of the new partner session before any message of it, and
+never in the same link clock as a message. If the
 hello has ``need`` set and the receiver's own session is up, the receiver
 announces itself again (query, then hello), because the partner's receive
 state is gone. Its outstanding request is then dropped, a local remote access

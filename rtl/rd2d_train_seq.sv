@@ -77,6 +77,8 @@ module rd2d_train_seq
   logic                            fresh_r;
   link_cfg_t                       cfg_r;
   logic         [            31:0] linkup_cnt_r;
+  logic                            linkup_clear_r;
+  logic                            cfg_load_r;
   logic         [            31:0] linkup_cycles_r;
   logic                            ev_retrain_r;
 
@@ -130,7 +132,6 @@ module rd2d_train_seq
       .i_rst_n           (i_rst_n),
       .i_sb_msg_valid    (i_sb_msg_valid),
       .i_sb_msg          (i_sb_msg),
-      .i_sb_partner_new  (i_sb_partner_new),
       .i_state           (state_r),
       .i_last_attempt    (last_attempt),
       .i_peer_epoch_valid(peer_epoch_valid_r),
@@ -280,6 +281,8 @@ module rd2d_train_seq
       fresh_r            <= 1'b1;
       cfg_r              <= LINK_CFG_DEFAULT;
       linkup_cnt_r       <= '0;
+      linkup_clear_r     <= 1'b0;
+      cfg_load_r         <= 1'b0;
       linkup_cycles_r    <= '0;
       ev_retrain_r       <= 1'b0;
       epoch_r            <= '0;
@@ -306,13 +309,24 @@ module rd2d_train_seq
       marker_seen_r      <= 1'b0;
       link_reset_r       <= 1'b0;
     end else begin
-      ev_retrain_r <= 1'b0;
+      ev_retrain_r   <= 1'b0;
+      linkup_clear_r <= 1'b0;
+      cfg_load_r     <= 1'b0;
 
       if (training && timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
       end
-      if (linkup_cnt_r != '1) begin
+
+      // Training starts a clock before its settings are taken and its link-up count
+      // restarts, to keep the message decode off the enables of these wide registers.
+      // The count restarts at 1 to make up for that clock.
+      if (linkup_clear_r) begin
+        linkup_cnt_r <= 32'd1;
+      end else if (linkup_cnt_r != '1) begin
         linkup_cnt_r <= linkup_cnt_r + 1'b1;
+      end
+      if (cfg_load_r) begin
+        cfg_r <= i_cfg_pending;
       end
 
       // outgoing message handshake; a message still waiting when the sideband drops is void
@@ -343,8 +357,9 @@ module rd2d_train_seq
           end
         end
 
+        // the capabilities carry the settings, so they wait for them
         TS_SB_UP: begin
-          if (i_sb_up && tx_free) begin
+          if (i_sb_up && tx_free && !cfg_load_r) begin
             epoch_r       <= epoch_r + 1'b1;
             caps_ok_r     <= caps_rx_r && caps_seen_next;
             caps_resend_r <= 1'b0;
@@ -411,7 +426,8 @@ module rd2d_train_seq
         end else if (training) begin
           restart_attempt();
         end
-      end else if (rx.receive) begin
+      end
+      if (rx.receive) begin
         receive();
       end
 
@@ -570,9 +586,9 @@ module rd2d_train_seq
       tx_idle();
     end
     attempts_r <= '0;
-    cfg_r      <= i_cfg_pending;
+    cfg_load_r <= 1'b1;
     if (state_r != TS_RESET) begin
-      linkup_cnt_r <= '0;
+      linkup_clear_r <= 1'b1;
     end
     go(TS_SB_UP);
   endtask
@@ -684,6 +700,8 @@ module rd2d_train_seq
   ) |-> legal_step(
       $past(state_r), state_r
   ));
+  a_restart_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sb_partner_new && i_sb_msg_valid));
   a_msg_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sb_msg_valid && !i_sb_msg_ready && i_sb_up |=> o_sb_msg_valid && $stable(

@@ -9,7 +9,6 @@ module rd2d_train_seq_msg
     input  logic                            i_rst_n,
     input  logic                            i_sb_msg_valid,
     input  sb_msg_t                         i_sb_msg,
-    input  logic                            i_sb_partner_new,
     input  train_state_e                    i_state,
     input  logic                            i_last_attempt,
     input  logic                            i_peer_epoch_valid,
@@ -75,8 +74,9 @@ module rd2d_train_seq_msg
   assign training = (i_state != TS_RESET) && (i_state != TS_ACTIVE) && (i_state != TS_FAILED);
   assign caps_phase = (i_state == TS_SB_UP) || (i_state == TS_CAPS);
 
-  // a partner that restarted its sideband voids this message
-  assign rx_receive = i_sb_msg_valid && !i_sb_partner_new;
+  // The mailbox never delivers a partner restart and a message in one clock, so the
+  // restart is kept out of this decode, which drives the sequencer's widest enables.
+  assign rx_receive = i_sb_msg_valid;
   assign rx_caps = rx_receive && (code == SBM_CAPS);
   assign rx_caps_new = !i_peer_epoch_valid || (caps_epoch != peer_epoch_r);
   assign rx_caps_seen_now = caps_seen_valid && (caps_seen == i_epoch);
