@@ -17,14 +17,15 @@ Missed targets and weaknesses
 =============================
 
 - Timing: the full-size top at the ASAP7 slow corner (``make synth``) misses
-  the 1.875 ns link clock by 75 ps on 14 endpoints, all on the path from the
-  sideband mailbox's partner-restart flag through the sequencer's message
-  priority into its link-up cycle counter. The fabric clock meets with 29 ps
-  and the sideband clock with 2,273 ps. The unit ``rd2d_retry`` misses by
-  13 ps on its own constraints (``i_ll_ctrl`` to the pack-ready register),
-  the best of two attempts. Figures move by up to 100 ps between runs of the
-  same tree, because synthesis trades slack for area against its own
-  estimate.
+  the 1.875 ns link clock by 55 ps on 24 endpoints, all on the path from the
+  AW transmit queue's read pointer in ``rd2d_proto`` through the credit check
+  of ``rd2d_flit_tx`` into its credit counters and B-response batch. The
+  fabric clock meets with 78 ps and the sideband clock with 2,145 ps. No
+  sequencer path fails in the top, and ``rd2d_train_seq`` meets with 410 ps
+  on its own constraints. The unit ``rd2d_retry`` misses by 13 ps on its own
+  constraints (``i_ll_ctrl`` to the pack-ready register), the best of two
+  attempts. Figures move by up to 100 ps between runs of the same tree,
+  because synthesis trades slack for area against its own estimate.
 - Layout (``make pnr``): nine of the eleven units route with no DRC
   violation, no unrouted net, no negative setup or hold slack at either
   corner, and an equivalence proof of the routed netlist. ``rd2d_retry``
@@ -52,19 +53,11 @@ Missed targets and weaknesses
   the deskew step, a training can wait up to one period in ``TS_EYE``,
   because the deskew pattern starts only after a pulse has aligned the
   multiframe counter.
-- A software retrain request made in ``TS_ACTIVE`` while a sideband message
-  of the sequencer is still waiting to be sent is lost. It was seen in a
-  review of the sequencer. ``top_retrain_sb_waiting`` makes the request while
-  the sequencer's ``SBM_STEP`` 5 is still unanswered and while a remote read
-  holds the sideband, and both retrains start, so the losing case is not
-  reproduced at the ports.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: a lane that fails correlation by carrying a shifted copy
   of another lane's pattern (only crossed lanes are modelled). Each
   error-path test runs on one seed.
-- A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
-  specification does not say whether it should be.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so

@@ -77,6 +77,8 @@ module rd2d_train_seq
   logic                            fresh_r;
   link_cfg_t                       cfg_r;
   logic         [            31:0] linkup_cnt_r;
+  logic                            linkup_clear_r;
+  logic                            cfg_load_r;
   logic         [            31:0] linkup_cycles_r;
   logic                            ev_retrain_r;
 
@@ -130,7 +132,6 @@ module rd2d_train_seq
       .i_rst_n           (i_rst_n),
       .i_sb_msg_valid    (i_sb_msg_valid),
       .i_sb_msg          (i_sb_msg),
-      .i_sb_partner_new  (i_sb_partner_new),
       .i_state           (state_r),
       .i_last_attempt    (last_attempt),
       .i_peer_epoch_valid(peer_epoch_valid_r),
@@ -171,11 +172,28 @@ module rd2d_train_seq
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
+  // The software request is a single pulse from the settings mirror. It is held here
+  // until SBM_RETRAIN can be sent, and dropped once the die leaves TS_ACTIVE.
+  logic sw_retrain_held_r;
+  logic sw_request;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_retrain_held_r <= 1'b0;
+    end else if (state_r != TS_ACTIVE || retrain_local) begin
+      sw_retrain_held_r <= 1'b0;
+    end else if (i_sw_retrain) begin
+      sw_retrain_held_r <= 1'b1;
+    end
+  end
+
+  assign sw_request = i_sw_retrain || sw_retrain_held_r;
+
   // a new RATE only names the cause of a software request and never starts a retrain itself
   always_comb begin
     retrain_sources = '0;
-    retrain_sources[RT_SOFTWARE] = i_sw_retrain;
-    retrain_sources[RT_RATE] = i_sw_retrain && (i_cfg_pending.rate != cfg_r.rate);
+    retrain_sources[RT_SOFTWARE] = sw_request;
+    retrain_sources[RT_RATE] = sw_request && (i_cfg_pending.rate != cfg_r.rate);
     retrain_sources[RT_REPLAY] = i_retry_retrain;
     retrain_sources[RT_HEADROOM] = i_drift_retrain;
   end
@@ -263,6 +281,8 @@ module rd2d_train_seq
       fresh_r            <= 1'b1;
       cfg_r              <= LINK_CFG_DEFAULT;
       linkup_cnt_r       <= '0;
+      linkup_clear_r     <= 1'b0;
+      cfg_load_r         <= 1'b0;
       linkup_cycles_r    <= '0;
       ev_retrain_r       <= 1'b0;
       epoch_r            <= '0;
@@ -289,13 +309,24 @@ module rd2d_train_seq
       marker_seen_r      <= 1'b0;
       link_reset_r       <= 1'b0;
     end else begin
-      ev_retrain_r <= 1'b0;
+      ev_retrain_r   <= 1'b0;
+      linkup_clear_r <= 1'b0;
+      cfg_load_r     <= 1'b0;
 
       if (training && timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
       end
-      if (linkup_cnt_r != '1) begin
+
+      // Training starts a clock before its settings are taken and its link-up count
+      // restarts, to keep the message decode off the enables of these wide registers.
+      // The count restarts at 1 to make up for that clock.
+      if (linkup_clear_r) begin
+        linkup_cnt_r <= 32'd1;
+      end else if (linkup_cnt_r != '1) begin
         linkup_cnt_r <= linkup_cnt_r + 1'b1;
+      end
+      if (cfg_load_r) begin
+        cfg_r <= i_cfg_pending;
       end
 
       // outgoing message handshake; a message still waiting when the sideband drops is void
@@ -326,8 +357,9 @@ module rd2d_train_seq
           end
         end
 
+        // the capabilities carry the settings, so they wait for them
         TS_SB_UP: begin
-          if (i_sb_up && tx_free) begin
+          if (i_sb_up && tx_free && !cfg_load_r) begin
             epoch_r       <= epoch_r + 1'b1;
             caps_ok_r     <= caps_rx_r && caps_seen_next;
             caps_resend_r <= 1'b0;
@@ -360,6 +392,7 @@ module rd2d_train_seq
           if (retrain_local) begin
             send(SBM_RETRAIN, SB_PAYLOAD_W'(retrain_sources));
             begin_training(1'b1);
+            ev_retrain_r <= 1'b1;
           end
         end
 
@@ -393,7 +426,8 @@ module rd2d_train_seq
         end else if (training) begin
           restart_attempt();
         end
-      end else if (rx.receive) begin
+      end
+      if (rx.receive) begin
         receive();
       end
 
@@ -552,11 +586,10 @@ module rd2d_train_seq
       tx_idle();
     end
     attempts_r <= '0;
-    cfg_r      <= i_cfg_pending;
+    cfg_load_r <= 1'b1;
     if (state_r != TS_RESET) begin
-      linkup_cnt_r <= '0;
+      linkup_clear_r <= 1'b1;
     end
-    ev_retrain_r <= retrain;
     go(TS_SB_UP);
   endtask
 
@@ -599,6 +632,7 @@ module rd2d_train_seq
     end else if (rx.retrain) begin
       if (state_r == TS_ACTIVE) begin
         begin_training(1'b1);
+        ev_retrain_r <= 1'b1;
       end
     end else if (rx.step) begin
       step_rx_r[rx.step_index] <= 1'b1;
@@ -666,6 +700,8 @@ module rd2d_train_seq
   ) |-> legal_step(
       $past(state_r), state_r
   ));
+  a_restart_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sb_partner_new && i_sb_msg_valid));
   a_msg_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sb_msg_valid && !i_sb_msg_ready && i_sb_up |=> o_sb_msg_valid && $stable(
