@@ -6,7 +6,7 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, and errors
 and resets in mid-operation. Each finding below was shown with a failing case
 and the plan was fixed. Rows DR1 to DR10 come from the first reading, rows
-A to D from a second reading of the fixed plan, and rows E and F from a
+A to D from a second reading of the fixed plan, and rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
 deterministic release and the split sequencer). Every covering test named
 below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
@@ -176,3 +176,11 @@ under ``make model``.
      - The headroom count starts with clock calibration, right after the
        calibrate handshake re-centres every lane.
      - ``clk_cal`` and ``top_drift_headroom``
+   * - G
+     - A software retrain request written in ``TS_ACTIVE`` while a sequencer
+       message still waits for the sideband was taken as a single-clock
+       pulse, so it was lost and the link stayed up.
+     - missed request
+     - The request is held until ``SBM_RETRAIN`` can be sent, and dropped
+       only when the die leaves ``TS_ACTIVE`` by another cause first.
+     - ``train_seq_sw_retrain_held`` and ``top_retrain_sb_waiting``
