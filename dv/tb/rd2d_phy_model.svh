@@ -189,6 +189,7 @@ class rd2d_phy_model;
 
       if (l == cfg.cross_a) source = cfg.cross_b;
       else if (l == cfg.cross_b) source = cfg.cross_a;
+      if (l == cfg.copy_lane) source = cfg.copy_from;
 
       // one-step moves keep the stream in place, a jump re-centres the stage
       if (codes_valid) begin
@@ -205,6 +206,7 @@ class rd2d_phy_model;
       end
 
       delay = PHY_LAT_WORDS * WORD_W + int'(cfg.skew[l]) + (codes_valid ? retime_offset(l) : 0);
+      if (l == cfg.copy_lane) delay += cfg.copy_shift;
       words = delay / WORD_W;
       bits  = delay % WORD_W;
       if (cycle < longint'(words + 1) || delay < 0 || words + 1 >= HIST_WORDS || out_of_range[l]) word = $urandom;
@@ -240,8 +242,8 @@ class rd2d_phy_model;
     int jitter = cfg.jitter ? int'($urandom_range(2, 0)) - 1 : 0;
     int phase = mod(cc - int'(cfg.track_phase) - drift + jitter, CCODES);
     int edge_phase = mod(phase + DCODES / 2, CCODES);
-    vif.rx_track <= track_samples(phase);
-    vif.rx_edge  <= track_samples(edge_phase);
+    vif.rx_track <= cfg.track_stuck ? '0 : track_samples(phase);
+    vif.rx_edge  <= cfg.track_stuck ? '0 : track_samples(edge_phase);
   endfunction
 
   function lane_word_t track_samples(int phase);

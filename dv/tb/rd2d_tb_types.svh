@@ -69,6 +69,11 @@ class rd2d_phy_cfg;
   bit dead[LANES];
   int cross_a = -1;
   int cross_b = -1;
+  // copy_lane carries copy_from's stream, copy_shift bits later
+  int copy_lane = -1;
+  int copy_from = -1;
+  int copy_shift = 0;
+  bit track_stuck = 1'b0;
 
   // deliberate corruption of the next flits that match, after skipping some
   int unsigned corrupt_flits = 0;
