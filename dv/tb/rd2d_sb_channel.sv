@@ -29,12 +29,24 @@ module rd2d_sb_channel
   int unsigned idle = 1000;
   logic [SB_FRAME_W-1:0] shift;
 
+  // a faulty partner, which echoes a map other than the one it received
+  int unsigned corrupt_echoes = 0;
+  int unsigned echoes_corrupted = 0;
+  logic [SB_FRAME_W-1:0] echo_mask;
+  logic echo_flip;
+
+  // frames as sent, for tests that check the messages
+  bit keep_frames = 1'b0;
+  logic [SB_FRAME_W-1:0] sent[$];
+
   // the receiver drops a partial frame after four quiet bit times
   localparam int unsigned END_IDLE = 5 * SB_OVERSAMPLE;
   localparam int unsigned MIN_GAP = 8 * SB_OVERSAMPLE;
+  localparam int unsigned PAYLOAD_LSB = 8;
+  localparam int unsigned ECHO_FLIP_BIT = PAYLOAD_LSB + 2;
 
   assign out_clk  = in_clk & !drop_frame;
-  assign out_data = drop_frame ? 1'b0 : in_data ^ (flip_bit >= 0 && falls == flip_bit);
+  assign out_data = drop_frame ? 1'b0 : in_data ^ (flip_bit >= 0 && falls == flip_bit) ^ echo_flip;
 
   function automatic logic [SB_CRC_W-1:0] frame_crc(logic [SB_FRAME_W-1:0] frame);
     logic [SB_CRC_W-1:0] crc = '0;
@@ -44,6 +56,20 @@ module rd2d_sb_channel
     end
     return crc;
   endfunction
+
+  function automatic bit echo_request(logic [SB_FRAME_W-1:0] frame);
+    return !frame[0] && frame[7:2] == SBM_MAP_ECHO;
+  endfunction
+
+  // The echo's failed lane count is flipped, and the CRC with it. The CRC is
+  // linear, so the CRC of the flipped bits alone corrects it as the frame passes.
+  initial begin
+    echo_mask = SB_FRAME_W'(1) << ECHO_FLIP_BIT;
+    echo_mask[SB_FRAME_W-1-:SB_CRC_W] = frame_crc(echo_mask);
+  end
+
+  assign echo_flip = corrupt_echoes != 0 && falls >= PAYLOAD_LSB && falls < SB_FRAME_W && echo_request(shift) &&
+      echo_mask[falls];
 
   function automatic void draw_faults();
     drop_frame = drop_next || frames + 1 == drop_at_frame || ($urandom % 1000) < drop_per_mille;
@@ -84,6 +110,11 @@ module rd2d_sb_channel
         tb_top.test_errors++;
         $error("%s: frame %0d expected 64 bits with a good CRC-8, seen %0d bits, CRC %02h against %02h", NAME, frames,
                rises, shift[SB_FRAME_W-1-:SB_CRC_W], frame_crc(shift));
+      end
+      if (rises == SB_FRAME_W && keep_frames) sent.push_back(shift);
+      if (rises == SB_FRAME_W && echo_request(shift) && corrupt_echoes != 0 && !drop_frame) begin
+        corrupt_echoes--;
+        echoes_corrupted++;
       end
       if (drop_frame) dropped++;
       if (flip_bit >= 0) flipped++;
