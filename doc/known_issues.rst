@@ -57,14 +57,16 @@ Missed targets and weaknesses
   review of the sequencer and no test drives it.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
-- Tests not covered: a lane that fails correlation by carrying a shifted copy
-  of another lane's pattern (only crossed lanes are modelled), sideband
-  retransmission limits during training (only during remote accesses), the
-  placement of drift moves between the two halves of a x32 flit, and
-  ``REG_CNT_DROP`` on a die whose link domain was reset. Each error-path test
-  runs on one seed.
+- Tests not covered: sideband retransmission limits during training (only
+  during remote accesses), the placement of drift moves between the two
+  halves of a x32 flit, and ``REG_CNT_DROP`` on a die whose link domain was
+  reset. Each error-path test runs on one seed.
 - A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
   specification does not say whether it should be.
+- A die whose last attempt fails sends no ``SBM_FAIL`` for that attempt. It
+  sends one ``SBM_FAIL`` with the final flag, reason 0 and an epoch one above
+  that of its last attempt. The specification lists reasons 1 to 4 only and
+  does not say which reason and epoch a final ``SBM_FAIL`` carries.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
@@ -91,22 +93,12 @@ Failing tests
   crossings publish their write pointer one entry per link clock, so a second
   entry of one flit becomes visible a link clock later, and the testbench
   check does not model that.
-
-Cover points not hit
-====================
-
-Each item names a cover point of the test plan that the coverage run misses.
-``make coverage`` reports it and does not fail on it.
-
-- ``fail_cg.fail_reason.clk_cal``: no two-die test makes clock calibration
-  fail, because the PHY model has no fault of the track lane. The unit test
-  ``clk_cal`` drives the failure inside the unit.
-- ``fail_cg.fail_reason.lane_map``: ``SBM_FAIL`` with the lane-map reason is
-  sent only in ``top_failed_lanes``, which fails in the coverage build (see
-  the failing tests).
-- ``fail_cg.fail_reason.echo``: no test makes a map echo differ from the
-  map. A corrupted echo is dropped by the sideband CRC, and the partner
-  applies the map it received, so the testbench cannot produce one.
+- ``top_fail_settings``: seed 86. ``REG_CFG_TRAIN.ATTEMPTS`` is written to 1
+  on both dies while their link domains are in reset, and clock calibration
+  fails on die B. Both dies entered ``TS_FAILED`` after the third attempt
+  (the reset value) at link cycle 37,364, although ``REG_CFG_TRAIN`` reads
+  back ``0x0001_0800``. A setting written during a link-domain reset must be
+  captured by the training that follows it. The run has not been analysed.
 
 Mutants that cannot be caught
 =============================
