@@ -122,7 +122,8 @@ and is quoted with its make target in the README. Beyond the traffic,
 saturation, workload and retrain tests, the two-die suite covers:
 
 * the skew corner (one lane at 8 words plus 31 bits beside a lane at zero)
-  at each rate, crossed lanes that fail correlation and are repaired, a NAK
+  at each rate, crossed lanes that fail correlation and are repaired, a lane
+  that carries a shifted copy of another lane's stream and is repaired, a NAK
   during replay while the flit carrying the ack is corrupted, a partner
   reset under saturated traffic, and a rate change through every rate with
   the replay buffer non-empty;
@@ -131,12 +132,25 @@ saturation, workload and retrain tests, the two-die suite covers:
 * ``TS_FAILED`` through a silent sideband and through too many dead lanes,
   with the completions, the SLVERR answers afterwards and a retrain that
   brings the link back;
+* ``TS_FAILED`` from the first training through each reason that a die
+  sends in ``SBM_FAIL``: a stuck track lane (clock calibration), dead lanes
+  in both halves (lane map) and a partner whose map echo differs from the
+  map (echo mismatch), with the status, the interrupt causes, the number of
+  attempts and every ``SBM_FAIL`` on the wire checked, the SLVERR answers of
+  a die that was never up, an ``ATTEMPTS`` value written while the link
+  domain is in reset, and a retrain that brings the link back;
 * each domain reset alone on each die in mid-traffic, with an access on every
   port in the first cycle after the reset;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
   to the drift headroom retrain;
 * deterministic release over 20 retrains at each rate and at x32, a small
   ``OFFSET``, and a link-domain reset in deterministic mode.
+
+A partner that follows the specification always echoes the map it
+received, and a corrupted echo fails the sideband CRC. The echo test
+therefore flips the failed lane count of every ``SBM_MAP_ECHO`` in the
+sideband channel and corrects the frame's CRC, so that the die sees a
+well-formed echo of a different map.
 
 ``make sweep`` trains 200 seeded PHY models at 17.07 GT/s and x64 and prints
 every seed's link-up time and every lane whose code is more than one step
@@ -173,8 +187,9 @@ Over the tests that finished in the last run (every test but the six left
 out, with ``top_failed_lanes`` and ``top_timer_retrain`` failing in the
 coverage build as the known issues say), the figures were 1,534 of 1,538
 lines (99.7%, 97 excluded) and 987 of 1,002 branches (98.5%, 12 excluded),
-and 55 of the 58 cover points were hit. The three missed cover points are
-listed in the known issues.
+and 55 of the 58 cover points were hit. The three it missed, the clock
+calibration, lane-map and echo reasons of ``SBM_FAIL``, are sent by the
+``top_fail`` tests, which were added after that run.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
