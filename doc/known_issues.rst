@@ -63,10 +63,22 @@ Missed targets and weaknesses
   reset. Each error-path test runs on one seed.
 - A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
   specification does not say whether it should be.
-- A die whose last attempt fails sends no ``SBM_FAIL`` for that attempt. It
-  sends one ``SBM_FAIL`` with the final flag, reason 0 and an epoch one above
-  that of its last attempt. The specification lists reasons 1 to 4 only and
-  does not say which reason and epoch a final ``SBM_FAIL`` carries.
+- The failure causes that ``make coverage`` records do not match the
+  messages sent. In the coverage build of ``top_fail_clk_cal`` (seed 81) the
+  sideband channel saw die B send ``SBM_FAIL`` with reason 2 twice and then
+  the final one with reason 0, while ``fail_cg`` took three samples, each
+  with reason 3 and the final flag. The same probe run in the simulator with
+  a print at each sample saw reasons 2, 2 and 0 with the final flag, so its
+  inputs are right and the fault lies in how the Verilator build counts the
+  covergroup. A reduced case, one module with a covergroup instantiated
+  twice, gave bin counts above 10^9 after three samples under Verilator
+  5.052. Until this is solved, a ``fail_cg`` bin shows neither that its
+  cause was sent nor that it was not, and the other covergroups of
+  ``rd2d_cov.sv`` may be affected in the same way.
+- A die whose last attempt fails sends only the final ``SBM_FAIL`` for it,
+  with reason 0 in place of the attempt's reason. The specification lists
+  reasons 1 to 4 only and does not say which reason a final ``SBM_FAIL``
+  carries.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
@@ -99,6 +111,20 @@ Failing tests
   (the reset value) at link cycle 37,364, although ``REG_CFG_TRAIN`` reads
   back ``0x0001_0800``. A setting written during a link-domain reset must be
   captured by the training that follows it. The run has not been analysed.
+
+Cover points not hit
+====================
+
+Each item names a cover point of the test plan that the coverage run misses.
+``make coverage`` reports it and does not fail on it.
+
+- ``fail_cg.fail_reason.clk_cal``: ``top_fail_clk_cal`` makes die B send
+  ``SBM_FAIL`` with reason 2, but the coverage build does not record it (see
+  the failure causes under the weaknesses).
+- ``fail_cg.fail_reason.lane_map``: ``top_fail_lane_map`` sends it. A hit in
+  the coverage build may come from another value, as for the other causes.
+- ``fail_cg.fail_reason.echo``: ``top_fail_echo`` makes die A send
+  ``SBM_FAIL`` with reason 4. It has not been run in the coverage build.
 
 Mutants that cannot be caught
 =============================

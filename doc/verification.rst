@@ -189,7 +189,9 @@ coverage build as the known issues say), the figures were 1,534 of 1,538
 lines (99.7%, 97 excluded) and 987 of 1,002 branches (98.5%, 12 excluded),
 and 55 of the 58 cover points were hit. The three it missed, the clock
 calibration, lane-map and echo reasons of ``SBM_FAIL``, are sent by the
-``top_fail`` tests, which were added after that run.
+``top_fail`` tests, which were added after that run. The coverage build
+records wrong failure causes, as the known issues describe, so the
+``fail_cg`` bins of that figure are not reliable.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
