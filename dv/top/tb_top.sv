@@ -1203,6 +1203,7 @@ module tb_top;
   `include "top_tests_det.svh"
   `include "top_tests_drift.svh"
   `include "top_tests_gaps.svh"
+  `include "top_tests_fail.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1247,6 +1248,7 @@ module tb_top;
         if (!found) run_det_test(test_name, found);
         if (!found) run_drift_test(test_name, found);
         if (!found) run_gaps_test(test_name, found);
+        if (!found) run_fail_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
