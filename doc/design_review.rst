@@ -6,9 +6,10 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, and errors
 and resets in mid-operation. Each finding below was shown with a failing case
 and the plan was fixed. Rows DR1 to DR10 come from the first reading, rows
-A to D from a second reading of the fixed plan, and rows E to G from a
+A to D from a second reading of the fixed plan, rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
-deterministic release and the split sequencer). Every covering test named
+deterministic release and the split sequencer), and row H from a failing
+two-die test. Every covering test named
 below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -184,3 +185,11 @@ under ``make model``.
      - The request is held until ``SBM_RETRAIN`` can be sent, and dropped
        only when the die leaves ``TS_ACTIVE`` by another cause first.
      - ``train_seq_sw_retrain_held`` and ``top_retrain_sb_waiting``
+   * - H
+     - A setting written while the link domain is in reset did not reach the
+       training that follows, because the first settings mirror after the
+       reset had been launched before the write and held in the crossing.
+     - wrong setting
+     - The link domain keeps the first mirror after a reset as the
+       reference for requests only, and takes the settings from the second.
+     - ``regs``, ``top_fail_settings``

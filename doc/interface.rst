@@ -699,8 +699,8 @@ waits in ``TS_EYE`` until the step times out.
 Training
 ========
 
-Training starts by itself when the link domain leaves reset, as soon as the
-first settings mirror from the register file has arrived. Both directions
+Training starts by itself when the link domain leaves reset, as soon as a
+settings mirror launched after the reset has arrived from the register file. Both directions
 train at the same time, because each receiver needs only the partner's
 transmitter to send the right pattern. The training state is reported in
 ``REG_STATUS.STATE`` with the ``train_state_e`` encoding.
@@ -827,8 +827,9 @@ Settings
 The settings are captured from the mirrored registers when training starts
 after reset, at every retrain, when a fabric-domain reset restarts training
 and when leaving ``TS_FAILED``, but not when an attempt restarts. After a
-reset the sequencer waits in ``TS_RESET`` for the first mirror, so a
-link-domain reset alone keeps the settings that software wrote. The
+reset the sequencer waits in ``TS_RESET`` for a mirror launched after the
+reset, so a link-domain reset alone keeps the settings that software wrote,
+including those written while the link domain was in reset. The
 requested rate and ``FORCE_X32`` go into the capabilities.
 ``REG_LINKUP_CYCLES`` holds the link clocks from the start of
 training (the end of reset or the retrain request) to ``TS_ACTIVE`` of the
@@ -1991,11 +1992,14 @@ and takes effect at once.
 A write reaches the link domain within 16 sideband clocks plus 16 link clocks.
 A retrain requested through ``REG_CTRL`` travels in the same mirror as the
 settings, so it always uses every setting written before it. Requests made
-faster than the mirror merge into one. After a link-domain reset the mirrored
-settings are present in the link domain from the fourth link clock after the
-reset ends, and the sequencer captures them no earlier. A retrain request that
-arrives with that first mirror is merged into the training that the reset
-starts, and a sideband-domain reset never causes a retrain request.
+faster than the mirror merge into one. After a link-domain reset the
+first mirror to arrive may have been launched before the reset and held in
+the crossing, so it only sets the reference for later retrain and clear
+requests. The settings are taken from the second mirror, which arrives within
+16 sideband clocks plus 20 link clocks after the reset ends, and the
+sequencer captures them no earlier. A retrain request that arrives with
+either mirror is merged into the training that the reset starts, and a
+sideband-domain reset never causes a retrain request.
 
 Configuration fields
 --------------------

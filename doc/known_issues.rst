@@ -98,13 +98,6 @@ Failing tests
   crossings publish their write pointer one entry per link clock, so a second
   entry of one flit becomes visible a link clock later, and the testbench
   check does not model that.
-- ``top_fail_settings``: seed 86. ``REG_CFG_TRAIN.ATTEMPTS`` is written to 1
-  on both dies while their link domains are in reset, and clock calibration
-  fails on die B. Both dies entered ``TS_FAILED`` after the third attempt
-  (the reset value) at link cycle 37,364, although ``REG_CFG_TRAIN`` reads
-  back ``0x0001_0800``. A setting written during a link-domain reset must be
-  captured by the training that follows it. The run has not been analysed.
-
 Cover points not hit
 ====================
 

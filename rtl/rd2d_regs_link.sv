@@ -34,6 +34,7 @@ module rd2d_regs_link
 
   localparam logic [31:0] CNT_MAX = '1;
 
+  logic ref_seen_r;
   logic cfg_seen_r;
   logic retrain_toggle_seen_r;
   logic clear_toggle_seen_r;
@@ -54,24 +55,28 @@ module rd2d_regs_link
   logic [IRQ_W-1:0] events_now;
   logic [IRQ_W-1:0] events_pending_r;
 
-  // the first mirror after either reset only sets the reference toggles
+  // The first mirror after either reset only sets the reference toggles. It may have been
+  // launched before the link-domain reset and held there, so the settings are taken from the
+  // second one, which was launched after the reset and carries every write made during it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ref_seen_r            <= 1'b0;
       cfg_seen_r            <= 1'b0;
       retrain_toggle_seen_r <= 1'b0;
       clear_toggle_seen_r   <= 1'b0;
     end else if (i_cfg_valid) begin
-      cfg_seen_r            <= 1'b1;
+      ref_seen_r            <= 1'b1;
+      cfg_seen_r            <= ref_seen_r;
       retrain_toggle_seen_r <= i_retrain_toggle;
       clear_toggle_seen_r   <= i_clear_toggle;
     end
   end
 
-  assign o_cfg_pending = (cfg_seen_r || i_cfg_valid) ? i_cfg : LINK_CFG_DEFAULT;
-  assign o_cfg_seen = cfg_seen_r || i_cfg_valid;
-  assign o_sw_retrain = i_cfg_valid && cfg_seen_r && !i_cfg_first
+  assign o_cfg_seen = cfg_seen_r || (i_cfg_valid && ref_seen_r);
+  assign o_cfg_pending = o_cfg_seen ? i_cfg : LINK_CFG_DEFAULT;
+  assign o_sw_retrain = i_cfg_valid && ref_seen_r && !i_cfg_first
       && (i_retrain_toggle != retrain_toggle_seen_r);
-  assign cnt_clear = i_cfg_valid && cfg_seen_r && !i_cfg_first
+  assign cnt_clear = i_cfg_valid && ref_seen_r && !i_cfg_first
       && (i_clear_toggle != clear_toggle_seen_r);
 
   // event counters

@@ -846,21 +846,29 @@ module tb_regs;
     events_on = 1'b0;
     pulses = retrain_pulses;
 
-    // link domain reset in mid-traffic, with an event in its first cycle
+    // link domain reset in mid-traffic, with an event in its first cycle and a setting written
+    // while the mirror launched before the reset is still held in the crossing
     fork
       link_reset(1'b1);
       begin
         @(negedge link_rst_n);
         active <= 1'b0;
+        repeat (RESET_CLOCKS * 2) @(posedge link_clk);
+        write_checked(REG_CFG_DWELL, $urandom);
+        expected = expected_cfg();
       end
     join
     count = 0;
-    while (count < 3) begin
-      @(posedge link_clk);
+    @(negedge link_clk);
+    while (count < int'(MIRROR_SB_CLOCKS * 7.5ns / link_period) + 20 && cfg_pending != expected) begin
+      check(cfg_pending == LINK_CFG_DEFAULT, $sformatf(
+            "settings other than the defaults or the last written in the link domain %0d clocks after link reset",
+            count));
+      @(negedge link_clk);
       count++;
     end
-    @(negedge link_clk);
-    check(cfg_pending == expected, "settings not in the link domain four clocks after link reset");
+    check(cfg_pending == expected,
+          "settings not in the link domain 16 sideband clocks plus 20 link clocks after link reset");
     wait_mirror();
     check(retrain_pulses == pulses, "link reset caused a retrain pulse");
     model_irq[IRQ_LINK_DOWN] = 1'b1;
