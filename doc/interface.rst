@@ -805,8 +805,10 @@ Every wait has a timeout of ``STEP_TIMEOUT`` x 64 link clocks. An attempt
 fails on a timeout, when clock calibration finds no edge, when no clean half
 is left for the map, on an echo that differs from the map, on a MARKER that
 does not arrive, and when the partner sends ``SBM_FAIL``. A die whose own
-attempt fails sends ``SBM_FAIL``. A failed attempt starts the next one at
-``TS_CAPS``. After ``ATTEMPTS`` failed attempts in a row (0 counts as 1) the
+attempt fails sends ``SBM_FAIL`` with the reason, unless that attempt was
+its last, in which case it sends only the final ``SBM_FAIL`` with reason 0.
+A failed attempt starts the next one at ``TS_SB_UP``, which goes on to
+``TS_CAPS`` once the sideband is up. After ``ATTEMPTS`` failed attempts in a row (0 counts as 1) the
 state is ``TS_FAILED``, ``REG_STATUS.FAILED`` is set and the ``FAILED``
 interrupt cause is recorded. Entering ``TS_FAILED`` performs the link-reset
 completions at the fabric ports and discards the link-layer state. Only a
@@ -1680,8 +1682,8 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
    * - ``SBM_FAIL``
      - 0x15
      - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
-       mismatch, [3] final (the sender entered ``TS_FAILED``), [47:45]
-       sender's epoch
+       mismatch, 0 in a final message, [3] final (the sender entered
+       ``TS_FAILED``), [47:45] sender's epoch
    * - ``SBM_REG_READ``
      - 0x20
      - [11:0] register address

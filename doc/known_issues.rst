@@ -68,10 +68,6 @@ Missed targets and weaknesses
   5.052. Until this is solved, a ``fail_cg`` bin shows neither that its
   cause was sent nor that it was not, and the other covergroups of
   ``rd2d_cov.sv`` may be affected in the same way.
-- A die whose last attempt fails sends only the final ``SBM_FAIL`` for it,
-  with reason 0 in place of the attempt's reason. The specification lists
-  reasons 1 to 4 only and does not say which reason a final ``SBM_FAIL``
-  carries.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
