@@ -56,18 +56,6 @@ Missed targets and weaknesses
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: each error-path test runs on one seed.
-- The failure causes that ``make coverage`` records do not match the
-  messages sent. In the coverage build of ``top_fail_clk_cal`` (seed 81) the
-  sideband channel saw die B send ``SBM_FAIL`` with reason 2 twice and then
-  the final one with reason 0, while ``fail_cg`` took three samples, each
-  with reason 3 and the final flag. The same probe run in the simulator with
-  a print at each sample saw reasons 2, 2 and 0 with the final flag, so its
-  inputs are right and the fault lies in how the Verilator build counts the
-  covergroup. A reduced case, one module with a covergroup instantiated
-  twice, gave bin counts above 10^9 after three samples under Verilator
-  5.052. Until this is solved, a ``fail_cg`` bin shows neither that its
-  cause was sent nor that it was not, and the other covergroups of
-  ``rd2d_cov.sv`` may be affected in the same way.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
@@ -100,13 +88,9 @@ Cover points not hit
 Each item names a cover point of the test plan that the coverage run misses.
 ``make coverage`` reports it and does not fail on it.
 
-- ``fail_cg.fail_reason.clk_cal``: ``top_fail_clk_cal`` makes die B send
-  ``SBM_FAIL`` with reason 2, but the coverage build does not record it (see
-  the failure causes under the weaknesses).
-- ``fail_cg.fail_reason.lane_map``: ``top_fail_lane_map`` sends it. A hit in
-  the coverage build may come from another value, as for the other causes.
-- ``fail_cg.fail_reason.echo``: ``top_fail_echo`` makes die A send
-  ``SBM_FAIL`` with reason 4. It has not been run in the coverage build.
+- ``c_fail_clk_cal``, ``c_fail_lane_map`` and ``c_fail_echo``: sent by
+  ``top_fail_clk_cal``, ``top_fail_lane_map`` and ``top_fail_echo`` in the
+  simulator. They are listed until a coverage run records them.
 
 Mutants that cannot be caught
 =============================

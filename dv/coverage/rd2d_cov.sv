@@ -28,69 +28,79 @@ module rd2d_top_cov
     input logic         [LANES-1:0][DCODE_W-1:0] i_dcode
 );
 
-  // training
+  // Every cover point is a cover property. Covergroups of a module bound into both dies were
+  // seen to count samples of one instance in the other under the coverage build.
   train_state_e state_r;
+  logic         entered;
+  logic         linked;
 
-  covergroup train_cg;
-    coverpoint i_state {bins state[] = {[TS_RESET : TS_FAILED]};}
-  endgroup
+  always @(posedge i_clk) state_r <= i_state;
 
-  logic [3:0] fail_reason;
+  assign entered = i_state != state_r;
+  assign linked  = i_state == TS_ACTIVE && state_r != TS_ACTIVE;
+
+  // training states entered
+  for (genvar state = TS_RESET; state <= TS_FAILED; state++) begin : g_state
+    c_entered :
+    cover property (@(posedge i_clk) entered && i_state == train_state_e'(state));
+  end
+
+  // failure messages sent
+  logic       fail_sent;
+  logic [2:0] fail_reason;
   logic       fail_final;
 
-  covergroup fail_cg;
-    coverpoint fail_reason {
-      bins timeout = {4'd1};
-      bins clk_cal = {4'd2};
-      bins lane_map = {4'd3};
-      bins echo = {4'd4};
-    }
-    coverpoint fail_final {bins attempt = {1'b0}; bins final_attempt = {1'b1};}
-  endgroup
+  assign fail_sent   = i_sb_msg_valid && i_sb_msg_ready && i_sb_msg.code == SBM_FAIL;
+  assign fail_reason = i_sb_msg.payload[2:0];
+  assign fail_final  = i_sb_msg.payload[3];
+
+  c_fail_timeout :
+  cover property (@(posedge i_clk) fail_sent && fail_reason == 3'd1);
+  c_fail_clk_cal :
+  cover property (@(posedge i_clk) fail_sent && fail_reason == 3'd2);
+  c_fail_lane_map :
+  cover property (@(posedge i_clk) fail_sent && fail_reason == 3'd3);
+  c_fail_echo :
+  cover property (@(posedge i_clk) fail_sent && fail_reason == 3'd4);
+  c_fail_attempt :
+  cover property (@(posedge i_clk) fail_sent && !fail_final);
+  c_fail_final :
+  cover property (@(posedge i_clk) fail_sent && fail_final);
 
   // rate and width at link-up
-  covergroup linkup_cg;
-    coverpoint i_rate {bins rate[] = {[RATE_4G27 : RATE_17G07]};}
-    tx_width: coverpoint i_tx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
-    rx_width: coverpoint i_rx_map.width {bins width[] = {WIDTH_X64, WIDTH_X32_LO, WIDTH_X32_HI};}
-  endgroup
+  for (genvar rate = RATE_4G27; rate <= RATE_17G07; rate++) begin : g_rate
+    c_linkup :
+    cover property (@(posedge i_clk) linked && i_rate == rate_e'(rate));
+  end
 
-  // flit kinds and slot tags
-  covergroup flit_cg;
-    coverpoint i_chk_kind {bins kind[] = {[KIND_IDLE : KIND_MARKER]};}
-  endgroup
+  for (genvar width = WIDTH_X64; width <= WIDTH_X32_HI; width++) begin : g_width
+    c_tx_linkup :
+    cover property (@(posedge i_clk) linked && i_tx_map.width == width_e'(width));
+    c_rx_linkup :
+    cover property (@(posedge i_clk) linked && i_rx_map.width == width_e'(width));
+  end
 
-  logic [TAG_W-1:0] slot_tag;
+  // flit kinds checked
+  for (genvar kind = KIND_IDLE; kind <= KIND_MARKER; kind++) begin : g_kind
+    c_checked :
+    cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == flit_kind_e'(kind));
+  end
 
-  covergroup tag_cg;
-    coverpoint slot_tag {bins tag[] = {[TAG_EMPTY : TAG_S_DATA_LAST]};}
-  endgroup
+  // slot tags packed
+  logic [TAG_S_DATA_LAST:0] tag_packed;
 
-  train_cg  train_cov = new();
-  fail_cg   fail_cov = new();
-  linkup_cg linkup_cov = new();
-  flit_cg   flit_cov = new();
-  tag_cg    tag_cov = new();
-
-  always @(posedge i_clk) begin
-    state_r <= i_state;
-    if (i_state != state_r) train_cov.sample();
-    if (i_state == TS_ACTIVE && state_r != TS_ACTIVE) linkup_cov.sample();
-
-    if (i_sb_msg_valid && i_sb_msg_ready && i_sb_msg.code == SBM_FAIL) begin
-      fail_reason = {1'b0, i_sb_msg.payload[2:0]};
-      fail_final  = i_sb_msg.payload[3];
-      fail_cov.sample();
-    end
-
-    if (i_chk_valid && i_chk_crc_ok) flit_cov.sample();
-
-    if (i_pack_valid && i_pack_ready) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_tag = i_pack_tags[slot];
-        tag_cov.sample();
+  always_comb begin
+    tag_packed = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int tag = 0; tag <= TAG_S_DATA_LAST; tag++) begin
+        if (i_pack_valid && i_pack_ready && i_pack_tags[slot] == TAG_W'(tag)) tag_packed[tag] = 1'b1;
       end
     end
+  end
+
+  for (genvar tag = TAG_EMPTY; tag <= TAG_S_DATA_LAST; tag++) begin : g_tag
+    c_packed :
+    cover property (@(posedge i_clk) tag_packed[tag]);
   end
 
   // replay cases
