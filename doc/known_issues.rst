@@ -88,9 +88,12 @@ Cover points not hit
 Each item names a cover point of the test plan that the coverage run misses.
 ``make coverage`` reports it and does not fail on it.
 
-- ``c_fail_clk_cal``, ``c_fail_lane_map`` and ``c_fail_echo``: sent by
-  ``top_fail_clk_cal``, ``top_fail_lane_map`` and ``top_fail_echo`` in the
-  simulator. They are listed until a coverage run records them.
+- ``c_fail_clk_cal``: sent by ``top_fail_clk_cal`` in the simulator, listed
+  until a coverage run records it.
+- ``c_fail_lane_map``: sent by ``top_fail_lane_map`` in the simulator,
+  listed until a coverage run records it.
+- ``c_fail_echo``: sent by ``top_fail_echo`` in the simulator, listed until
+  a coverage run records it.
 
 Mutants that cannot be caught
 =============================
