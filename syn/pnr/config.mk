@@ -39,4 +39,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
-export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_hold.tcl
+# The stock repair after the clock tree is skipped, because it would run
+# before the port delays are moved to the tree. The hook repairs instead.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_ports.tcl
