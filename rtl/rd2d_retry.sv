@@ -101,6 +101,7 @@ module rd2d_retry
   seq_t   ptr_offset;
   logic   overtaken;
   logic   expiry;
+  logic   timer_due;
   logic   replay_start;
 
   assign pack_fire = i_flit_en && i_pack_valid && pack_ready_r;
@@ -128,12 +129,62 @@ module rd2d_retry
       replay_ptr_nxt = acked_nxt + 1'b1;
     end
 
-    replay_nxt = (replay_r || replay_start) && (replay_ptr_nxt != next_seq_nxt);
-    if (!(live || resume)) begin
+  end
+
+  // Replay and pack ready are worked out ahead for each value of the late
+  // terms (the ack take, the flit step and the link state) and picked by them
+  // at the end, because the serial form missed the clock from i_ll_ctrl and
+  // from the ack registers. The step candidates assume a live link.
+  seq_t   take_acked[2];
+  count_t take_count[2];
+  logic   take_start[2];
+  logic   resume_replay[2][2];
+  logic   step_replay[2][2][2];
+  logic   step_room[2][2];
+  logic   step_read;
+  logic   step_fire;
+
+  assign take_acked[0] = acked_r;
+  assign take_acked[1] = ack_seq_r;
+  assign take_count[0] = count_r;
+  assign take_count[1] = count_r - CNT_W'(ack_step);
+  assign take_start[0] = timer_due;
+  assign take_start[1] = ack_nak_r || timer_due;
+
+  always_comb begin
+    for (int take = 0; take < 2; take++) begin
+      for (int fire = 0; fire < 2; fire++) begin
+        seq_t next_seq;
+        seq_t restart_ptr;
+        next_seq = next_seq_r + seq_t'(fire);
+        restart_ptr = take_acked[take] + 1'b1;
+        resume_replay[take][fire] = restart_ptr != next_seq;
+        step_room[take][fire] = (take_count[take] + count_t'(fire)) < count_t'(DEPTH);
+
+        for (int read = 0; read < 2; read++) begin
+          seq_t ptr;
+          logic jump;
+          ptr = read != 0 ? replay_ptr_r + 1'b1 : replay_ptr_r;
+          jump = take_start[take] || (take != 0 && replay_r && (seq_t'(ptr - acked_r) <= ack_step));
+          step_replay[take][read][fire] = (replay_r || take_start[take]) &&
+              ((jump ? restart_ptr : ptr) != next_seq);
+        end
+      end
+    end
+  end
+
+  assign step_read = i_flit_en && replay_r;
+  assign step_fire = i_flit_en && i_pack_valid && pack_ready_r;
+
+  always_comb begin
+    if (resume) begin
+      replay_nxt = resume_replay[ack_take][step_fire];
+    end else if (live) begin
+      replay_nxt = step_replay[ack_take][step_read][step_fire];
+    end else begin
       replay_nxt = 1'b0;
     end
-
-    pack_ready_nxt = live && !replay_nxt && (count_nxt < count_t'(DEPTH));
+    pack_ready_nxt = live && !replay_nxt && step_room[ack_take][step_fire];
   end
 
   always_ff @(posedge i_clk) begin
@@ -166,7 +217,8 @@ module rd2d_retry
   logic retrain_req_r;
 
   assign timer_run = live && (count_r != '0) && (i_replay_timer != '0);
-  assign expiry = timer_run && (timer_r <= TIMER_W'(1));
+  assign timer_due = (count_r != '0) && (i_replay_timer != '0) && (timer_r <= TIMER_W'(1));
+  assign expiry = live && timer_due;
   assign timer_restart = !timer_run || ack_progress || replay_start;
 
   always_ff @(posedge i_clk) begin
