@@ -19,6 +19,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # edge, too narrow for the replay buffer's pins, so the halo is 10 um.
 export MACRO_PLACE_HALO = 10 10
 
+# The macro placer put a register file of rd2d_flit_rx with its pin edge
+# towards the die edge, and routing left 72 shorts at that edge. Its macros
+# are placed by script with the pin edge towards the core, which leaves one.
+ifeq ($(DESIGN_NAME),rd2d_flit_rx)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/pnr/macro_column.tcl
+endif
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
