@@ -20,22 +20,21 @@ Missed targets and weaknesses
   the 1.875 ns link clock by 75 ps on 14 endpoints, all on the path from the
   sideband mailbox's partner-restart flag through the sequencer's message
   priority into its link-up cycle counter. The fabric clock meets with 29 ps
-  and the sideband clock with 2,273 ps. The unit ``rd2d_retry`` misses by
-  13 ps on its own constraints (``i_ll_ctrl`` to the pack-ready register),
-  the best of two attempts. Figures move by up to 100 ps between runs of the
-  same tree, because synthesis trades slack for area against its own
-  estimate.
-- Layout (``make pnr``): nine of the eleven units route with no DRC
+  and the sideband clock with 2,273 ps. Figures move by up to 100 ps between
+  runs of the same tree, because synthesis trades slack for area against its
+  own estimate.
+- Layout (``make pnr``): ten of the eleven units route with no DRC
   violation, no unrouted net, no negative setup or hold slack at either
-  corner, and an equivalence proof of the routed netlist. ``rd2d_retry``
-  misses hold after layout (-93.5 ps at BC, -128.6 ps at WC) on paths from
-  its inputs into the replay RAMs, and ``rd2d_proto`` did not finish global
-  routing after about 82,000 hold buffers were added. Both come from input
-  delays timed against the ideal clock while the registers sit 350 to 700 ps
-  down the clock tree. No layout of the whole top was made, and no DRC or LVS
-  beyond the router's own checks, antenna or IR-drop analysis was run. The
-  ASAP7 RAM macros have typical timing only, so they are not timed at the
-  true corners.
+  corner, and an equivalence proof of the routed netlist. ``rd2d_flit_rx``
+  is left with 232 DRC violations, one of them a short, along the pin edges
+  of its two ``fakeregfile_128x64`` macros, the best of two attempts, so
+  extraction and its sign-off timing do not run. The M4 power straps of that
+  macro start 48 nm from its pin edge, where those of the other macros start
+  96 nm or more from it. Mapping the 256-entry release queue to four rows of
+  ``fakeregfile_64x64`` in the RAM wrapper would avoid that macro. No layout of
+  the whole top was made, and no DRC or LVS beyond the router's own checks,
+  antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
+  timing only, so they are not timed at the true corners.
 - Release 1.0 is not marked, because the timing and layout items above are
   open.
 - ``make coverage`` rebuilds every test with Verilator, where a two-die test
