@@ -128,7 +128,6 @@ module rd2d_retry
     if (replay_start || overtaken) begin
       replay_ptr_nxt = acked_nxt + 1'b1;
     end
-
   end
 
   // Replay and pack ready are worked out ahead for each value of the late
