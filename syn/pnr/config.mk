@@ -19,6 +19,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # edge, too narrow for the replay buffer's pins, so the halo is 10 um.
 export MACRO_PLACE_HALO = 10 10
 
+# The macro placer put a register file of rd2d_flit_rx with its pin edge
+# towards the die edge, and routing left 72 shorts at that edge. Its macros
+# are placed by script with the pin edge towards the core, which leaves one.
+ifeq ($(DESIGN_NAME),rd2d_flit_rx)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/pnr/macro_column.tcl
+endif
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -39,4 +46,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
-export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_hold.tcl
+# The stock repair after the clock tree is skipped, because it would run
+# before the port delays are moved to the tree. The hook repairs instead.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_ports.tcl
