@@ -35,7 +35,10 @@ module rd2d_ram_2c #(
     end
   end else begin : g_macro
     // macro choice by depth, deeper arrays tiled by rows
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    // Arrays deeper than 64 entries are built from 64x64 rows. The 128x64 register
+    // file is not used, because its power straps sit too close to its pin edge for
+    // the router to reach the pins without spacing violations.
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -86,20 +89,8 @@ module rd2d_ram_2c #(
               .raddr_in (macro_raddr),
               .rdata_out(rdata)
           );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .wclk     (i_wr_clk),
-              .wen_in   (wen),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (i_rd_clk),
-              .ren_in   (ren),
-              .raddr_in (macro_raddr),
-              .rdata_out(rdata)
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .wclk     (i_wr_clk),
               .wen_in   (wen),
               .waddr_in (macro_waddr),
