@@ -7,7 +7,7 @@ set prefix $out_dir/$top
 # asap7 slow corner, standard cells first so that the time unit is ps
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
-set macros {fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64}
+set macros {fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64}
 foreach name {
     AO_RVT_SS_nldm_211120.lib.gz
     INVBUF_RVT_SS_nldm_220122.lib.gz
