@@ -11,20 +11,13 @@ export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/pnr/$(DESIGN_NAME)/synth/$(DE
 export SDC_FILE = $(PROJECT_DIR)/syn/unit.sdc
 
 # memory macros of the RAM wrappers
-PNR_MACROS = fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+PNR_MACROS = fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 # A halo of 2 um left a 5 um channel between a RAM on the die edge and the
 # edge, too narrow for the replay buffer's pins, so the halo is 10 um.
 export MACRO_PLACE_HALO = 10 10
-
-# The macro placer put a register file of rd2d_flit_rx with its pin edge
-# towards the die edge, and routing left 72 shorts at that edge. Its macros
-# are placed by script with the pin edge towards the core, which leaves one.
-ifeq ($(DESIGN_NAME),rd2d_flit_rx)
-export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/pnr/macro_column.tcl
-endif
 
 # slow and fast corners
 export CORNER = WC
