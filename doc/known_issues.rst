@@ -25,16 +25,8 @@ Missed targets and weaknesses
   on its own constraints. Figures move by up to 100 ps between runs of the
   same tree, because synthesis trades slack for area against its own
   estimate.
-- Layout (``make pnr``): ten of the eleven units route with no DRC
-  violation, no unrouted net, no negative setup or hold slack at either
-  corner, and an equivalence proof of the routed netlist. ``rd2d_flit_rx``
-  is left with 232 DRC violations, one of them a short, along the pin edges
-  of its two ``fakeregfile_128x64`` macros, the best of two attempts, so
-  extraction and its sign-off timing do not run. The M4 power straps of that
-  macro start 48 nm from its pin edge, where those of the other macros start
-  96 nm or more from it. Mapping the 256-entry release queue to four rows of
-  ``fakeregfile_64x64`` in the RAM wrapper would avoid that macro. No layout of
-  the whole top was made, and no DRC or LVS beyond the router's own checks,
+- Layout (``make pnr``): the units are laid out one by one, and no layout
+  of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
   timing only, so they are not timed at the true corners.
 - Release 1.0 is not marked, because the timing and layout items above are
