@@ -48,6 +48,10 @@ Missed targets and weaknesses
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: each error-path test runs on one seed.
+- The tests run the RAM wrapper on its flop arrays. The mapping to the
+  ASAP7 register-file macros and their simulation models is checked by lint
+  of the macro build (``make lint``) and was run with the release and
+  receive unit tests by hand, but no test in ``dv/tests.txt`` runs it.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
