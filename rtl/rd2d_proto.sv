@@ -653,7 +653,7 @@ module rd2d_proto
   // synchronized read pointer can advance by up to five entries per link clock.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_rdptr_checks
     a_rdptr_step :
-    assert property (@(posedge i_link_clk) disable iff (!link_side_rst_n) $past(
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_side_rst_n) $past(
         link_side_rst_n
     ) |-> RXB_PTR_W'(o_rxb_rdptr[ch] - $past(
         o_rxb_rdptr[ch]

@@ -52,6 +52,21 @@ module rd2d_proto_rxb
   assign link_open = link_up && i_link_rst_n;
   assign fab_open  = fab_up && i_fab_rst_n;
 
+`ifndef SYNTHESIS
+  // The link-side checks start once the link side has been in reset at a clock edge,
+  // because its reset comes from a register that keeps its random start value up to
+  // that edge.
+  bit link_reset_seen;
+
+  initial link_reset_seen = 1'b0;
+
+  always @(posedge i_link_clk) begin
+    if (!i_link_rst_n) begin
+      link_reset_seen <= 1'b1;
+    end
+  end
+`endif
+
   // The entry writes are gated by link_up alone, which keeps the reset port off the
   // write decode. A write in the first reset cycle lands on a free entry that is
   // never committed, because the commit target is frozen by link_open.
@@ -205,7 +220,7 @@ module rd2d_proto_rxb
 `ifndef SYNTHESIS
     for (genvar k = 1; k < WRITE_PORTS; k++) begin : g_port_banks
       a_ports_hit_both_banks :
-      assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+      assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_reset_seen)
         i_we[0] && i_we[k] |-> i_addr[0][0] != i_addr[k][0]);
     end
 `endif
@@ -218,9 +233,8 @@ module rd2d_proto_rxb
   assign held = RXB_PTR_W'(i_commit - o_rdptr);
 
   a_credit_bound :
-  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n) link_open && $past(
-      link_open, 4
-  ) |-> held <= RXB_PTR_W'(DEPTH));
+  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_reset_seen)
+    link_open && $past(link_open, 4) |-> held <= RXB_PTR_W'(DEPTH));
 
   for (genvar k = 0; k < WRITE_PORTS; k++) begin : g_write_checks
     logic [ENTRY_W-1:0] offset;
@@ -228,10 +242,10 @@ module rd2d_proto_rxb
     assign offset = ENTRY_W'(ENTRY_W'(i_addr[k]) - ENTRY_W'(o_rdptr));
 
     a_write_free_entry :
-    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_reset_seen)
       i_we[k] && link_open && held < RXB_PTR_W'(DEPTH) |-> RXB_PTR_W'(offset) >= held);
     a_write_in_range :
-    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_reset_seen)
       i_we[k] |-> 32'(i_addr[k]) < DEPTH);
   end
 

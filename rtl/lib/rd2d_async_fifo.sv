@@ -44,6 +44,30 @@ module rd2d_async_fifo #(
   assign wr_open = wr_up && i_wr_rst_n;
   assign rd_open = rd_up && i_rd_rst_n;
 
+`ifndef SYNTHESIS
+  // The checks of a side start once that side has been in reset at a clock edge. A
+  // reset driven by a register keeps its random start value up to that edge.
+  bit wr_reset_seen;
+  bit rd_reset_seen;
+
+  initial begin
+    wr_reset_seen = 1'b0;
+    rd_reset_seen = 1'b0;
+  end
+
+  always @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) begin
+      wr_reset_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) begin
+      rd_reset_seen <= 1'b1;
+    end
+  end
+`endif
+
   always_comb begin
     push_count = '0;
     for (int k = 0; k < PORTS; k++) begin
@@ -268,9 +292,11 @@ module rd2d_async_fifo #(
 
 `ifndef SYNTHESIS
     a_rd_count_bound :
-    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_up |-> rd_count <= PTR_W'(DEPTH));
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
+      rd_up |-> rd_count <= PTR_W'(DEPTH));
     a_wr_count_bound :
-    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_up |-> wr_free <= PTR_W'(DEPTH));
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      wr_up |-> wr_free <= PTR_W'(DEPTH));
 `endif
   end
 
@@ -285,18 +311,22 @@ module rd2d_async_fifo #(
 
   for (genvar k = 1; k < PORTS; k++) begin : g_lane_checks
     a_push_in_order :
-    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) i_wr_push[k] |-> i_wr_push[k-1]);
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      i_wr_push[k] |-> i_wr_push[k-1]);
     a_ready_in_order :
-    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) o_wr_ready[k] |-> o_wr_ready[k-1]);
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      o_wr_ready[k] |-> o_wr_ready[k-1]);
     a_valid_in_order :
-    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) o_rd_valid[k] |-> o_rd_valid[k-1]);
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
+      o_rd_valid[k] |-> o_rd_valid[k-1]);
   end
 
   for (genvar k = 0; k < PORTS; k++) begin : g_port_checks
     a_push_ready :
-    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) i_wr_push[k] |-> o_wr_ready[k]);
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      i_wr_push[k] |-> o_wr_ready[k]);
     a_pop_valid :
-    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
       32'(i_rd_pop) > k |-> o_rd_valid[k]);
   end
 `endif

@@ -54,9 +54,13 @@ module rd2d_async_fifo_ptr #(
 
   // assertions
 `ifndef SYNTHESIS
-  logic seen_clear_r;
+  // The flag starts at zero rather than at the first reset, because a reset driven
+  // by a register keeps its random start value up to the first clock edge.
+  bit seen_clear_r;
 
-  always_ff @(posedge i_src_clk) begin
+  initial seen_clear_r = 1'b0;
+
+  always @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
       seen_clear_r <= 1'b0;
     end else if (i_src_clear) begin

@@ -74,10 +74,34 @@ module rd2d_async_fifo_rst (
 
   // assertions
 `ifndef SYNTHESIS
+  // The checks of a side start once that side has been in reset at a clock edge. A
+  // reset driven by a register keeps its random start value up to that edge.
+  bit a_reset_seen;
+  bit b_reset_seen;
+
+  initial begin
+    a_reset_seen = 1'b0;
+    b_reset_seen = 1'b0;
+  end
+
+  always @(posedge i_a_clk) begin
+    if (!i_a_rst_n) begin
+      a_reset_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge i_b_clk) begin
+    if (!i_b_rst_n) begin
+      b_reset_seen <= 1'b1;
+    end
+  end
+
   a_a_up_not_clear :
-  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n) !(o_a_up && o_a_clear));
+  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n || !a_reset_seen)
+    !(o_a_up && o_a_clear));
   a_b_up_not_clear :
-  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n) !(o_b_up && o_b_clear));
+  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n || !b_reset_seen)
+    !(o_b_up && o_b_clear));
 `endif
 
 endmodule
