@@ -73,17 +73,23 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_failed_lanes``: passes in the simulator, but in the coverage build,
-  whose random stream differs, die A answered a read of ID 1 with SLVERR
-  after entering ``TS_FAILED`` while an older read of ID 5 was still
-  outstanding, where the link-reset completions must follow read issue
-  order. The run has not been analysed, so the fault may be in the design or
-  in the test's order check.
-- ``top_timer_retrain``: passes in the simulator, but in the coverage build,
-  which starts every register from a random value, the assertions
-  ``a_write_in_range`` and ``a_rdptr_step`` of die B's protocol unit fail at
-  the first clock edge (700 ps), before the reset has taken effect. The run
-  has not been analysed.
+- ``top_failed_lanes``: passes in the simulator, but in the coverage build
+  the test's own order check reports SLVERR completions out of issue order
+  when die A enters ``TS_FAILED`` (a read of ID 1 while a read of ID 5 is
+  older). The order is required, because the specification completes reads
+  and writes each in its own issue order. The design keeps it: the
+  scoreboard checks the same completions against the requests that its
+  monitor saw at the same port, and finds no fault. The fault is in the port
+  watcher of the error tests. In one run the watcher recorded 16 read
+  requests of ID 5 where the monitor saw 9, and at one clock edge it recorded
+  a request of another length than the monitor, so it appears to sample some
+  edges after their register updates. Sampling it at the falling edge
+  removed the read reports but raised write reports of the same kind, so the
+  cause of the extra samples is not yet found.
+- ``top_timer_retrain``: passes in the simulator, but in the coverage build
+  the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
+  after the replay-timer expiries that should make it retrain (link cycle
+  144,722). The run has not been analysed.
 
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus

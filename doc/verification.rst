@@ -152,7 +152,12 @@ and runs every test with its own seed and plusargs, except those that
 ``dv/coverage/skipped_tests.txt`` lists with their reasons (``top_drift`` and
 the five ``top_det_latency`` tests, each of which takes over 25 minutes under
 Verilator). A test marked ``init=``
-starts from random register values (``+verilator+rand+reset+2``). The
+starts from random register values (``+verilator+rand+reset+2``).
+Verilator reads the disable condition of an assertion before the register
+updates of the same clock edge, where the simulator reads it after them. A
+check whose reset is driven by a register (the link side of the protocol
+unit) therefore starts only once that reset has been seen low at a clock
+edge, because before that edge the reset holds its random start value. The
 databases of all tests are merged, and points of the same source are merged
 over the two dies, the parameter sets and the unit testbenches. The line
 figure counts the source lines that Verilator's line points span, and the
