@@ -95,6 +95,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
+    parser.add_argument("--seeds", help="comma-separated seeds, each run in place of the listed seed as NAME_sSEED")
     args = parser.parse_args()
 
     if shutil.which(os.environ.get("SIM_TOOL", "")) is None:
@@ -105,6 +106,10 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     dpi = build_dpi(outdir)
     tests = parse_tests(args.tests, args.list)
+    if args.seeds:
+        seeds = [int(seed) for seed in args.seeds.split(",")]
+        tests = [(f"{name}_s{seed}", filelist, top, seed, extra)
+                 for seed in seeds for name, filelist, top, _, extra in tests]
     issues = known_issues()
     if not tests:
         print("no test selected")
