@@ -1435,7 +1435,11 @@ MARKER flits and dropped flits are never committed and never counted.
 For an accepted flit with launch boundary ``L`` and arrival ``A = L + D``, the
 commit cycle ``C`` is the first link cycle in which its receive-buffer entries
 are visible to the fabric crossing. ``Cp`` is the commit cycle of the flit
-accepted before it.
+accepted before it. The AW, AR and B crossings publish their write pointer
+one entry per link clock, so a second entry of one flit becomes visible a
+link clock later. Entry ``k`` of a flit's AW, AR or B group (counted in slot
+order, and within the B slot from the oldest response) is visible at
+``C + k``.
 
 .. list-table::
    :header-rows: 1

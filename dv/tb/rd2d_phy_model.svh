@@ -4,6 +4,7 @@ typedef struct {
   int seq;
   bit x32;
   bit corrupt;
+  bit [FLIT_W-1:0] content;
 } flit_launch_t;
 
 class rd2d_phy_model;
@@ -389,7 +390,7 @@ class rd2d_phy_model;
                    "credit report channel expected %0d, seen %0d", (last_credit_ch + 1) % NUM_CH, hdr.credit_ch), hdr);
     last_credit_ch = int'(hdr.credit_ch);
     if (launch_log && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY))
-      launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt});
+      launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt, flit});
     if (hdr.kind == KIND_DATA) begin
       if (crc_check_en && last_data_seq >= 0 && int'(hdr.seq) != (last_data_seq + 1) % 256)
         format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_data_seq + 1) % 256, hdr.seq), hdr);

@@ -76,6 +76,7 @@ class rd2d_scoreboard;
   longint unsigned det_replayed[DIES] = '{0, 0};
   real det_latency[DIES][$];
   real det_release[DIES][$];
+  bit det_taken[DIES][longint];
 
   // W beats of bursts accepted at each subordinate port
   int unsigned burst_len[DIES][$];
@@ -311,16 +312,48 @@ class rd2d_scoreboard;
     return sample - phase;
   endfunction
 
+  // Position of an AW, AR or B entry among the entries of its channel in one
+  // logged flit, or -1 when the flit does not carry it. An entry matched once
+  // is not matched again, so equal responses in one B slot take their turns.
+  function int det_entry(int die, int index, string what, logic [AX_REQ_W-1:0] key);
+    flit_hdr_t hdr = phy[die].launches[index].content[HDR_W-1:0];
+    slot_tag_e tag = what == "AW" ? TAG_AW : what == "AR" ? TAG_AR : TAG_B;
+    int position = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOT_W-1:0] slot = phy[die].launches[index].content[HDR_W+SLOT_W*s+:SLOT_W];
+      ax_slot_t request = slot;
+      b_slot_t responses = slot;
+      if (hdr.tags[s] != tag) continue;
+      if (tag == TAG_B) begin
+        for (int k = 0; k < int'(responses.count) && k < B_PER_SLOT; k++) begin
+          if (responses.rsp[k] != key[$bits(b_rsp_t)-1:0] || det_taken[die].exists(longint'(index) * 64 + k)) continue;
+          det_taken[die][longint'(index) * 64 + k] = 1'b1;
+          return k;
+        end
+        return -1;
+      end
+      if (request.req == key && !det_taken[die].exists(longint'(index) * 64 + position)) begin
+        det_taken[die][longint'(index) * 64 + position] = 1'b1;
+        return position;
+      end
+      position++;
+    end
+    return -1;
+  endfunction
+
   // A transfer handshaken at sent into an empty send queue travels in the first
   // DATA flit launched at least 5 link clocks later (7 at x32). That flit is
   // committed OFFSET link clocks after its launch, counted on the receiver's
   // aligned multiframe, and reaches the fabric 1 link clock plus 2 + p fabric
   // clocks later (0 < p <= 1), plus one fabric clock for a metastable sample.
-  function void det_check(int die, realtime sent, string what);
+  // The AW, AR and B crossings publish one entry per link clock, so entry k of
+  // its channel in the flit is visible k link clocks after the commit cycle.
+  function void det_check(int die, realtime sent, string what, logic [AX_REQ_W-1:0] key = '0);
     int source = model.partner(die);
     longint period = det_period_ps;
     longint skew = source == 0 ? det_phase_ps : -det_phase_ps;
     real fab = det_fab_ps[die];
+    int position = 0;
     if (!det_on) return;
     det_scan(die);
     det_latency[source].push_back(($realtime - sent) / fab);
@@ -336,16 +369,24 @@ class rd2d_scoreboard;
         det_release[source].push_back(-1.0);
         return;
       end
-      commit = real'(launch + skew + det_offset[die] * period);
+      if (what == "AW" || what == "AR" || what == "B") begin
+        position = det_entry(die, i, what, key);
+        if (position < 0) begin
+          fail($sformatf("%s %s: handshaken at %0t, expected in DATA flit seq %0d launched at %0d ps, not found there",
+                         route(source), what, sent, flit.seq, launch));
+          return;
+        end
+      end
+      commit = real'(launch + skew + (det_offset[die] + position) * period);
       early = commit + real'(period) + 2.00 * fab - 1.0;
       late = commit + real'(period) + 4.00 * fab + 1.0;
       det_checked[source]++;
       det_release[source].push_back(($realtime - commit - real'(period)) / fab);
       if (det_small[die]) return;
       if ($realtime < early || $realtime > late)
-        fail($sformatf("%s %s: delivered %.2f fabric clocks after the commit cycle plus one link clock, expected 2.00 to 4.00 (flit seq %0d launched at %0d ps, OFFSET %0d)",
-                       route(source), what, ($realtime - commit - real'(period)) / fab, flit.seq, launch,
-                       det_offset[die]));
+        fail($sformatf("%s %s: delivered %.2f fabric clocks after the commit cycle plus %0d link clocks, expected 2.00 to 4.00 (flit seq %0d launched at %0d ps, entry %0d of its channel, OFFSET %0d)",
+                       route(source), what, ($realtime - commit - real'(period)) / fab, position + 1, flit.seq,
+                       launch, position, det_offset[die]));
       return;
     end
     fail($sformatf("%s %s: no DATA flit launched for a transfer handshaken at %0t", route(source), what, sent));
@@ -359,7 +400,7 @@ class rd2d_scoreboard;
       return;
     end
     aw_issued[die][req.id].push_back('{entry.tag, entry.at});
-    det_check(die, entry.at, "AW");
+    det_check(die, entry.at, "AW", req);
     w_owed[die].push_back(req.len + 1);
     w_owed_at[die].push_back(entry.at);
   endfunction
@@ -396,7 +437,7 @@ class rd2d_scoreboard;
       return;
     end
     ar_issued[die][req.id].push_back('{entry.tag, entry.at});
-    det_check(die, entry.at, "AR");
+    det_check(die, entry.at, "AR", req);
   endfunction
 
   // subordinate port
@@ -416,7 +457,7 @@ class rd2d_scoreboard;
         fail($sformatf("die %s: B id %0h answers write %0d, expected the oldest write of that id (%0d)", die_name(die),
                        rsp.id, entry.tag, index < 0 ? -1 : writes[die][index].tag));
       if (index >= 0) writes[die].delete(index);
-      det_check(die, entry.at, "B");
+      det_check(die, entry.at, "B", AX_REQ_W'(rsp));
       return;
     end
 

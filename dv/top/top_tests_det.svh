@@ -236,7 +236,7 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
         "%s: %s fabric-to-fabric latency %s fabric clocks (stream, requests, responses in delivery order), %0d of %0d rounds identical, requirement all (make test)",
         test_name, route[d], det_list(reference[d]), identical, rounds);
     if (env.sb.det_checked[d] != 0)
-      $display("%s: %s delivery after commit plus one link clock %.2f to %.2f fabric clocks over %0d transfers, allowed 2.00 to 4.00",
+      $display("%s: %s delivery after the visible cycle plus one link clock %.2f to %.2f fabric clocks over %0d transfers, allowed 2.00 to 4.00",
                test_name, route[d], release_low[d], release_high[d], env.sb.det_checked[d]);
   end
   if (identical != rounds)
