@@ -85,13 +85,6 @@ Failing tests
   the first clock edge (700 ps), before the reset has taken effect. The run
   has not been analysed.
 
-- ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
-  B response reached the fabric 4.71 fabric clocks after its commit cycle plus
-  one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B
-  crossings publish their write pointer one entry per link clock, so a second
-  entry of one flit becomes visible a link clock later, and the testbench
-  check does not model that.
-
 Cover points not hit
 ====================
 

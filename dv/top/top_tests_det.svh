@@ -394,6 +394,9 @@ task automatic test_det_link_reset();
                      dies[d], env.sb.det_small[d], env.sb.det_offset[d], latency_d[d], value[STATUS_OFFSET_SMALL]));
   end
 
+  // The checked round needs every ready held high, because the window
+  // assumes the fabric takes an entry at the first edge it can.
+  env.set_backpressure(100, 100);
   drain(600000);
 
   // round after the link comes back
