@@ -424,6 +424,13 @@ task automatic test_corr_repair();
            received,
            sent
            ));
+    for (int l = 0; l < LANES; l++) begin
+      logic [31:0] lane;
+      if (received[l] === expected[l]) continue;
+      read_reg(d, RI_LANE_BASE, lane, 4 * l);
+      $display("%s: into die %s lane %0d REG_LANE %08h, model skew %0d bits, eye centre %0d width %0d", test_name,
+               dies[d], l, lane, env.phy_cfg[d].skew[l], env.phy_cfg[d].centre[l], env.phy_cfg[d].width[l]);
+    end
     for (int i = 0; i < 2; i++) begin
       logic [31:0] lane;
       read_reg(d, RI_LANE_BASE, lane, 4 * crossed[d][i]);
