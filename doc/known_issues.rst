@@ -61,8 +61,9 @@ Missed targets and weaknesses
   of another lane's pattern (only crossed lanes are modelled), sideband
   retransmission limits during training (only during remote accesses), the
   placement of drift moves between the two halves of a x32 flit, and
-  ``REG_CNT_DROP`` on a die whose link domain was reset. Each error-path test
-  runs on one seed.
+  ``REG_CNT_DROP`` on a die whose link domain was reset. Continuous
+  integration runs each error-path test on one seed. The runs on further
+  seeds are given in the verification summary.
 - A partner restart is counted in ``REG_CNT_RETRAIN`` on the other die. The
   specification does not say whether it should be.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
@@ -84,6 +85,59 @@ Failing tests
   ``a_write_in_range`` and ``a_rdptr_step`` of die B's protocol unit fail at
   the first clock edge (700 ps), before the reset has taken effect. The run
   has not been analysed.
+- ``top_corr_repair_s2``: with seed 2, die A marks spare lane 66 failed at the
+  first link-up (118.95 us), so its receive map reads
+  ``0x40000000000300000`` where only the crossed lanes 20 and 21
+  (``0x300000``) are expected. ``REG_LANE`` of lane 66 reads ``0x00010b39``,
+  a window of 11 steps at code 57 with ``FAIL_SWEEP`` set, below ``MIN_EYE``
+  (12). The PHY model leaves that lane free of errors on codes 52 to 63, which
+  is 12 steps. Over every lane of seeds 2 and 3, each error-free range that
+  ends at code 63 without wrapping read one step short, each that starts at
+  code 0 without wrapping read one step long, and every other range read
+  exactly. This fits a sweep that measures code 63 with the lane at code 0.
+  Whether the fault is in the sweep or in the PHY model has not been found.
+- ``top_skew_rates_s2``: with seed 2, die A marks spare lane 66 failed at the
+  first link-up (118.91 us), so the test sees rate 3 and x64 with the failed
+  map ``0x40000000000000000`` where no failed lane is expected. The test draws
+  the lane eyes from seed 2 as ``top_corr_repair_s2`` does, so it is taken to
+  be the same failure. ``REG_LANE`` was not read in this run.
+- ``top_rate_replay_s4``: on the retrain to rate 0 (4.27 GT/s), at 766.72 us,
+  ``REG_CNT_REPLAY`` of die A stayed at 2 across the resume, where the test
+  expects die A to replay its unacknowledged flits. Every flit had been
+  corrupted for 200 link clocks before the retrain. The scoreboard saw
+  nothing lost, so either die A held no unacknowledged flit at the retrain,
+  which the test does not check, or a replay on resume was not counted. The
+  run has not been analysed.
+- ``top_reset_fabric_b_s5``: die B's subordinate port gave an R beat (ID 6,
+  OKAY, not last) at 124.619 us, at the first fabric edge after the
+  fabric-domain reset of die B was asserted (124.618 us), when the scoreboard
+  had already dropped die B's outstanding reads and expected nothing. Because
+  every reset is synchronous, that edge is the one that samples the reset,
+  and the agents on the port are taken to be reset with it, so the fault may
+  be in the testbench's port monitor rather than in the design.
+- ``top_reset_fabric_a_s9``: die A's subordinate port gave a B response (ID 8,
+  OKAY) at 124.614 us, at the first fabric edge after the fabric-domain reset
+  of die A was asserted (124.613 us), as in ``top_reset_fabric_b_s5``.
+- ``top_reset_fabric_b_s8``: die B's subordinate port gave the last R beat
+  of a read (ID 8, OKAY) at 124.619 us, at the first fabric edge of the
+  reset, as in ``top_reset_fabric_b_s5``.
+- ``top_reset_fabric_a_s6``: die A's subordinate port gave an R beat (ID 0,
+  OKAY, not last) at the first fabric edge of the reset (124.614 us), as in
+  ``top_reset_fabric_b_s5``. At 230.13 us, after the link came back, die A's
+  stream output then began a packet to TDEST 0 while the testbench still
+  held the packet to TDEST 1 open. A stream beat taken at the first edge of
+  the reset would leave that record set, because the scoreboard clears it
+  when the reset is asserted.
+- ``top_reset_fabric_a_s4``: at 230.13 us, after the fabric-domain reset of
+  die A (asserted at 124.61 us, released at 124.76 us) and the link's return,
+  die A's stream output began a packet to TDEST 0 while the testbench still
+  held the packet to TDEST 2 open. This matches the second error of
+  ``top_reset_fabric_a_s6`` and is taken to come from a stream beat that
+  matched a delivery at the first edge of the reset.
+- ``top_reset_fabric_b_s7``: at 230.13 us, after the fabric-domain reset of
+  die B (asserted at 124.62 us) and the link's return, die B's stream output
+  began a packet to TDEST 0 while the testbench still held the packet to
+  TDEST 2 open, as in ``top_reset_fabric_a_s4``.
 
 Cover points not hit
 ====================

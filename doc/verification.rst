@@ -144,6 +144,55 @@ from the true centre. It runs outside continuous integration. Its last full
 run was made before the drift vote was registered, and seeds 1 to 24 were
 run again after that change.
 
+The seventeen error-path tests of ``dv/top/top_tests_errors.svh`` were also
+run once on each of seeds 2 to 9 in place of their listed seeds, with
+``python3 dv/run_tests.py --seeds 2,3,4,5,6,7,8,9`` and the test names. Of
+the 136 runs, 127 passed. Each failing run is kept in ``dv/tests.txt`` under
+the test's name with ``_s`` and its seed, and the known issues give its case.
+Six of the nine come from the fabric-domain reset tests and two from the
+first link-up of seed 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Test
+     - Seeds that failed
+   * - ``top_skew_rates``
+     - 2
+   * - ``top_corr_repair``
+     - 2
+   * - ``top_nak_replay_ack``
+     - none
+   * - ``top_partner_reset_sat``
+     - none
+   * - ``top_rate_replay``
+     - 4
+   * - ``top_x32_errors_degrade``
+     - none
+   * - ``top_x32_errors_forced``
+     - none
+   * - ``top_failed_sideband``
+     - none
+   * - ``top_failed_lanes``
+     - none
+   * - ``top_reset_link_a``
+     - none
+   * - ``top_reset_link_b``
+     - none
+   * - ``top_reset_fabric_a``
+     - 4, 6, 9
+   * - ``top_reset_fabric_b``
+     - 5, 7, 8
+   * - ``top_reset_sideband_a``
+     - none
+   * - ``top_reset_sideband_b``
+     - none
+   * - ``top_timer_retrain``
+     - none
+   * - ``top_sb_retx_limit``
+     - none
+
 Coverage
 ========
 
