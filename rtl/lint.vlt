@@ -12,3 +12,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_empty'*"
 
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
+
+// only the send queues read the synchronized Gray pointer
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gray'*"

@@ -92,7 +92,8 @@ module rd2d_proto_rxb
       .i_src_ptr  (rd_ptr_nxt),
       .i_dst_clk  (i_link_clk),
       .i_dst_rst_n(i_link_rst_n),
-      .o_dst_ptr  (rdptr_seen)
+      .o_dst_ptr  (rdptr_seen),
+      .o_dst_gray ()
   );
 
   always_ff @(posedge i_link_clk) begin
@@ -125,7 +126,8 @@ module rd2d_proto_rxb
         .i_src_ptr  (commit_target),
         .i_dst_clk  (i_fab_clk),
         .i_dst_rst_n(i_fab_rst_n),
-        .o_dst_ptr  (visible)
+        .o_dst_ptr  (visible),
+        .o_dst_gray ()
     );
 
     assign o_valid = fab_open && (visible != rd_ptr_r);
@@ -195,7 +197,8 @@ module rd2d_proto_rxb
           .i_src_ptr  (bank_commit[b]),
           .i_dst_clk  (i_fab_clk),
           .i_dst_rst_n(i_fab_rst_n),
-          .o_dst_ptr  (bank_visible[b])
+          .o_dst_ptr  (bank_visible[b]),
+          .o_dst_gray ()
       );
     end
 

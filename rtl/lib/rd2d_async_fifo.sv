@@ -58,7 +58,9 @@ module rd2d_async_fifo #(
     logic [BANKS-1:0][PTR_W-1:0] wr_seen_rd;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_nxt;
+    logic [BANKS-1:0][PTR_W-1:0] rd_after_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_seen_wr;
+    logic [BANKS-1:0][PTR_W-1:0] rd_seen_gray;
     logic [BANKS-1:0] bank_we;
     logic [BANKS-1:0][WIDTH-1:0] bank_wdata;
     logic [BANKS-1:0] bank_not_full;
@@ -106,7 +108,7 @@ module rd2d_async_fifo #(
     // read side
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
-        bank_avail[b] = rd_seen_wr[b] != rd_ptr_r[b];
+        bank_avail[b] = rd_seen_gray[b] != (rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1));
         bank_pop[b]   = 1'b0;
       end
       for (int k = 0; k < PORTS; k++) begin
@@ -124,12 +126,19 @@ module rd2d_async_fifo #(
       end
     end
 
+    // rd_after_r is the pointer one past the head
     always_ff @(posedge i_rd_clk) begin
       if (rd_clear) begin
         rd_ptr_r <= '0;
+        for (int b = 0; b < BANKS; b++) begin
+          rd_after_r[b] <= PTR_W'(1);
+        end
         rd_sel_r <= 1'b0;
       end else begin
         rd_ptr_r <= rd_ptr_nxt;
+        for (int b = 0; b < BANKS; b++) begin
+          rd_after_r[b] <= rd_after_r[b] + PTR_W'(bank_pop[b]);
+        end
         if (BANKS > 1 && i_rd_pop[0]) begin
           rd_sel_r <= !rd_sel_r;
         end
@@ -140,8 +149,10 @@ module rd2d_async_fifo #(
       logic [ROW_W-1:0] raddr;
 
       // The ram is read every cycle at the head after this cycle's pop, so the head is
-      // always present in the ram's output register. The pop reaches the read address.
-      assign raddr = rd_ptr_nxt[b][ROW_W-1:0];
+      // always present in the ram's output register. The pop selects the read address
+      // from its own registers rather than from rd_ptr_nxt, which keeps the heavy address
+      // load of the macros off the pointer and its Gray code.
+      assign raddr = bank_pop[b] ? rd_after_r[b][ROW_W-1:0] : rd_ptr_r[b][ROW_W-1:0];
 
       rd2d_ram_2c #(
           .DEPTH(BANK_DEPTH),
@@ -167,7 +178,8 @@ module rd2d_async_fifo #(
           .i_src_ptr  (wr_ptr_nxt[b]),
           .i_dst_clk  (i_rd_clk),
           .i_dst_rst_n(i_rd_rst_n),
-          .o_dst_ptr  (rd_seen_wr[b])
+          .o_dst_ptr  (rd_seen_wr[b]),
+          .o_dst_gray (rd_seen_gray[b])
       );
 
       rd2d_async_fifo_ptr #(
@@ -180,9 +192,21 @@ module rd2d_async_fifo #(
           .i_src_ptr  (rd_ptr_nxt[b]),
           .i_dst_clk  (i_wr_clk),
           .i_dst_rst_n(i_wr_rst_n),
-          .o_dst_ptr  (wr_seen_rd[b])
+          .o_dst_ptr  (wr_seen_rd[b]),
+          .o_dst_gray ()
       );
     end
+
+`ifndef SYNTHESIS
+    for (genvar b = 0; b < BANKS; b++) begin : g_rd_checks
+      a_rd_after_step :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+        rd_up |-> rd_after_r[b] == rd_ptr_r[b] + PTR_W'(1));
+      a_rd_avail_binary :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+        rd_up |-> bank_avail[b] == (rd_seen_wr[b] != rd_ptr_r[b]));
+    end
+`endif
   end else begin : g_flops
     // Several entries can move per clock here, so the published pointers chase the real ones.
     logic [DEPTH-1:0][WIDTH-1:0] mem;
@@ -193,7 +217,7 @@ module rd2d_async_fifo #(
     logic [PTR_W-1:0] rd_ptr_r;
     logic [PTR_W-1:0] rd_ptr_nxt;
     logic [PTR_W-1:0] rd_seen_wr;
-    logic [PTR_W-1:0] rd_count;
+    logic [PTR_W-1:0] rd_seen_gray;
 
     assign wr_free = PTR_W'(DEPTH) - PTR_W'(wr_ptr_r - wr_seen_rd);
     assign wr_ptr_nxt = wr_ptr_r + PTR_W'(push_count);
@@ -222,21 +246,51 @@ module rd2d_async_fifo #(
       end
     end
 
-    assign rd_count   = PTR_W'(rd_seen_wr - rd_ptr_r);
-    assign rd_ptr_nxt = rd_ptr_r + PTR_W'(i_rd_pop);
+    // Each read port keeps its pointer in binary for the rows and in Gray code for the
+    // valid, which is then an inequality of two registers with no arithmetic ahead of the
+    // packer. The Gray copies are kept apart from the row select, whose fan-out is large.
+    localparam int unsigned STEPS = (1 << COUNT_W) + PORTS - 1;
+
+    logic [PORTS-1:0][PTR_W-1:0] rd_at_r;
+    logic [PORTS-1:0][PTR_W-1:0] rd_at_nxt;
+    logic [PORTS-1:0][PTR_W-1:0] rd_gray_r;
+    logic [PORTS-1:0][PTR_W-1:0] rd_gray_nxt;
+    logic [STEPS-1:0][PTR_W-1:0] rd_step;
+    logic [STEPS-1:0][PTR_W-1:0] rd_step_gray;
+
+    always_comb begin
+      for (int i = 0; i < STEPS; i++) begin
+        rd_step[i] = rd_at_r[0] + PTR_W'(i);
+        rd_step_gray[i] = rd_step[i] ^ (rd_step[i] >> 1);
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        rd_at_nxt[k]   = rd_step[32'(i_rd_pop)+k];
+        rd_gray_nxt[k] = rd_step_gray[32'(i_rd_pop)+k];
+      end
+    end
+
+    assign rd_ptr_r   = rd_at_r[0];
+    assign rd_ptr_nxt = rd_at_nxt[0];
 
     always_comb begin
       for (int k = 0; k < PORTS; k++) begin
-        o_rd_valid[k] = rd_open && (32'(rd_count) > k);
-        o_rd_data[k]  = mem[ROW_W'(rd_ptr_r+PTR_W'(k))];
+        o_rd_valid[k] = rd_open;
+        for (int j = 0; j <= k; j++) begin
+          o_rd_valid[k] = o_rd_valid[k] && rd_seen_gray != rd_gray_r[j];
+        end
+        o_rd_data[k] = mem[rd_at_r[k][ROW_W-1:0]];
       end
     end
 
     always_ff @(posedge i_rd_clk) begin
       if (rd_clear) begin
-        rd_ptr_r <= '0;
+        for (int k = 0; k < PORTS; k++) begin
+          rd_at_r[k]   <= PTR_W'(k);
+          rd_gray_r[k] <= PTR_W'(k) ^ (PTR_W'(k) >> 1);
+        end
       end else begin
-        rd_ptr_r <= rd_ptr_nxt;
+        rd_at_r   <= rd_at_nxt;
+        rd_gray_r <= rd_gray_nxt;
       end
     end
 
@@ -250,7 +304,8 @@ module rd2d_async_fifo #(
         .i_src_ptr  (wr_ptr_nxt),
         .i_dst_clk  (i_rd_clk),
         .i_dst_rst_n(i_rd_rst_n),
-        .o_dst_ptr  (rd_seen_wr)
+        .o_dst_ptr  (rd_seen_wr),
+        .o_dst_gray (rd_seen_gray)
     );
 
     rd2d_async_fifo_ptr #(
@@ -263,12 +318,29 @@ module rd2d_async_fifo #(
         .i_src_ptr  (rd_ptr_nxt),
         .i_dst_clk  (i_wr_clk),
         .i_dst_rst_n(i_wr_rst_n),
-        .o_dst_ptr  (wr_seen_rd)
+        .o_dst_ptr  (wr_seen_rd),
+        .o_dst_gray ()
     );
 
 `ifndef SYNTHESIS
+    logic [PTR_W-1:0] rd_count;
+
+    assign rd_count = PTR_W'(rd_seen_wr - rd_ptr_r);
+
     a_rd_count_bound :
     assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_up |-> rd_count <= PTR_W'(DEPTH));
+    for (genvar k = 0; k < PORTS; k++) begin : g_rd_checks
+      a_rd_at_step :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+        rd_up |-> rd_at_r[k] == rd_ptr_r + PTR_W'(k));
+      a_rd_gray_copy :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+        rd_up |-> rd_gray_r[k] == (rd_at_r[k] ^ (rd_at_r[k] >> 1)));
+      a_rd_valid_count :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+        rd_up |-> o_rd_valid[k] == (rd_open && 32'(rd_count) > k));
+    end
+
     a_wr_count_bound :
     assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_up |-> wr_free <= PTR_W'(DEPTH));
 `endif

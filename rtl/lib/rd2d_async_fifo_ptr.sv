@@ -8,7 +8,8 @@ module rd2d_async_fifo_ptr #(
     input  logic [PTR_W-1:0] i_src_ptr,
     input  logic             i_dst_clk,
     input  logic             i_dst_rst_n,
-    output logic [PTR_W-1:0] o_dst_ptr
+    output logic [PTR_W-1:0] o_dst_ptr,
+    output logic [PTR_W-1:0] o_dst_gray
 );
 
   logic [PTR_W-1:0] pub_r;
@@ -41,6 +42,8 @@ module rd2d_async_fifo_ptr #(
       .i_d    (gray_r),
       .o_q    (gray_sync)
   );
+
+  assign o_dst_gray = gray_sync;
 
   // gray to binary
   always_comb begin
