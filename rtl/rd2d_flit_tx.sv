@@ -82,22 +82,24 @@ module rd2d_flit_tx
   // b responses
   logic                    b_take;
   logic   [   B_CNT_W-1:0] b_count;
+  logic                    b_nonempty;
   b_rsp_t [B_PER_SLOT-1:0] b_rsp;
   logic                    b_due;
 
   rd2d_flit_tx_bacc u_bacc (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_clear  (clear),
-      .i_b_age  (i_b_age),
-      .i_credit (b_credit),
-      .i_b_valid(i_b_valid),
-      .i_b      (i_b),
-      .o_b_pop  (o_b_pop),
-      .i_take   (b_take),
-      .o_count  (b_count),
-      .o_rsp    (b_rsp),
-      .o_due    (b_due)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (clear),
+      .i_b_age   (i_b_age),
+      .i_credit  (b_credit),
+      .i_b_valid (i_b_valid),
+      .i_b       (i_b),
+      .o_b_pop   (o_b_pop),
+      .i_take    (b_take),
+      .o_count   (b_count),
+      .o_nonempty(b_nonempty),
+      .o_rsp     (b_rsp),
+      .o_due     (b_due)
   );
 
   // packer
@@ -127,6 +129,7 @@ module rd2d_flit_tx
       .i_s            (i_s),
       .o_s_pop        (o_s_pop),
       .i_b_count      (b_count),
+      .i_b_nonempty   (b_nonempty),
       .i_b_rsp        (b_rsp),
       .i_b_due        (b_due),
       .o_b_take       (b_take),

@@ -11,6 +11,7 @@ module rd2d_flit_tx_bacc
     output logic   [             1:0] o_b_pop,
     input  logic                      i_take,
     output logic   [     B_CNT_W-1:0] o_count,
+    output logic                      o_nonempty,
     output b_rsp_t [  B_PER_SLOT-1:0] o_rsp,
     output logic                      o_due
 );
@@ -65,30 +66,51 @@ module rd2d_flit_tx_bacc
     end
   end
 
-  // the due flag is kept in a register because it feeds the slot positions
+  // the due and non-empty flags are kept in registers because they feed the slot positions
+  logic nonempty_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      count_r <= '0;
-      age_r   <= '0;
-      due_r   <= 1'b0;
+      count_r    <= '0;
+      age_r      <= '0;
+      due_r      <= 1'b0;
+      nonempty_r <= 1'b0;
     end else begin
-      count_r <= count_nxt;
-      age_r   <= age_nxt;
-      due_r   <= count_nxt == B_CNT_W'(B_PER_SLOT) || age_nxt > AGE_W'(i_b_age);
+      count_r    <= count_nxt;
+      age_r      <= age_nxt;
+      due_r      <= count_nxt == B_CNT_W'(B_PER_SLOT) || age_nxt > AGE_W'(i_b_age);
+      nonempty_r <= count_nxt != '0;
+    end
+  end
+
+  // Entry selects are decoded for a held batch and for a fresh one, and the take only
+  // chooses between them, because it is one of the last signals of the packer to settle.
+  logic [B_PER_SLOT-1:0] held_first;
+  logic [B_PER_SLOT-1:0] held_second;
+  logic [B_PER_SLOT-1:0] first_at;
+  logic [B_PER_SLOT-1:0] second_at;
+
+  always_comb begin
+    for (int k = 0; k < B_PER_SLOT; k++) begin
+      held_first[k]  = intake != '0 && B_CNT_W'(k) == count_r;
+      held_second[k] = intake == 2'd2 && B_CNT_W'(k) == count_r + B_CNT_W'(1);
+      first_at[k]    = i_take ? k == 0 && intake != '0 : held_first[k];
+      second_at[k]   = i_take ? k == 1 && intake == 2'd2 : held_second[k];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < B_PER_SLOT; k++) begin
-      if (intake != '0 && B_CNT_W'(k) == base) begin
+      if (first_at[k]) begin
         rsp_r[k] <= i_b[0];
-      end else if (intake == 2'd2 && B_CNT_W'(k) == base + B_CNT_W'(1)) begin
+      end else if (second_at[k]) begin
         rsp_r[k] <= i_b[1];
       end
     end
   end
 
-  assign o_count = count_r;
+  assign o_count    = count_r;
+  assign o_nonempty = nonempty_r;
 
   // unused entries go out as zero
   always_comb begin
@@ -106,6 +128,8 @@ module rd2d_flit_tx_bacc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid[1] |-> i_b_valid[0]);
   a_credit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) CREDIT_W'(count_r) <= i_credit);
+  a_nonempty_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r == (count_r != '0));
   a_take_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_take |-> count_r != '0);
 `endif

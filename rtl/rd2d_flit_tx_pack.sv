@@ -29,6 +29,7 @@ module rd2d_flit_tx_pack
     input  s_beat_t    [MSG_PER_FLIT-1:0]                   i_s,
     output logic       [             1:0]                   o_s_pop,
     input  logic       [     B_CNT_W-1:0]                   i_b_count,
+    input  logic                                            i_b_nonempty,
     input  b_rsp_t     [  B_PER_SLOT-1:0]                   i_b_rsp,
     input  logic                                            i_b_due,
     output logic                                            o_b_take,
@@ -126,7 +127,7 @@ module rd2d_flit_tx_pack
     beat_ok[C_S1] = beat_ok[C_S1] && beat_ok[C_S0];
 
     // the accumulator only takes responses its credit covers
-    b_ok = i_b_count != '0;
+    b_ok = i_b_nonempty;
   end
 
   // beat picks
