@@ -16,16 +16,18 @@ targets and weaknesses.
 Missed targets and weaknesses
 =============================
 
-- Timing: the full-size top at the ASAP7 slow corner (``make synth``) misses
-  the 1.875 ns link clock by 55 ps on 24 endpoints, all on the path from the
-  AW transmit queue's read pointer in ``rd2d_proto`` through the credit check
-  of ``rd2d_flit_tx`` into its credit counters and B-response batch. The
-  fabric clock meets with 78 ps and the sideband clock with 2,145 ps. No
-  sequencer path fails in the top, and ``rd2d_train_seq`` meets with 410 ps
-  on its own constraints. The unit ``rd2d_retry`` misses by 13 ps on its own
-  constraints (``i_ll_ctrl`` to the pack-ready register), the best of two
-  attempts. Figures move by up to 100 ps between runs of the same tree,
-  because synthesis trades slack for area against its own estimate.
+- Timing: the full-size top at the ASAP7 slow corner (``make synth``) meets
+  the 1.875 ns link clock with 72 ps and the sideband clock with 2,224 ps,
+  but misses the fabric clock by 34 ps on 8 endpoints. All of them are on the
+  write-completion path of ``rd2d_proto_sub``, from the head ID register
+  through the per-ID ``b_owed_r`` lookup and the head step back into the head
+  ID register. Its slack has ranged from -34 ps to +78 ps between trees that
+  differ only in link-side logic. No sequencer path fails in the top, and
+  ``rd2d_train_seq`` meets with 410 ps on its own constraints. The unit
+  ``rd2d_retry`` misses by 13 ps on its own constraints (``i_ll_ctrl`` to the
+  pack-ready register), the best of two attempts. Figures move by up to
+  100 ps between small changes of the tree, because synthesis trades slack
+  for area against its own estimate.
 - Layout (``make pnr``): nine of the eleven units route with no DRC
   violation, no unrouted net, no negative setup or hold slack at either
   corner, and an equivalence proof of the routed netlist. ``rd2d_retry``
