@@ -285,14 +285,20 @@ module rd2d_proto_sub
 
   // The head id is kept in a register, loaded from the entry behind the head as
   // it retires, or from the request when that entry is written in the same cycle.
-  // This takes the table read off the per-id counter path.
+  // This takes the table read off the per-id counter path. Both next ids are
+  // formed ahead of the head step, which settles last, behind the per-id lookup.
+  logic [ID_W-1:0] wr_id_if_step;
+  logic [ID_W-1:0] wr_id_if_stay;
+
+  assign wr_id_if_step = aw_take && wr_tail_r == wr_head_next ? i_s_axi_awid
+      : wr_id_r[TAB_W'(wr_head_next)];
+  assign wr_id_if_stay = aw_take && wr_tail_r == wr_head_r ? i_s_axi_awid : wr_head_id_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_head_id_r <= '0;
-    end else if (aw_take && (wr_head_step ? wr_tail_r == wr_head_next : wr_tail_r == wr_head_r)) begin
-      wr_head_id_r <= i_s_axi_awid;
-    end else if (wr_head_step) begin
-      wr_head_id_r <= wr_id_r[TAB_W'(wr_head_next)];
+    end else begin
+      wr_head_id_r <= wr_head_step ? wr_id_if_step : wr_id_if_stay;
     end
   end
 
