@@ -17,12 +17,10 @@ Missed targets and weaknesses
 =============================
 
 - Timing: the full-size top at the ASAP7 slow corner (``make synth``) meets
-  the 1.875 ns link clock with 72 ps and the sideband clock with 2,224 ps,
-  but misses the fabric clock by 34 ps on 8 endpoints. All of them are on the
-  write-completion path of ``rd2d_proto_sub``, from the head ID register
-  through the per-ID ``b_owed_r`` lookup and the head step back into the head
-  ID register. Its slack has ranged from -34 ps to +78 ps between trees that
-  differ only in link-side logic. No sequencer path fails in the top, and
+  the 1.875 ns link clock with 54 ps, the fabric clock with 43 ps and the
+  sideband clock with 2,231 ps. The worst link path runs from the R send
+  queue's read pointer through the packer into the B credit counter of
+  ``rd2d_flit_tx``. No sequencer path fails in the top, and
   ``rd2d_train_seq`` meets with 410 ps on its own constraints. The unit
   ``rd2d_retry`` misses by 13 ps on its own constraints (``i_ll_ctrl`` to the
   pack-ready register), the best of two attempts. Figures move by up to
