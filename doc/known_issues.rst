@@ -16,15 +16,15 @@ targets and weaknesses.
 Missed targets and weaknesses
 =============================
 
-- Timing: the full-size top at the ASAP7 slow corner (``make synth``) misses
-  the 1.875 ns link clock by 55 ps on 24 endpoints, all on the path from the
-  AW transmit queue's read pointer in ``rd2d_proto`` through the credit check
-  of ``rd2d_flit_tx`` into its credit counters and B-response batch. The
-  fabric clock meets with 78 ps and the sideband clock with 2,145 ps. No
-  sequencer path fails in the top, and ``rd2d_train_seq`` meets with 410 ps
-  on its own constraints. Figures move by up to 100 ps between runs of the
-  same tree, because synthesis trades slack for area against its own
-  estimate.
+- Timing: the full-size top at the ASAP7 slow corner (``make synth``) meets
+  the 1.875 ns link clock with 54 ps, the fabric clock with 43 ps and the
+  sideband clock with 2,231 ps. The worst link path runs from the R send
+  queue's read pointer through the packer into the B credit counter of
+  ``rd2d_flit_tx``. On its own unit constraints, whose port budget is
+  tighter than the top's paths, ``rd2d_flit_tx`` misses by 73 ps from
+  ``i_aw_valid`` to the packer's slot register. Figures move by up to 100 ps
+  between small changes of the tree, because synthesis trades slack for area
+  against its own estimate.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
