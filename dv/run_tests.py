@@ -60,8 +60,12 @@ def build_dpi(outdir):
 
 
 def error_in_log(log):
-    """A run that stopped on an error message but still exited 0 is a failure too."""
-    return re.search(r"^\s*(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b", log.read_text(errors="replace"), re.M)
+    """A run that stopped on an error message but still exited 0 is a failure too.
+
+    Verilator puts the simulation time in brackets before its messages ("[700] %Error: ...").
+    """
+    return re.search(r"^\s*(\[\d+\]\s*)?(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b",
+                     log.read_text(errors="replace"), re.M)
 
 
 def run_one(test, dpi, outdir, timeout):
