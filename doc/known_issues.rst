@@ -73,24 +73,152 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_failed_lanes``: passes in the simulator, but in the coverage build,
-  whose random stream differs, die A answered a read of ID 1 with SLVERR
-  after entering ``TS_FAILED`` while an older read of ID 5 was still
-  outstanding, where the link-reset completions must follow read issue
-  order. The run has not been analysed, so the fault may be in the design or
-  in the test's order check.
-- ``top_timer_retrain``: passes in the simulator, but in the coverage build,
-  which starts every register from a random value, the assertions
-  ``a_write_in_range`` and ``a_rdptr_step`` of die B's protocol unit fail at
-  the first clock edge (700 ps), before the reset has taken effect. The run
-  has not been analysed.
-
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus
   one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B
   crossings publish their write pointer one entry per link clock, so a second
   entry of one flit becomes visible a link clock later, and the testbench
   check does not model that.
+
+Failing in the coverage build
+=============================
+
+The tests below pass in the simulator but fail in the Verilator build of
+``make coverage``, which starts every register from a random value and has its
+own random stream. Their items apply to the coverage run alone, so they never
+excuse a failure under ``make test``. Most fail on design assertions within
+the first few clock cycles (from 700 ps), and a few fail on their own checks
+later in the run. These failures were counted as
+passes until the error-in-log check matched Verilator's time-stamped
+messages. None of the runs has been analysed.
+
+- ``top_failed_lanes``: die A answered a read of ID 1 with SLVERR after
+  entering ``TS_FAILED`` while an older read of ID 5 was still outstanding,
+  where the link-reset completions must follow read issue order. The fault
+  may be in the design or in the test's order check.
+- ``top_timer_retrain``: the assertions ``a_write_in_range`` and
+  ``a_rdptr_step`` of die B's protocol unit fail at the first clock edge
+  (700 ps), before the reset has taken effect.
+- ``proto_open_write_burst``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,771 ps.
+- ``proto_partial_read``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,059 ps.
+- ``sideband_x_init``: the test reports at 312,786,000 ps: die 1 remote access
+  ended with timeout.
+- ``top_corr_repair``: the assertions ``a_write_free_entry`` and
+  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 1,876 ps.
+- ``top_det_offset_small``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_drift_hyst_min``: the assertions ``a_credit_bound``,
+  ``a_follow_step``, ``a_rdptr_step``, ``a_write_free_entry`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_drift_x32``: the assertions ``a_credit_bound``, ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_efficiency``: the assertions ``a_credit_bound``, ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 7,504 ps.
+- ``top_efficiency_err``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_fabric_reset``: the assertions ``a_commit_bound``, ``a_rdptr_step``,
+  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_flit_rx.sv``,
+  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_failed_sideband``: the assertion ``a_ports_hit_both_banks``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_halo``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_hdr_change``: the assertions ``a_follow_step`` and ``a_rdptr_step``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail, first at 700 ps.
+- ``top_hdr_change_crc``: the assertions ``a_credit_bound``, ``a_rdptr_step``
+  and ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 700 ps.
+- ``top_latency``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_linkup``: the assertions ``a_ports_hit_both_banks`` and
+  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_nak_replay_ack``: the assertions ``a_rd_count_bound`` and
+  ``a_write_in_range`` (``rd2d_async_fifo.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 7,504 ps.
+- ``top_partner_reset``: the assertions ``a_follow_step``, ``a_rdptr_step``
+  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_partner_reset_sat``: the test reports at 124,676,283 ps:
+  partner_reset_sat: die A B SLVERR id c expected in write issue order, seen 2
+  older writes outstanding (oldest id e) at 124676283.
+- ``top_rate_replay``: the assertions ``a_credit_bound``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_regs``: the assertions ``a_credit_bound``, ``a_rdptr_step``,
+  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 7,504 ps, and the test reports at
+  679,474 ps: regs: die A REG_CNT_CRC expected to stay at 3390816527 with no
+  fault injected, seen 0.
+- ``top_remote``: the test reports at 53,655,922 ps: remote: die A REG_CNT_CRC
+  expected to stay at 3086084823 with no fault injected, seen 0.
+- ``top_repair``: the assertions ``a_credit_bound`` and ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
+  ps.
+- ``top_reset_fabric_a``: the assertion ``a_commit_bound``
+  (``rd2d_flit_rx.sv``) fails, first at 124,620,804 ps, and the test reports
+  at 124,614,441 ps: scoreboard: B->A MC_R delivered with none outstanding: id
+  6 resp 0 last 0 data e31499a45a00bb9d... at 124614441.
+- ``top_reset_fabric_b``: the assertions ``a_commit_bound``, ``a_follow_step``
+  and ``a_ports_hit_both_banks`` (``rd2d_async_fifo_ptr.sv``,
+  ``rd2d_flit_rx.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_reset_link_a``: the assertions ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 7,504 ps, and the test reports at 124,640,677 ps: reset_link_a: die
+  A no AW, AR or beat of a new stream packet accepted while the link domain is
+  in reset, seen awready 0 arready 0 tready 1 at 124640677.
+- ``top_reset_link_b``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 2,502 ps, and the test reports at 124,635,055 ps:
+  reset_link_b: die A B SLVERR id 5 expected in write issue order, seen 21
+  older writes outstanding (oldest id c) at 124635055.
+- ``top_reset_sideband_a``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rd_count_bound``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo.sv``, ``rd2d_async_fifo_ptr.sv``,
+  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_retrain``: the assertion ``a_write_in_range`` (``rd2d_proto_rxb.sv``)
+  fails, first at 700 ps.
+- ``top_rxb_full``: the assertions ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_sat_s``: the assertions ``a_follow_step``, ``a_ports_hit_both_banks``
+  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_sat_s_12g8``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_sb_retx_limit``: the assertions ``a_credit_bound``, ``a_follow_step``,
+  ``a_ports_hit_both_banks`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
+  ps.
+- ``top_sideband_loss``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_sideband_reset``: the assertions ``a_ports_hit_both_banks``,
+  ``a_rdptr_step``, ``a_write_free_entry`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_skew_rates``: the assertion ``a_write_in_range``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_x32_errors_degrade``: the assertions ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 1,876 ps, and the test reports at 149,563,114 ps:
+  x32_errors_degrade: die A REG_CNT_CRC expected to count each of the 103
+  corrupted flits once, seen +102.
+- ``top_x32_errors_forced``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 700 ps, and the test reports at
+  257,130,230 ps: x32_errors_forced: die A REG_CNT_CRC expected to count each
+  of the 100 corrupted flits once, seen +98.
 
 Cover points not hit
 ====================
@@ -102,8 +230,7 @@ Each item names a cover point of the test plan that the coverage run misses.
   fail, because the PHY model has no fault of the track lane. The unit test
   ``clk_cal`` drives the failure inside the unit.
 - ``fail_cg.fail_reason.lane_map``: ``SBM_FAIL`` with the lane-map reason is
-  sent only in ``top_failed_lanes``, which fails in the coverage build (see
-  the failing tests).
+  sent only in ``top_failed_lanes``, which fails in the coverage build.
 - ``fail_cg.fail_reason.echo``: no test makes a map echo differ from the
   map. A corrupted echo is dropped by the sideband CRC, and the partner
   applies the map it received, so the testbench cannot produce one.

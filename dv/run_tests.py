@@ -18,12 +18,23 @@ from pathlib import Path
 ROOT = Path(os.environ.get("RD2D_ROOT", Path(__file__).resolve().parent.parent)).resolve()
 
 
-def known_issues():
+COVERAGE_SECTION = "Failing in the coverage build"
+
+
+def known_issues(coverage=False):
+    """Listed tests and cover points by name. The items of the coverage-build section
+    apply to the coverage run alone, so they never excuse a failure in the simulator."""
     path = ROOT / "doc" / "known_issues.rst"
     if not path.exists():
         return {}
     issues = {}
-    for line in path.read_text().splitlines():
+    section = ""
+    lines = path.read_text().splitlines()
+    for index, line in enumerate(lines):
+        if index + 1 < len(lines) and re.match(r"^=+$", lines[index + 1]) and line.strip():
+            section = line.strip()
+        if section == COVERAGE_SECTION and not coverage:
+            continue
         match = re.match(r"^\s*[-*]\s+``([\w.\-]+)``:\s*(.*)$", line)
         if match:
             issues[match.group(1)] = match.group(2)

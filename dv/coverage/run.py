@@ -169,7 +169,7 @@ def main():
     for folder in ("bench", "data", "log"):
         (outdir / folder).mkdir(parents=True, exist_ok=True)
     tests = run_tests.parse_tests(args.tests)
-    issues = run_tests.known_issues()
+    issues = run_tests.known_issues(coverage=True)
     failed = 0
 
     # tests left out of the coverage run, each with its reason
