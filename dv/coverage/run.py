@@ -5,7 +5,9 @@ import collections
 import concurrent.futures
 import os
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -18,6 +20,7 @@ ROOT = run_tests.ROOT
 HERE = Path(__file__).resolve().parent
 COVER_FILE = "dv/coverage/rd2d_cov.sv"
 TARGET = 90.0
+DURATIONS = HERE / "durations.txt"
 PLURAL = {"line": "lines", "branch": "branches", "cover point": "cover points"}
 
 VERILATOR = [
@@ -69,7 +72,7 @@ def build(filelist, top, outdir, options):
     return filelist, code, log
 
 
-def run(test, outdir, timeout):
+def run(test, outdir, cpu_limit, wall_limit):
     name, filelist, top, seed, extra = test
     bench = outdir / "bench" / Path(filelist).stem
     data = outdir / "data" / f"{name}.dat"
@@ -79,17 +82,56 @@ def run(test, outdir, timeout):
         args.append("+verilator+rand+reset+2" if word.startswith("init=") else word)
     log = outdir / "log" / f"{name}.log"
     start = time.time()
+    with open(log, "w") as out:
+        process = subprocess.Popen([str(bench / "sim")] + args, cwd=ROOT, stdout=out,
+                                   stderr=subprocess.STDOUT)
+
+    # The limit is on processor time, so a loaded machine does not fail a test that is only slowed.
+    # The kernel stops the run with SIGXCPU at the limit. The wall-clock limit catches a run that waits.
     try:
-        with open(log, "w") as out:
-            code = subprocess.run([str(bench / "sim")] + args, cwd=ROOT, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+        resource.prlimit(process.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 30))
+    except ProcessLookupError:
+        pass
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() - start > wall_limit:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(0.5)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    wall = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+
+    code = process.returncode
+    if code == -signal.SIGXCPU or (code == -signal.SIGKILL and cpu >= cpu_limit):
+        code = f"timeout, {cpu_limit} s of processor time"
+    elif wall > wall_limit:
+        code = f"timeout, {wall_limit} s"
     if code == 0 and run_tests.error_in_log(log):
         code = "error in log"
     if code == 0 and not data.exists():
         code = "no coverage data"
-    return name, code, time.time() - start, log
+    return name, code, wall, cpu, log
+
+
+def load_durations():
+    durations = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    return durations
+
+
+def save_durations(durations):
+    lines = [f"{name} {seconds:.0f}" for name, seconds in
+             sorted(durations.items(), key=lambda item: (-item[1], item[0]))]
+    DURATIONS.write_text("# processor seconds of each test in the coverage build, written by run.py --record\n"
+                         + "\n".join(lines) + "\n")
 
 
 def points(paths):
@@ -160,9 +202,13 @@ def main():
     parser.add_argument("tests", nargs="*", help="regular expressions of test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="simulations at once")
     parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="processor seconds a test may take")
+    parser.add_argument("--wall-timeout", type=int, default=7200, help="seconds a test may take")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
+    parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
+    parser.add_argument("--record", action="store_true",
+                        help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
     args = parser.parse_args()
 
     outdir = ROOT / args.out
@@ -179,9 +225,10 @@ def main():
             name, _, reason = line.strip().partition(" ")
             skipped[name] = reason
     for name in sorted(skipped):
-        if any(test[0] == name for test in tests):
+        if not args.all and any(test[0] == name for test in tests):
             print(f"{'SKIPPED':20} {name}: {skipped[name]}")
-    tests = [test for test in tests if test[0] not in skipped]
+    if not args.all:
+        tests = [test for test in tests if test[0] not in skipped]
 
     # The top bench is built first and split finer, because a few of its default groups take most of the time.
     benches = sorted({(filelist, top) for _, filelist, top, _, _ in tests},
@@ -199,12 +246,21 @@ def main():
                 broken.add(filelist)
                 print(f"{'BUILD FAIL':20} {filelist:40} {log.relative_to(ROOT)}", flush=True)
 
+    # Longest tests start first, so the run does not end on one long test. A test without a
+    # recorded time counts as the longest, because new tests are mostly two-die ones.
+    durations = load_durations()
+    longest = max(durations.values(), default=0.0) + 1
+    order = sorted(tests, key=lambda test: -durations.get(test[0], longest))
+
     passed = 0
+    measured = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run, test, outdir, args.timeout) for test in tests
+        jobs = [pool.submit(run, test, outdir, args.timeout, args.wall_timeout) for test in order
                 if test[1] not in broken and not args.report]
         for job in concurrent.futures.as_completed(jobs):
-            name, code, seconds, log = job.result()
+            name, code, seconds, cpu, log = job.result()
+            if not str(code).startswith("timeout"):
+                measured[name] = cpu
             if code == 0:
                 passed += 1
                 verdict = "PASS"
@@ -213,12 +269,16 @@ def main():
             else:
                 failed += 1
                 verdict = "FAIL"
-            print(f"{verdict:20} {name:40} {seconds:7.1f} s  {log.relative_to(ROOT)}"
+            print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
                   + ("" if code == 0 else f"  ({code})"), flush=True)
     for name, filelist, *_ in tests:
         if filelist in broken:
             failed += 1
             print(f"{'FAIL (not built)':20} {name}")
+
+    if args.record and measured:
+        durations.update(measured)
+        save_durations(durations)
 
     # merged database and annotated sources, for finding what was missed
     data_files = [outdir / "data" / f"{test[0]}.dat" for test in tests]
