@@ -28,8 +28,9 @@ VERILATOR = [
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
-    # unoptimized C++ builds the top bench about twenty times faster, which outweighs the slower runs
-    "-MAKEFLAGS", "OPT_FAST=-O0",
+    # -O2 runs a two-die test about nine times faster than -O0, and large_files.mk keeps it off the
+    # one file whose compile would otherwise take most of the build
+    "-MAKEFLAGS", f"OPT_FAST=-O2 -f {HERE / 'large_files.mk'}",
 ]
 
 
@@ -60,6 +61,7 @@ def build(filelist, top, outdir, options):
     cfiles += [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "c").glob("*.c"))]
     library = bench / "libdpi.so"
     log = bench / "build.log"
+    start = time.time()
     with open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
@@ -69,7 +71,7 @@ def build(filelist, top, outdir, options):
                 "-o", str(bench / "sim"), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
                 stderr=subprocess.STDOUT).returncode
-    return filelist, code, log
+    return filelist, code, time.time() - start, log
 
 
 def run(test, outdir, cpu_limit, wall_limit):
@@ -241,10 +243,11 @@ def main():
         jobs = [pool.submit(build, filelist, top, outdir, options[index])
                 for index, (filelist, top) in enumerate(benches)]
         for job in concurrent.futures.as_completed(jobs):
-            filelist, code, log = job.result()
+            filelist, code, seconds, log = job.result()
             if code != 0:
                 broken.add(filelist)
-                print(f"{'BUILD FAIL':20} {filelist:40} {log.relative_to(ROOT)}", flush=True)
+            print(f"{'BUILT' if code == 0 else 'BUILD FAIL':20} {filelist:40} {seconds:7.1f} s  "
+                  f"{log.relative_to(ROOT)}", flush=True)
 
     # Longest tests start first, so the run does not end on one long test. A test without a
     # recorded time counts as the longest, because new tests are mostly two-die ones.
