@@ -38,11 +38,6 @@ Missed targets and weaknesses
   true corners.
 - Release 1.0 is not marked, because the timing and layout items above are
   open.
-- ``make coverage`` rebuilds every test with Verilator, where a two-die test
-  runs about ten times slower than in the simulator, so continuous
-  integration takes over an hour against its half-hour aim, and ``top_drift``
-  and the five ``top_det_latency`` tests are left out of the coverage run. The figures are in the verification
-  summary.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows by induction that no step outlives its
   timeout, but not that training reaches ``TS_ACTIVE`` or ``TS_FAILED``: a
@@ -88,9 +83,10 @@ The tests below pass in the simulator but fail in the Verilator build of
 own random stream. Their items apply to the coverage run alone, so they never
 excuse a failure under ``make test``. Most fail on design assertions within
 the first few clock cycles (from 700 ps), and a few fail on their own checks
-later in the run. These failures were counted as
-passes until the error-in-log check matched Verilator's time-stamped
-messages. None of the runs has been analysed.
+later in the run. These failures were counted as passes until the error-in-log
+check matched Verilator's time-stamped messages. ``top_drift`` and the
+``top_det_latency`` tests were first run in the coverage build once it was
+compiled at ``-O2``. None of the runs has been analysed.
 
 - ``top_failed_lanes``: die A answered a read of ID 1 with SLVERR after
   entering ``TS_FAILED`` while an older read of ID 5 was still outstanding,
@@ -219,6 +215,20 @@ messages. None of the runs has been analysed.
   (``rd2d_async_fifo_ptr.sv``) fails, first at 700 ps, and the test reports at
   257,130,230 ps: x32_errors_forced: die A REG_CNT_CRC expected to count each
   of the 100 corrupted flits once, seen +98.
+- ``top_det_latency_12g8``: the assertion ``a_write_in_range``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_det_latency_17g07``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps, and the watchdog stops the run at link cycle 671,230
+  with both dies in ``TS_ACTIVE``, because not every transfer was delivered
+  and answered.
+- ``top_det_latency_x32``: the assertions ``a_follow_step`` and
+  ``a_rdptr_step`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail,
+  first at 700 ps.
+- ``top_drift``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
 
 Cover points not hit
 ====================

@@ -149,19 +149,18 @@ Coverage
 
 ``make coverage`` rebuilds every testbench of ``dv/tests.txt`` with Verilator
 and runs every test with its own seed and plusargs, except those that
-``dv/coverage/skipped_tests.txt`` lists with their reasons (``top_drift`` and
-the five ``top_det_latency`` tests, each of which takes over 25 minutes under
-Verilator). A test marked ``init=``
-starts from random register values (``+verilator+rand+reset+2``). The
-databases of all tests are merged, and points of the same source are merged
-over the two dies, the parameter sets and the unit testbenches. The line
-figure counts the source lines that Verilator's line points span, and the
-branch figure counts the arms of every ``if``, ``case`` and ``?:``. Both
+``dv/coverage/skipped_tests.txt`` lists with their reasons. A test marked
+``init=`` starts from random register values (``+verilator+rand+reset+2``).
+The databases of all tests are merged, and points of the same source are
+merged over the two dies, the parameter sets and the unit testbenches. The
+line figure counts the source lines that Verilator's line points span, and
+the branch figure counts the arms of every ``if``, ``case`` and ``?:``. Both
 count the files of ``rtl/`` only, and each must reach 90%. The target fails
 when a figure is short, a cover point is missed, a testbench does not build
-or a test fails under Verilator. A missed cover point that the known issues
-list by name is reported and does not fail the target, as a listed failing
-test does not. The merged database and annotated sources are left in
+or a test fails under Verilator. A test fails when it exits with an error,
+prints an error message or writes no database. A missed cover point or a
+failing test that the known issues list by name is reported and does not
+fail the target. The merged database and annotated sources are left in
 ``build/coverage``.
 
 ``dv/coverage/exclusions.txt`` takes lines out of the figures, each rule with
@@ -169,12 +168,13 @@ its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
 failure actions no passing test reaches, and the two constant functions of
 the CRC unit, which are evaluated at elaboration.
 
-Over the tests that finished in the last run (every test but the six left
-out, with ``top_failed_lanes`` and ``top_timer_retrain`` failing in the
-coverage build as the known issues say), the figures were 1,534 of 1,538
-lines (99.7%, 97 excluded) and 987 of 1,002 branches (98.5%, 12 excluded),
-and 55 of the 58 cover points were hit. The three missed cover points are
-listed in the known issues.
+Over the last complete run (every test but the six slow ones, at
+``OPT_FAST=-O0``), the figures were 1,534 of 1,538 lines (99.7%, 97
+excluded) and 987 of 1,002 branches (98.5%, 12 excluded), and 55 of the 58
+cover points were hit. The three missed cover points are listed in the known
+issues. That run counted 41 tests as passing whose logs held Verilator error
+messages, which the check now catches. They are listed in the known issues as
+failing in the coverage build.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
@@ -212,6 +212,58 @@ counts when it is hit on either die.
        active
    * - late flits
      - a late flit is counted in deterministic mode
+
+Run time
+--------
+
+The coverage benches are compiled with ``OPT_FAST=-O2``. The initial blocks
+of the two-die testbench become one coroutine of 7.6 MB, which Verilator
+cannot split over files, and ``dv/coverage/large_files.mk`` compiles every
+such file over 4 MB without optimization, so the build does not wait minutes
+on that one file. The coroutine runs only between test steps, and the design
+code that takes the run time is optimized.
+
+.. list-table:: Processor time of the two-die bench
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Item
+     - ``-O0``
+     - ``-O2``
+     - Ratio
+   * - ``top_reset_sideband_a``
+     - 281 s
+     - 32.9 s
+     - 8.5
+   * - ``top_rate_replay``
+     - 1,768 s
+     - 210 s
+     - 8.4
+   * - compile of the 7.6 MB coroutine
+     - 59 s
+     - over 400 s
+     -
+
+The ``-O0`` run times come from a continuous-integration run and the ``-O2``
+ones from a machine loaded about six times over, where the same ``-O0`` test
+read 350 s, so the true ratio is nearer 10. The two builds printed the same
+log for both tests.
+
+Tests start longest first, in the order of ``dv/coverage/durations.txt``,
+which holds the processor seconds of each test in the coverage build (now
+from the last complete run at ``-O0``). A test that the table lacks starts
+before all others.
+``python3 dv/coverage/run.py --record`` writes the times of a run back into
+the table, and should be run when tests are added or change length. Each test
+may use 1,800 s of processor time, over five times the longest test at
+``-O2``, and 7,200 s of wall-clock time. The first limit is on processor time
+because a loaded machine can stretch a run several times over. A test stopped at either limit fails the run unless the known
+issues list it.
+
+At ``-O2`` the longest tests are ``top_drift`` (328 s) and the five
+``top_det_latency`` tests (285 to 311 s), which took over 25 minutes each at
+``-O0`` and were left out of the coverage run until then. No test is left out
+now, and ``dv/coverage/skipped_tests.txt`` is kept for a test that must be.
 
 Mutants
 =======
