@@ -255,7 +255,7 @@ def main():
     longest = max(durations.values(), default=0.0) + 1
     order = sorted(tests, key=lambda test: -durations.get(test[0], longest))
 
-    passed = 0
+    passed = known = 0
     measured = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run, test, outdir, args.timeout, args.wall_timeout) for test in order
@@ -268,6 +268,7 @@ def main():
                 passed += 1
                 verdict = "PASS"
             elif name in issues:
+                known += 1
                 verdict = "FAIL (known issue)"
             else:
                 failed += 1
@@ -345,7 +346,8 @@ def main():
         for item in items:
             print(f"  {item}")
     if not args.report:
-        print(f"tests under Verilator: {passed} passed, {failed} failed")
+        print(f"tests under Verilator: {passed} passed, {failed} failed, "
+              f"{known} failed and listed as known issues")
     short = failed > 0
     for kind, (hit, total, skipped) in figures.items():
         percent = 100.0 * hit / total if total else 0.0
