@@ -31,11 +31,6 @@ Missed targets and weaknesses
   timing only, so they are not timed at the true corners.
 - Release 1.0 is not marked, because the timing and layout items above are
   open.
-- ``make coverage`` rebuilds every test with Verilator, where a two-die test
-  runs about ten times slower than in the simulator, so continuous
-  integration takes over an hour against its half-hour aim, and ``top_drift``
-  and the five ``top_det_latency`` tests are left out of the coverage run. The figures are in the verification
-  summary.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows by induction that no step outlives its
   timeout, but not that training reaches ``TS_ACTIVE`` or ``TS_FAILED``: a
@@ -61,23 +56,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_failed_lanes``: passes in the simulator, but in the coverage build
-  the test's own order check reports SLVERR completions out of issue order
-  when die A enters ``TS_FAILED`` (a read of ID 1 while a read of ID 5 is
-  older). The order is required, because the specification completes reads
-  and writes each in its own issue order. The design keeps it: the
-  scoreboard checks the same completions against the requests that its
-  monitor saw at the same port, and finds no fault. The fault is in the port
-  watcher of the error tests. In one run the watcher recorded 16 read
-  requests of ID 5 where the monitor saw 9, and at one clock edge it recorded
-  a request of another length than the monitor, so it appears to sample some
-  edges after their register updates. Sampling it at the falling edge
-  removed the read reports but raised write reports of the same kind, so the
-  cause of the extra samples is not yet found.
-- ``top_timer_retrain``: passes in the simulator, but in the coverage build
-  the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
-  after the replay-timer expiries that should make it retrain (link cycle
-  144,722). The run has not been analysed.
 - ``top_corr_repair_s2``: with seed 2, die A marks spare lane 66 failed at the
   first link-up (118.95 us), so its receive map reads
   ``0x40000000000300000`` where only the crossed lanes 20 and 21
@@ -131,6 +109,169 @@ Failing tests
   die B (asserted at 124.62 us) and the link's return, die B's stream output
   began a packet to TDEST 0 while the testbench still held the packet to
   TDEST 2 open, as in ``top_reset_fabric_a_s4``.
+
+Failing in the coverage build
+=============================
+
+The tests below pass in the simulator but fail in the Verilator build of
+``make coverage``, which starts every register from a random value and has its
+own random stream. Their items apply to the coverage run alone, so they never
+excuse a failure under ``make test``. Most fail on design assertions within
+the first few clock cycles (from 700 ps), and a few fail on their own checks
+later in the run. These failures were counted as passes until the error-in-log
+check matched Verilator's time-stamped messages. ``top_drift`` and the
+``top_det_latency`` tests were first run in the coverage build once it was
+compiled at ``-O2``. None of the runs has been analysed.
+
+- ``top_failed_lanes``: in the coverage build the test's own order check reports SLVERR completions out of issue order
+  when die A enters ``TS_FAILED`` (a read of ID 1 while a read of ID 5 is
+  older). The order is required, because the specification completes reads
+  and writes each in its own issue order. The design keeps it: the
+  scoreboard checks the same completions against the requests that its
+  monitor saw at the same port, and finds no fault. The fault is in the port
+  watcher of the error tests. In one run the watcher recorded 16 read
+  requests of ID 5 where the monitor saw 9, and at one clock edge it recorded
+  a request of another length than the monitor, so it appears to sample some
+  edges after their register updates. Sampling it at the falling edge
+  removed the read reports but raised write reports of the same kind, so the
+  cause of the extra samples is not yet found.
+- ``top_timer_retrain``: in the coverage build the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
+  after the replay-timer expiries that should make it retrain (link cycle
+  144,722). The run has not been analysed.
+- ``proto_open_write_burst``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,771 ps.
+- ``proto_partial_read``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,059 ps.
+- ``sideband_x_init``: the test reports at 312,786,000 ps: die 1 remote access
+  ended with timeout.
+- ``top_corr_repair``: the assertions ``a_write_free_entry`` and
+  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 1,876 ps.
+- ``top_det_offset_small``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_drift_hyst_min``: the assertions ``a_credit_bound``,
+  ``a_follow_step``, ``a_rdptr_step``, ``a_write_free_entry`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_drift_x32``: the assertions ``a_credit_bound``, ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_efficiency``: the assertions ``a_credit_bound``, ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 7,504 ps.
+- ``top_efficiency_err``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_fabric_reset``: the assertions ``a_commit_bound``, ``a_rdptr_step``,
+  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_flit_rx.sv``,
+  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_failed_sideband``: the assertion ``a_ports_hit_both_banks``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_halo``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_hdr_change``: the assertions ``a_follow_step`` and ``a_rdptr_step``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail, first at 700 ps.
+- ``top_hdr_change_crc``: the assertions ``a_credit_bound``, ``a_rdptr_step``
+  and ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 700 ps.
+- ``top_latency``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_linkup``: the assertions ``a_ports_hit_both_banks`` and
+  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_nak_replay_ack``: the assertions ``a_rd_count_bound`` and
+  ``a_write_in_range`` (``rd2d_async_fifo.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 7,504 ps.
+- ``top_partner_reset``: the assertions ``a_follow_step``, ``a_rdptr_step``
+  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_partner_reset_sat``: the test reports at 124,676,283 ps:
+  partner_reset_sat: die A B SLVERR id c expected in write issue order, seen 2
+  older writes outstanding (oldest id e) at 124676283.
+- ``top_rate_replay``: the assertions ``a_credit_bound``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_regs``: the assertions ``a_credit_bound``, ``a_rdptr_step``,
+  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 7,504 ps, and the test reports at
+  679,474 ps: regs: die A REG_CNT_CRC expected to stay at 3390816527 with no
+  fault injected, seen 0.
+- ``top_remote``: the test reports at 53,655,922 ps: remote: die A REG_CNT_CRC
+  expected to stay at 3086084823 with no fault injected, seen 0.
+- ``top_repair``: the assertions ``a_credit_bound`` and ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
+  ps.
+- ``top_reset_fabric_a``: the assertion ``a_commit_bound``
+  (``rd2d_flit_rx.sv``) fails, first at 124,620,804 ps, and the test reports
+  at 124,614,441 ps: scoreboard: B->A MC_R delivered with none outstanding: id
+  6 resp 0 last 0 data e31499a45a00bb9d... at 124614441.
+- ``top_reset_fabric_b``: the assertions ``a_commit_bound``, ``a_follow_step``
+  and ``a_ports_hit_both_banks`` (``rd2d_async_fifo_ptr.sv``,
+  ``rd2d_flit_rx.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_reset_link_a``: the assertions ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 7,504 ps, and the test reports at 124,640,677 ps: reset_link_a: die
+  A no AW, AR or beat of a new stream packet accepted while the link domain is
+  in reset, seen awready 0 arready 0 tready 1 at 124640677.
+- ``top_reset_link_b``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 2,502 ps, and the test reports at 124,635,055 ps:
+  reset_link_b: die A B SLVERR id 5 expected in write issue order, seen 21
+  older writes outstanding (oldest id c) at 124635055.
+- ``top_reset_sideband_a``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rd_count_bound``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo.sv``, ``rd2d_async_fifo_ptr.sv``,
+  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_retrain``: the assertion ``a_write_in_range`` (``rd2d_proto_rxb.sv``)
+  fails, first at 700 ps.
+- ``top_rxb_full``: the assertions ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_sat_s``: the assertions ``a_follow_step``, ``a_ports_hit_both_banks``
+  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_sat_s_12g8``: the assertions ``a_follow_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_sb_retx_limit``: the assertions ``a_credit_bound``, ``a_follow_step``,
+  ``a_ports_hit_both_banks`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
+  ps.
+- ``top_sideband_loss``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps.
+- ``top_sideband_reset``: the assertions ``a_ports_hit_both_banks``,
+  ``a_rdptr_step``, ``a_write_free_entry`` and ``a_write_in_range``
+  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_skew_rates``: the assertion ``a_write_in_range``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_x32_errors_degrade``: the assertions ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
+  first at 1,876 ps, and the test reports at 149,563,114 ps:
+  x32_errors_degrade: die A REG_CNT_CRC expected to count each of the 103
+  corrupted flits once, seen +102.
+- ``top_x32_errors_forced``: the assertion ``a_follow_step``
+  (``rd2d_async_fifo_ptr.sv``) fails, first at 700 ps, and the test reports at
+  257,130,230 ps: x32_errors_forced: die A REG_CNT_CRC expected to count each
+  of the 100 corrupted flits once, seen +98.
+- ``top_det_latency_12g8``: the assertion ``a_write_in_range``
+  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
+- ``top_det_latency_17g07``: the assertions ``a_follow_step``,
+  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
+  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
+  fail, first at 700 ps, and the watchdog stops the run at link cycle 671,230
+  with both dies in ``TS_ACTIVE``, because not every transfer was delivered
+  and answered.
+- ``top_det_latency_x32``: the assertions ``a_follow_step`` and
+  ``a_rdptr_step`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail,
+  first at 700 ps.
+- ``top_drift``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
+  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
+  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
 
 Cover points not hit
 ====================
