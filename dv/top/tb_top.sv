@@ -398,8 +398,8 @@ module tb_top;
   endtask
 
   // A reset driven by a register keeps its random start value up to the first clock edge, and
-  // Verilator reads a disable condition before that edge's updates. The checks start once
-  // every clock has seen its reset, long before any reset is released.
+  // the coverage build reads a disable condition before that edge's updates. The checks start
+  // once every clock has seen its reset, long before any reset is released.
   initial begin
     $assertoff;
     repeat (8) @(posedge sb_clk[1]);
