@@ -627,7 +627,9 @@ edge samples on ``i_phy_rx_track_edge``. Edge sample ``k`` is taken 32 steps
 (half a UI) after data sample ``k``, between data samples ``k`` and ``k+1``.
 
 Calibration finds the code at which the data samples change (the data edge)
-and sets the clock code 32 steps past it. Drift votes are taken wherever data
+and sets the clock code 32 steps past it. A code whose data samples are not
+all equal over its words is unclean, and the data edge is the middle of the
+unclean codes between the two patterns, rounded up. Drift votes are taken wherever data
 samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
 ``k`` means sampling is early, and the codes move up (later). An edge sample
 equal to data sample ``k+1`` means sampling is late, and the codes move down.

@@ -102,7 +102,11 @@ module rd2d_clk_cal
   assign code_odd = all_odd_r & is_odd_r;
   assign code_cls = code_even ? CLS_EVEN : code_odd ? CLS_ODD : CLS_NONE;
   assign gap = index_r - last_index_r - CCODE_W'(1);
-  assign edge_code = last_code_r + CCODE_W'(1) + ((gap + CCODE_W'(1)) >> 1);
+  // The edge is the middle of the unclean codes, rounded up. An odd run is
+  // centred on the code that samples the transition itself, which is where the
+  // tracker holds its edge samples, so rounding past it leaves the clock code
+  // one step late.
+  assign edge_code = last_code_r + CCODE_W'(1) + (gap >> 1);
   assign move_diff = target_r - ccode_r;
 
   always_comb begin
