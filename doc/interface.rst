@@ -657,6 +657,13 @@ halves of a received x32 flit. During the eye sweep the lane codes take the move
 dwell later, in the settle time before the next code is measured, so the
 sweep measures every code relative to the tracked drift.
 
+A move that falls in the dwell of the first code is handled differently. The
+sweep discards that dwell and measures the first code again from the moved
+codes, once per sweep. The first move after clock calibration most often
+corrects the calibration by one step rather than following drift, and taking
+it as drift would measure the first code twice and leave the code below it
+unmeasured.
+
 Rate and calibration
 --------------------
 

@@ -51,8 +51,12 @@ module rd2d_eye_sweep
   logic [CHECK_PIPE-1:0] close_pipe_r;
   logic done_r, done_nxt;
   logic early_r, early_nxt;
+  logic moved_r, moved_nxt;
+  logic repeated_r, repeated_nxt;
+  logic restart_r, restart_nxt;
 
   logic clear;
+  logic clear_checks;
   logic count_now;
   logic close_now;
   logic resolve;
@@ -68,6 +72,7 @@ module rd2d_eye_sweep
   logic [DWELL_W-1:0] dwell_last;
   logic signed [NET_W-1:0] drift_signed;
   logic signed [NET_W-1:0] net_total;
+  logic repeat_first;
   logic drift_up;
   logic drift_down;
   logic net_up;
@@ -85,6 +90,12 @@ module rd2d_eye_sweep
   assign net_up = !net_r[NET_W-1] && net_r != '0;
   assign net_down = net_r[NET_W-1];
 
+  // A drift step in the first dwell measures that code again from the moved
+  // lane codes, once. The first step after clock calibration often corrects
+  // the clock code rather than following drift, and counting it as drift
+  // would measure the start code twice and never the code below it.
+  assign repeat_first = index_r == '0 && !repeated_r && (moved_r || i_drift_step);
+
   // The lane moves are decided from the registered count and the drift step
   // alone, because the drift step arrives late and fans out to every lane.
   assign early_step = state_r == EYE_DWELL && !early_r && dwell_r == DWELL_W'(PHY_CODE_LAT) &&
@@ -100,6 +111,9 @@ module rd2d_eye_sweep
     dwell_nxt = dwell_r;
     done_nxt = 1'b0;
     early_nxt = early_r;
+    moved_nxt = moved_r;
+    repeated_nxt = repeated_r;
+    restart_nxt = 1'b0;
     clear = 1'b0;
     count_now = 1'b0;
     close_now = 1'b0;
@@ -130,6 +144,7 @@ module rd2d_eye_sweep
           state_nxt = EYE_DWELL;
           dwell_nxt = dwell_last;
           early_nxt = 1'b0;
+          moved_nxt = 1'b0;
         end
       end
 
@@ -139,11 +154,18 @@ module rd2d_eye_sweep
         count_now = 1'b1;
         net_nxt   = net_total;
         dwell_nxt = dwell_r - DWELL_W'(1);
+        moved_nxt = moved_r | i_drift_step;
         if (early_step) begin
           move_up   = 1'b1;
           early_nxt = 1'b1;
         end
-        if (dwell_r == '0) begin
+        if (dwell_r == '0 && repeat_first) begin
+          repeated_nxt = 1'b1;
+          restart_nxt  = 1'b1;
+          early_nxt    = 1'b0;
+          state_nxt    = EYE_MOVE;
+          net_nxt      = early_r ? net_total - NET_ONE : net_total;
+        end else if (dwell_r == '0) begin
           close_now = 1'b1;
           state_nxt = EYE_MOVE;
           if (index_r == DCODE_W'(DCODES - 1)) begin
@@ -204,6 +226,7 @@ module rd2d_eye_sweep
       index_nxt = '0;
       last_nxt = 1'b0;
       early_nxt = 1'b0;
+      repeated_nxt = 1'b0;
       done_nxt = 1'b0;
       clear = 1'b1;
       count_now = 1'b0;
@@ -223,6 +246,9 @@ module rd2d_eye_sweep
       dwell_r <= '0;
       done_r  <= 1'b0;
       early_r <= 1'b0;
+      moved_r <= 1'b0;
+      repeated_r <= 1'b0;
+      restart_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       net_r   <= net_nxt;
@@ -232,8 +258,15 @@ module rd2d_eye_sweep
       dwell_r <= dwell_nxt;
       done_r  <= done_nxt;
       early_r <= early_nxt;
+      moved_r <= moved_nxt;
+      repeated_r <= repeated_nxt;
+      restart_r <= restart_nxt;
     end
   end
+
+  // the lanes are cleared a clock after a repeat is decided, to keep the late
+  // drift step off their clear
+  assign clear_checks = clear | restart_r;
 
   // align the dwell with the checker pipeline
   always_ff @(posedge i_clk) begin
@@ -244,7 +277,7 @@ module rd2d_eye_sweep
     end else begin
       count_pipe_r <= {count_pipe_r[CHECK_PIPE-2:0], count_now};
       close_pipe_r <= {close_pipe_r[CHECK_PIPE-2:0], close_now};
-      if (clear) begin
+      if (clear_checks) begin
         count_pipe_r <= '0;
         close_pipe_r <= '0;
         closes_r <= '0;
@@ -259,7 +292,7 @@ module rd2d_eye_sweep
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_word     (i_rx_data[l]),
-        .i_clear    (clear),
+        .i_clear    (clear_checks),
         .i_count    (count_pipe_r[CHECK_PIPE-1]),
         .i_close    (close_pipe_r[CHECK_PIPE-1]),
         .i_index    (closes_r[DCODE_W-1:0]),

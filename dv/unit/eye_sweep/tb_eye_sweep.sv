@@ -278,6 +278,26 @@ module tb_eye_sweep;
     @(posedge i_clk);
   endtask
 
+  // one tracker step in the first dwell while the eyes stay put, as when the
+  // tracker corrects the clock calibration
+  task automatic sweep_corrected(input int at, input bit up, output int cycles);
+    cycles   = 0;
+    sweeping = 1'b1;
+    i_start <= 1'b1;
+    @(posedge i_clk);
+    i_start <= 1'b0;
+    do begin
+      @(posedge i_clk);
+      cycles++;
+      i_drift_step <= cycles == at;
+      i_drift_dir  <= up;
+      if (u_dut.state_r == u_dut.EYE_LOAD) sweeping = 1'b0;
+    end while (!o_done);
+    sweeping = 1'b0;
+    i_drift_step <= 1'b0;
+    @(posedge i_clk);
+  endtask
+
   // after the sweep every code takes each drift step in the same clock
   task automatic follow_drift(input string name, input int steps);
     logic [LANES-1:0][DCODE_W-1:0] codes_before;
@@ -362,6 +382,7 @@ module tb_eye_sweep;
   initial begin
     int cycles;
     int probe_dwells[2] = '{37, 4};
+    int correction_at[3] = '{20, 68, 72};
     errors = 0;
     drift = 0;
     jitter = 1'b0;
@@ -379,6 +400,13 @@ module tb_eye_sweep;
     sweep(0, 0, cycles);
     check_lanes("clean", 0, 1'b1);
     check_spacing("clean", 4 + 64);
+
+    // a tracker step in the first dwell, before and after its early step
+    foreach (correction_at[k]) begin
+      set_lanes(0);
+      sweep_corrected(correction_at[k], k % 2 == 0, cycles);
+      check_lanes("correction", 0, 1'b1);
+    end
 
     // again from the trained codes, with jitter and error bursts at the edges
     jitter = 1'b1;
