@@ -612,6 +612,12 @@ task automatic test_rate_replay();
     end
     wait_link_up($sformatf("both dies in TS_ACTIVE at rate %0d", rates[i]));
 
+    // The resume replay is counted a few link clocks after TS_ACTIVE is entered,
+    // so the mirror that showed TS_ACTIVE may not carry it yet. Wait out one
+    // more mirror before reading the count.
+    repeat (20) @(posedge link_clk[0]);
+    for (int d = 0; d < DIES; d++) repeat (16) @(posedge sb_clk[d]);
+
     for (int d = 0; d < DIES; d++) begin
       logic [31:0] status;
       logic [31:0] count;
