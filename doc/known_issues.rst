@@ -78,29 +78,6 @@ Failing tests
   the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
   after the replay-timer expiries that should make it retrain (link cycle
   144,722). The run has not been analysed.
-- ``top_corr_repair_s2``: with seed 2, die A marks spare lane 66 failed at the
-  first link-up (118.95 us), so its receive map reads
-  ``0x40000000000300000`` where only the crossed lanes 20 and 21
-  (``0x300000``) are expected. ``REG_LANE`` of lane 66 reads ``0x00010b39``,
-  a window of 11 steps at code 57 with ``FAIL_SWEEP`` set, below ``MIN_EYE``
-  (12). The PHY model leaves that lane free of errors on codes 52 to 63, which
-  is 12 steps. Over every lane of seeds 2 and 3, each error-free range that
-  ends at code 63 without wrapping read one step short, each that starts at
-  code 0 without wrapping read one step long, and every other range read
-  exactly. This fits a sweep that measures code 63 with the lane at code 0.
-  Whether the fault is in the sweep or in the PHY model has not been found.
-- ``top_skew_rates_s2``: with seed 2, die A marks spare lane 66 failed at the
-  first link-up (118.91 us), so the test sees rate 3 and x64 with the failed
-  map ``0x40000000000000000`` where no failed lane is expected. The test draws
-  the lane eyes from seed 2 as ``top_corr_repair_s2`` does, so it is taken to
-  be the same failure. ``REG_LANE`` was not read in this run.
-- ``top_rate_replay_s4``: on the retrain to rate 0 (4.27 GT/s), at 766.72 us,
-  ``REG_CNT_REPLAY`` of die A stayed at 2 across the resume, where the test
-  expects die A to replay its unacknowledged flits. Every flit had been
-  corrupted for 200 link clocks before the retrain. The scoreboard saw
-  nothing lost, so either die A held no unacknowledged flit at the retrain,
-  which the test does not check, or a replay on resume was not counted. The
-  run has not been analysed.
 - ``top_reset_fabric_b_s5``: die B's subordinate port gave an R beat (ID 6,
   OKAY, not last) at 124.619 us, at the first fabric edge after the
   fabric-domain reset of die B was asserted (124.618 us), when the scoreboard

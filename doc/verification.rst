@@ -168,9 +168,15 @@ The seventeen error-path tests of ``dv/top/top_tests_errors.svh`` were also
 run once on each of seeds 2 to 9 in place of their listed seeds, with
 ``python3 dv/run_tests.py --seeds 2,3,4,5,6,7,8,9`` and the test names. Of
 the 136 runs, 127 passed. Each failing run is kept in ``dv/tests.txt`` under
-the test's name with ``_s`` and its seed, and the known issues give its case.
-Six of the nine come from the fabric-domain reset tests and two from the
-first link-up of seed 2.
+the test's name with ``_s`` and its seed. Six of the nine come from the
+fabric-domain reset tests, and the known issues give their cases.
+
+The two runs of seed 2 failed at the first link-up, where the eye sweep took
+the drift tracker's correction of the clock calibration as drift and read a
+window of the minimum width one step short. The run of seed 4 read
+``REG_CNT_REPLAY`` before the status mirror carried the replay on resume.
+The sweep and the calibration were corrected and the test now waits out the
+mirror, and all three runs pass.
 
 .. list-table::
    :header-rows: 1
