@@ -162,7 +162,12 @@ well-formed echo of a different map.
 every seed's link-up time and every lane whose code is more than one step
 from the true centre. It runs outside continuous integration. Its last full
 run was made before the drift vote was registered, and seeds 1 to 24 were
-run again after that change.
+run again after that change. Seeds 1 to 24 were run once more after the eye
+sweep began to repeat its first dwell on a tracker move and the calibration
+edge was centred. Every lane was within one step of the true centre, and
+link-up took 63,000 to 63,788 link cycles. The repeat adds one dwell (about
+520 link cycles at the default dwell) to a link-up whose tracker moves during
+the first dwell.
 
 The seventeen error-path tests of ``dv/top/top_tests_errors.svh`` were also
 run once on each of seeds 2 to 9 in place of their listed seeds, with
