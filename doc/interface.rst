@@ -627,7 +627,9 @@ edge samples on ``i_phy_rx_track_edge``. Edge sample ``k`` is taken 32 steps
 (half a UI) after data sample ``k``, between data samples ``k`` and ``k+1``.
 
 Calibration finds the code at which the data samples change (the data edge)
-and sets the clock code 32 steps past it. Drift votes are taken wherever data
+and sets the clock code 32 steps past it. A code whose data samples are not
+all equal over its words is unclean, and the data edge is the middle of the
+unclean codes between the two patterns, rounded up. Drift votes are taken wherever data
 samples ``k`` and ``k+1`` differ. An edge sample ``k`` equal to data sample
 ``k`` means sampling is early, and the codes move up (later). An edge sample
 equal to data sample ``k+1`` means sampling is late, and the codes move down.
@@ -654,6 +656,13 @@ received stream in place across a move, so the move may fall between the two
 halves of a received x32 flit. During the eye sweep the lane codes take the moves that fall in a
 dwell later, in the settle time before the next code is measured, so the
 sweep measures every code relative to the tracked drift.
+
+A move that falls in the dwell of the first code is handled differently. The
+sweep discards that dwell and measures the first code again from the moved
+codes, once per sweep. The first move after clock calibration most often
+corrects the calibration by one step rather than following drift, and taking
+it as drift would measure the first code twice and leave the code below it
+unmeasured.
 
 Rate and calibration
 --------------------

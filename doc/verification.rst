@@ -162,15 +162,26 @@ well-formed echo of a different map.
 every seed's link-up time and every lane whose code is more than one step
 from the true centre. It runs outside continuous integration. Its last full
 run was made before the drift vote was registered, and seeds 1 to 24 were
-run again after that change.
+run again after that change. Seeds 1 to 24 were run once more after the eye
+sweep began to repeat its first dwell on a tracker move and the calibration
+edge was centred. Every lane was within one step of the true centre, and
+link-up took 63,000 to 63,788 link cycles. The repeat adds one dwell (about
+520 link cycles at the default dwell) to a link-up whose tracker moves during
+the first dwell.
 
 The seventeen error-path tests of ``dv/top/top_tests_errors.svh`` were also
 run once on each of seeds 2 to 9 in place of their listed seeds, with
 ``python3 dv/run_tests.py --seeds 2,3,4,5,6,7,8,9`` and the test names. Of
 the 136 runs, 127 passed. Each failing run is kept in ``dv/tests.txt`` under
-the test's name with ``_s`` and its seed, and the known issues give its case.
-Six of the nine come from the fabric-domain reset tests and two from the
-first link-up of seed 2.
+the test's name with ``_s`` and its seed. Six of the nine come from the
+fabric-domain reset tests, and the known issues give their cases.
+
+The two runs of seed 2 failed at the first link-up, where the eye sweep took
+the drift tracker's correction of the clock calibration as drift and read a
+window of the minimum width one step short. The run of seed 4 read
+``REG_CNT_REPLAY`` before the status mirror carried the replay on resume.
+The sweep and the calibration were corrected and the test now waits out the
+mirror, and all three runs pass.
 
 .. list-table::
    :header-rows: 1
