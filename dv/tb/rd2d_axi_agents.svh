@@ -429,6 +429,8 @@ class rd2d_port_monitor;
   task run();
     forever begin
       @(posedge s_axi.clk);
+      // the edge that samples the fabric reset resets both the port and the agents, so neither takes its handshake
+      if (s_axi.rst_n !== 1'b1) continue;
       if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) sb.aw_in(die, s_axi.aw);
       if (s_axi.wvalid === 1'b1 && s_axi.wready === 1'b1) sb.w_in(die, s_axi.w);
       if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) sb.ar_in(die, s_axi.ar);

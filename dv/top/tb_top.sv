@@ -1053,11 +1053,8 @@ module tb_top;
     traffic(200, 200, 200);
     repeat (3000) @(posedge link_clk[0]);
     if (fabric) begin
-      @(posedge fab_clk[1]);
-      env.sb.link_reset(1);
-      for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
-      fab_rst_n[1] <= 1'b0;
-      repeat (20) @(posedge fab_clk[1]);
+      assert_fabric_reset(1);
+      repeat (19) @(posedge fab_clk[1]);
       fab_rst_n[1] <= 1'b1;
     end else begin
       @(posedge link_clk[1]);
@@ -1197,6 +1194,16 @@ module tb_top;
         default: @(posedge sb_clk[1]);
       endcase
     end
+  endtask
+
+  // The reset is asserted just after one fabric edge and takes effect at the next, which samples it, so the
+  // scoreboard drops the die's port state there, once the handshakes of the first edge have been counted.
+  task automatic assert_fabric_reset(int die);
+    die_edges("fab", die);
+    fab_rst_n[die] <= 1'b0;
+    die_edges("fab", die);
+    env.sb.link_reset(die);
+    for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
   endtask
 
   `include "top_tests_errors.svh"

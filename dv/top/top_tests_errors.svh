@@ -906,11 +906,8 @@ task automatic test_reset_alone(string domain, int die);
       end
     join
   end else if (domain == "fabric") begin
-    die_edges("fab", die);
-    env.sb.link_reset(die);
-    for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
-    fab_rst_n[die] <= 1'b0;
-    $display("%s: %s of die %s asserted at %0t", test_name, what, dies[die], $time);
+    assert_fabric_reset(die);
+    $display("%s: %s of die %s taking effect at %0t", test_name, what, dies[die], $time);
     die_edges("sb", die, 20);
     die_edges("fab", die);
     fab_rst_n[die] <= 1'b1;
