@@ -101,36 +101,6 @@ Failing tests
   nothing lost, so either die A held no unacknowledged flit at the retrain,
   which the test does not check, or a replay on resume was not counted. The
   run has not been analysed.
-- ``top_reset_fabric_b_s5``: die B's subordinate port gave an R beat (ID 6,
-  OKAY, not last) at 124.619 us, at the first fabric edge after the
-  fabric-domain reset of die B was asserted (124.618 us), when the scoreboard
-  had already dropped die B's outstanding reads and expected nothing. Because
-  every reset is synchronous, that edge is the one that samples the reset,
-  and the agents on the port are taken to be reset with it, so the fault may
-  be in the testbench's port monitor rather than in the design.
-- ``top_reset_fabric_a_s9``: die A's subordinate port gave a B response (ID 8,
-  OKAY) at 124.614 us, at the first fabric edge after the fabric-domain reset
-  of die A was asserted (124.613 us), as in ``top_reset_fabric_b_s5``.
-- ``top_reset_fabric_b_s8``: die B's subordinate port gave the last R beat
-  of a read (ID 8, OKAY) at 124.619 us, at the first fabric edge of the
-  reset, as in ``top_reset_fabric_b_s5``.
-- ``top_reset_fabric_a_s6``: die A's subordinate port gave an R beat (ID 0,
-  OKAY, not last) at the first fabric edge of the reset (124.614 us), as in
-  ``top_reset_fabric_b_s5``. At 230.13 us, after the link came back, die A's
-  stream output then began a packet to TDEST 0 while the testbench still
-  held the packet to TDEST 1 open. A stream beat taken at the first edge of
-  the reset would leave that record set, because the scoreboard clears it
-  when the reset is asserted.
-- ``top_reset_fabric_a_s4``: at 230.13 us, after the fabric-domain reset of
-  die A (asserted at 124.61 us, released at 124.76 us) and the link's return,
-  die A's stream output began a packet to TDEST 0 while the testbench still
-  held the packet to TDEST 2 open. This matches the second error of
-  ``top_reset_fabric_a_s6`` and is taken to come from a stream beat that
-  matched a delivery at the first edge of the reset.
-- ``top_reset_fabric_b_s7``: at 230.13 us, after the fabric-domain reset of
-  die B (asserted at 124.62 us) and the link's return, die B's stream output
-  began a packet to TDEST 0 while the testbench still held the packet to
-  TDEST 2 open, as in ``top_reset_fabric_a_s4``.
 
 Cover points not hit
 ====================

@@ -158,6 +158,12 @@ therefore flips the failed lane count of every ``SBM_MAP_ECHO`` in the
 sideband channel and corrects the frame's CRC, so that the die sees a
 well-formed echo of a different map.
 
+A fabric-domain reset takes effect at the first fabric edge that samples it
+low, where the port and the agents attached to it are reset together. The
+port monitor counts no handshake at an edge that samples the reset low, and
+the scoreboard drops the die's port state at the first such edge, once the
+handshakes of the edge before it have been counted.
+
 ``make sweep`` trains 200 seeded PHY models at 17.07 GT/s and x64 and prints
 every seed's link-up time and every lane whose code is more than one step
 from the true centre. It runs outside continuous integration. Its last full
@@ -167,17 +173,21 @@ run again after that change.
 The seventeen error-path tests of ``dv/top/top_tests_errors.svh`` were also
 run once on each of seeds 2 to 9 in place of their listed seeds, with
 ``python3 dv/run_tests.py --seeds 2,3,4,5,6,7,8,9`` and the test names. Of
-the 136 runs, 127 passed. Each failing run is kept in ``dv/tests.txt`` under
-the test's name with ``_s`` and its seed, and the known issues give its case.
-Six of the nine come from the fabric-domain reset tests and two from the
-first link-up of seed 2.
+the 136 runs, 127 passed at first. Each failing run is kept in
+``dv/tests.txt`` under the test's name with ``_s`` and its seed. Six of them
+came from the fabric-domain reset tests, where the port monitor counted a
+beat at the edge that samples the reset, which neither the port nor its
+agent takes. With the monitor and scoreboard taking the reset at that edge,
+seeds 2 to 9 of both fabric-domain reset tests pass. The three runs that
+still fail are given in the known issues, two of them from the first link-up
+of seed 2.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
    * - Test
-     - Seeds that failed
+     - Seeds that fail
    * - ``top_skew_rates``
      - 2
    * - ``top_corr_repair``
@@ -201,9 +211,9 @@ first link-up of seed 2.
    * - ``top_reset_link_b``
      - none
    * - ``top_reset_fabric_a``
-     - 4, 6, 9
+     - none
    * - ``top_reset_fabric_b``
-     - 5, 7, 8
+     - none
    * - ``top_reset_sideband_a``
      - none
    * - ``top_reset_sideband_b``
