@@ -197,7 +197,7 @@ mirror, so all nine runs pass.
    :widths: 50 50
 
    * - Test
-     - Seeds that fail
+     - Seeds that failed before the fixes
    * - ``top_skew_rates``
      - 2
    * - ``top_corr_repair``
@@ -221,9 +221,9 @@ mirror, so all nine runs pass.
    * - ``top_reset_link_b``
      - none
    * - ``top_reset_fabric_a``
-     - none
+     - 4, 6, 9
    * - ``top_reset_fabric_b``
-     - none
+     - 5, 7, 8
    * - ``top_reset_sideband_a``
      - none
    * - ``top_reset_sideband_b``
