@@ -1063,14 +1063,16 @@ module tb_top;
     repeat (3000) @(posedge link_clk[0]);
     if (fabric) begin
       assert_fabric_reset(1);
-      repeat (19) @(posedge fab_clk[1]);
+      die_edges("sb", 1, 20);
+      die_edges("fab", 1);
       fab_rst_n[1] <= 1'b1;
     end else begin
       @(posedge link_clk[1]);
       env.sb.link_reset();
       for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
       link_rst_n[1] <= 1'b0;
-      repeat (20) @(posedge link_clk[1]);
+      die_edges("sb", 1, 20);
+      die_edges("link", 1);
       link_rst_n[1] <= 1'b1;
     end
     expect_within("die A to leave TS_ACTIVE after die B's reset", 20000);
