@@ -177,7 +177,10 @@ Verilator reads the disable condition of an assertion before the register
 updates of the same clock edge, where the simulator reads it after them. A
 check whose reset is driven by a register (the link side of the protocol
 unit) therefore starts only once that reset has been seen low at a clock
-edge, because before that edge the reset holds its random start value. The
+edge, because before that edge the reset holds its random start value.
+Verilator also evaluates the index of a compound assignment (``x[i] ^= 1``)
+once for the read and again for the write, so a random index is drawn into a
+variable before the flip in every fault injector of the testbenches. The
 databases of all tests are merged, and points of the same source are merged
 over the two dies, the parameter sets and the unit testbenches. The line
 figure counts the source lines that Verilator's line points span, and the

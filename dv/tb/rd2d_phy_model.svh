@@ -227,7 +227,7 @@ class rd2d_phy_model;
       else begin
         if (!in_eye) word ^= $urandom;
         if (codes_valid && circ_dist(d, int'(code_ring[previous][l]), DCODES) > 1) word ^= $urandom;
-        if (ber_threshold != 0 && $urandom < ber_threshold) word[$urandom%WORD_W] ^= 1'b1;
+        if (ber_threshold != 0 && $urandom < ber_threshold) word ^= WORD_W'(1) << ($urandom % WORD_W);
       end
       rx[l] = word;
     end
@@ -435,6 +435,15 @@ class rd2d_phy_model;
     return 1'b1;
   endfunction
 
+  // The lane and bit are drawn into variables before the flip. Verilator evaluates the index of a
+  // compound assignment once for the read and again for the write, so a $urandom index there
+  // writes a different bit than it inverts, and often leaves the flit intact.
+  function void flip_bit(ref lane_word_t tx[LANES], input int unsigned lanes);
+    int unsigned lane = flit_lanes[$urandom % lanes];
+    int unsigned bit_index = $urandom % WORD_W;
+    tx[lane][bit_index] = ~tx[lane][bit_index];
+  endfunction
+
   // faults injected on flit lanes before the channel, after the monitor
   function void inject(ref lane_word_t tx[LANES]);
     bit [FLIT_W-1:0] flit;
@@ -446,10 +455,10 @@ class rd2d_phy_model;
     // at x32 a flit is hit on its second half, once the halves pair up
     if (x32_now && last_flit_valid && x32_locked) begin
       if (corrupt_match()) begin
-        tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
+        flip_bit(tx, HALF_LANES);
         flit_corrupt = 1'b1;
       end else if (flit_threshold != 0 && $urandom < flit_threshold) begin
-        tx[flit_lanes[$urandom%HALF_LANES]][$urandom%WORD_W] ^= 1'b1;
+        flip_bit(tx, HALF_LANES);
         injected++;
         flit_corrupt = 1'b1;
       end
@@ -458,13 +467,12 @@ class rd2d_phy_model;
 
     if (!x64_now) return;
     if (corrupt_match()) begin
-      tx[flit_lanes[$urandom%LOG_LANES]][$urandom%WORD_W] ^= 1'b1;
+      flip_bit(tx, LOG_LANES);
       flit_corrupt = 1'b1;
       return;
     end
     if (flit_threshold != 0 && $urandom < flit_threshold) begin
-      int lane = flit_lanes[$urandom%LOG_LANES];
-      tx[lane][$urandom%WORD_W] ^= 1'b1;
+      flip_bit(tx, LOG_LANES);
       injected++;
       flit_corrupt = 1'b1;
     end

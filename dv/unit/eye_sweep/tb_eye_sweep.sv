@@ -127,7 +127,7 @@ module tb_eye_sweep;
       if (dead || !in_window) begin
         w = $urandom();
       end else if (at_edge && $urandom_range(99, 0) < edge_error_percent) begin
-        w[$urandom_range(WORD_W-1, 0)] ^= 1'b1;
+        w ^= WORD_W'(1) << $urandom_range(WORD_W - 1, 0);
       end
       foreach (inject_word[k]) if (cycle == inject_word[k]) w[inject_bit[k]] ^= 1'b1;
       return w;

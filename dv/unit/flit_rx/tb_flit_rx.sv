@@ -427,12 +427,31 @@ module tb_flit_rx;
   // corruption, each keeps the crc field of the clean flit
   function automatic flit_t corrupt(input flit_t f, input int mode);
     flit_t g;
+    int unsigned slot;
+    int unsigned index;
     g = f;
+
+    // positions are drawn apart from the flip, because Verilator evaluates the index of a
+    // compound assignment twice
     case (mode)
-      0: g.slots[$urandom_range(SLOTS-1)][$urandom_range(SLOT_W-1)] ^= 1'b1;
-      1: g.hdr.tags[$urandom_range(SLOTS-1)][$urandom_range(TAG_W-1)] ^= 1'b1;
-      2: g.hdr[$urandom_range(SEQ_W+1)] ^= 1'b1;
-      3: g.crc[$urandom_range(CRC_W-1)] ^= 1'b1;
+      0: begin
+        slot  = $urandom_range(SLOTS - 1);
+        index = $urandom_range(SLOT_W - 1);
+        g.slots[slot][index] = ~g.slots[slot][index];
+      end
+      1: begin
+        slot  = $urandom_range(SLOTS - 1);
+        index = $urandom_range(TAG_W - 1);
+        g.hdr.tags[slot][index] = ~g.hdr.tags[slot][index];
+      end
+      2: begin
+        index = $urandom_range(SEQ_W + 1);
+        g.hdr[index] = ~g.hdr[index];
+      end
+      3: begin
+        index = $urandom_range(CRC_W - 1);
+        g.crc[index] = ~g.crc[index];
+      end
       default: begin
         for (int i = 0; i < SLOTS; i++) g.hdr.tags[i] = TAG_W'($urandom_range(15));
       end
