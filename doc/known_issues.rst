@@ -72,11 +72,12 @@ Failing tests
   a request of another length than the monitor, so it appears to sample some
   edges after their register updates. Sampling it at the falling edge
   removed the read reports but raised write reports of the same kind, so the
-  cause of the extra samples is not yet found.
-- ``top_timer_retrain``: passes in the simulator, but in the coverage build
-  the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
-  after the replay-timer expiries that should make it retrain (link cycle
-  144,722). The run has not been analysed.
+  cause of the extra samples is not yet found. Waiting on the port's own
+  clock (``@(posedge port.clk)``, as the monitor does) is no way out,
+  because Verilator stops every top test at time zero with a null-pointer
+  error on an event of a virtual interface held in a task's automatic
+  variable. The monitor holds its interfaces as class members, so the next
+  step is to take the watcher's samples from the monitor.
 
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus
