@@ -60,25 +60,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_failed_lanes``: passes in the simulator, but in the coverage build
-  the test's own order check reports SLVERR completions out of issue order
-  when die A enters ``TS_FAILED`` (a read of ID 1 while a read of ID 5 is
-  older). The order is required, because the specification completes reads
-  and writes each in its own issue order. The design keeps it: the
-  scoreboard checks the same completions against the requests that its
-  monitor saw at the same port, and finds no fault. The fault is in the port
-  watcher of the error tests. In one run the watcher recorded 16 read
-  requests of ID 5 where the monitor saw 9, and at one clock edge it recorded
-  a request of another length than the monitor, so it appears to sample some
-  edges after their register updates. Sampling it at the falling edge
-  removed the read reports but raised write reports of the same kind, so the
-  cause of the extra samples is not yet found. Waiting on the port's own
-  clock (``@(posedge port.clk)``, as the monitor does) is no way out,
-  because Verilator stops every top test at time zero with a null-pointer
-  error on an event of a virtual interface held in a task's automatic
-  variable. The monitor holds its interfaces as class members, so the next
-  step is to take the watcher's samples from the monitor.
-
 - ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
   B response reached the fabric 4.71 fabric clocks after its commit cycle plus
   one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B

@@ -406,6 +406,24 @@ class rd2d_axi_memory;
   endfunction
 endclass
 
+// one edge of the manager port, as the port monitor sampled it
+typedef struct {
+  logic rst_n;
+  bit aw_fire;
+  bit ar_fire;
+  bit b_fire;
+  bit r_fire;
+  bit s_fire;
+  logic awready;
+  logic arready;
+  logic tready;
+  ax_req_t aw;
+  ax_req_t ar;
+  b_rsp_t b;
+  r_beat_t r;
+  s_beat_t t;
+} edge_sample_t;
+
 // every handshake at both AXI ports and the stream ports of one die, except
 // the memory's own answers, which it reports itself
 class rd2d_port_monitor;
@@ -415,6 +433,10 @@ class rd2d_port_monitor;
   virtual rd2d_axis_if s_axis;
   virtual rd2d_axis_if m_axis;
   rd2d_scoreboard sb;
+
+  // manager-port edges kept for the error tests' order checks
+  bit keep_edges = 1'b0;
+  edge_sample_t edges[$];
 
   function new(int die, virtual rd2d_axi_if s_axi, virtual rd2d_axi_if m_axi, virtual rd2d_axis_if s_axis,
                virtual rd2d_axis_if m_axis, rd2d_scoreboard sb);
@@ -439,6 +461,26 @@ class rd2d_port_monitor;
       if (m_axi.arvalid === 1'b1 && m_axi.arready === 1'b1) sb.ar_out(die, m_axi.ar);
       if (s_axis.tvalid === 1'b1 && s_axis.tready === 1'b1) sb.s_in(die, s_axis.t);
       if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1) sb.s_out(die, m_axis.t);
+      if (keep_edges) keep_edge();
     end
   endtask
+
+  function void keep_edge();
+    edge_sample_t sample;
+    sample.rst_n = s_axi.rst_n;
+    sample.aw_fire = s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1;
+    sample.ar_fire = s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1;
+    sample.b_fire = s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1;
+    sample.r_fire = s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1;
+    sample.s_fire = s_axis.tvalid === 1'b1 && s_axis.tready === 1'b1;
+    sample.awready = s_axi.awready;
+    sample.arready = s_axi.arready;
+    sample.tready = s_axis.tready;
+    sample.aw = s_axi.aw;
+    sample.ar = s_axi.ar;
+    sample.b = s_axi.b;
+    sample.r = s_axi.r;
+    sample.t = s_axis.t;
+    edges.push_back(sample);
+  endfunction
 endclass

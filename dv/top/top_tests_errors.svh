@@ -111,44 +111,49 @@ function automatic void check_r(int die, r_beat_t beat);
   if (beat.last) reads_issued[die].delete(index);
 endfunction
 
+// The watcher checks the edges that the port monitor sampled. Under Verilator its own samples
+// at the fabric clock recorded requests that the monitor did not see.
 task automatic watch_port(int die);
-  virtual rd2d_axi_if port = env.mgr[die].vif;
-  virtual rd2d_axis_if stream = env.src[die].vif;
+  edge_sample_t sample;
   issued_t issued;
+
+  env.mon[die].edges.delete();
+  env.mon[die].keep_edges = 1'b1;
   forever begin
     die_edges("fab", die);
-    if (port.rst_n !== 1'b1) begin
-      writes_issued[die].delete();
-      reads_issued[die].delete();
-      stream_open[die] = 1'b0;
-      continue;
+    while (env.mon[die].edges.size() > 0) begin
+      sample = env.mon[die].edges.pop_front();
+      if (sample.rst_n !== 1'b1) begin
+        writes_issued[die].delete();
+        reads_issued[die].delete();
+        stream_open[die] = 1'b0;
+        continue;
+      end
+      if (guard_on[die] && (sample.aw_fire || sample.ar_fire || (sample.s_fire && !stream_open[die])))
+        fail($sformatf(
+             "%s: die %s no AW, AR or beat of a new stream packet accepted %s, seen awready %b arready %b tready %b at %0t",
+             test_name,
+             dies[die],
+             guard_what[die],
+             sample.awready,
+             sample.arready,
+             sample.tready,
+             $time
+             ));
+      if (sample.s_fire) stream_open[die] = !sample.t.last;
+      if (sample.aw_fire) begin
+        issued.id = sample.aw.id;
+        issued.beats = 0;
+        writes_issued[die].push_back(issued);
+      end
+      if (sample.ar_fire) begin
+        issued.id = sample.ar.id;
+        issued.beats = sample.ar.len + 1;
+        reads_issued[die].push_back(issued);
+      end
+      if (sample.b_fire) check_b(die, sample.b);
+      if (sample.r_fire) check_r(die, sample.r);
     end
-    if (guard_on[die] && ((port.awvalid === 1'b1 && port.awready === 1'b1) ||
-                          (port.arvalid === 1'b1 && port.arready === 1'b1) ||
-                          (stream.tvalid === 1'b1 && stream.tready === 1'b1 && !stream_open[die])))
-      fail($sformatf(
-           "%s: die %s no AW, AR or beat of a new stream packet accepted %s, seen awready %b arready %b tready %b at %0t",
-           test_name,
-           dies[die],
-           guard_what[die],
-           port.awready,
-           port.arready,
-           stream.tready,
-           $time
-           ));
-    if (stream.tvalid === 1'b1 && stream.tready === 1'b1) stream_open[die] = !stream.t.last;
-    if (port.awvalid === 1'b1 && port.awready === 1'b1) begin
-      issued.id = port.aw.id;
-      issued.beats = 0;
-      writes_issued[die].push_back(issued);
-    end
-    if (port.arvalid === 1'b1 && port.arready === 1'b1) begin
-      issued.id = port.ar.id;
-      issued.beats = port.ar.len + 1;
-      reads_issued[die].push_back(issued);
-    end
-    if (port.bvalid === 1'b1 && port.bready === 1'b1) check_b(die, port.b);
-    if (port.rvalid === 1'b1 && port.rready === 1'b1) check_r(die, port.r);
   end
 endtask
 
