@@ -56,6 +56,7 @@ Missed targets and weaknesses
 Failing tests
 =============
 
+<<<<<<< HEAD
 Every test of ``dv/tests.txt`` passes in the simulator.
 
 Failing in the coverage build
@@ -221,6 +222,14 @@ compiled at ``-O2``. None of the runs has been analysed.
   ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
   ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
 
+=======
+- ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
+  B response reached the fabric 4.71 fabric clocks after its commit cycle plus
+  one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B
+  crossings publish their write pointer one entry per link clock, so a second
+  entry of one flit becomes visible a link clock later, and the testbench
+  check does not model that.
+>>>>>>> wip/vdebug2
 Cover points not hit
 ====================
 
