@@ -56,7 +56,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-<<<<<<< HEAD
 Every test of ``dv/tests.txt`` passes in the simulator.
 
 Failing in the coverage build
@@ -72,21 +71,6 @@ check matched Verilator's time-stamped messages. ``top_drift`` and the
 ``top_det_latency`` tests were first run in the coverage build once it was
 compiled at ``-O2``. None of the runs has been analysed.
 
-- ``top_failed_lanes``: in the coverage build the test's own order check reports SLVERR completions out of issue order
-  when die A enters ``TS_FAILED`` (a read of ID 1 while a read of ID 5 is
-  older). The order is required, because the specification completes reads
-  and writes each in its own issue order. The design keeps it: the
-  scoreboard checks the same completions against the requests that its
-  monitor saw at the same port, and finds no fault. The fault is in the port
-  watcher of the error tests. In one run the watcher recorded 16 read
-  requests of ID 5 where the monitor saw 9, and at one clock edge it recorded
-  a request of another length than the monitor, so it appears to sample some
-  edges after their register updates. Sampling it at the falling edge
-  removed the read reports but raised write reports of the same kind, so the
-  cause of the extra samples is not yet found.
-- ``top_timer_retrain``: in the coverage build the watchdog stops it at 271.5 us, where die A is still in ``TS_ACTIVE``
-  after the replay-timer expiries that should make it retrain (link cycle
-  144,722). The run has not been analysed.
 - ``proto_open_write_burst``: the assertion ``a_follow_step``
   (``rd2d_async_fifo_ptr.sv``) fails, first at 2,771 ps.
 - ``proto_partial_read``: the assertion ``a_follow_step``
@@ -222,14 +206,6 @@ compiled at ``-O2``. None of the runs has been analysed.
   ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
   ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
 
-=======
-- ``top_det_link_reset``: after a link-domain reset in deterministic mode, one
-  B response reached the fabric 4.71 fabric clocks after its commit cycle plus
-  one link clock, outside the check's window of 2.00 to 4.00. The AW, AR and B
-  crossings publish their write pointer one entry per link clock, so a second
-  entry of one flit becomes visible a link clock later, and the testbench
-  check does not model that.
->>>>>>> wip/vdebug2
 Cover points not hit
 ====================
 
