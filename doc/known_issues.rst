@@ -16,21 +16,26 @@ targets and weaknesses.
 Missed targets and weaknesses
 =============================
 
-- Timing: the full-size top at the ASAP7 slow corner (``make synth``) meets
-  the 1.875 ns link clock with 54 ps, the fabric clock with 43 ps and the
-  sideband clock with 2,231 ps. The worst link path runs from the R send
-  queue's read pointer through the packer into the B credit counter of
-  ``rd2d_flit_tx``. On its own unit constraints, whose port budget is
-  tighter than the top's paths, ``rd2d_flit_tx`` misses by 73 ps from
-  ``i_aw_valid`` to the packer's slot register. Figures move by up to 100 ps
-  between small changes of the tree, because synthesis trades slack for area
-  against its own estimate.
+- Timing: the full-size top at the ASAP7 slow corner (``make synth``)
+  misses the 1.875 ns link clock by 76 ps on this tree, on 10 endpoints from
+  the stage count of the release queue in ``rd2d_flit_rx_release`` through
+  the head select into the commit register, and by 45 ps on one path of
+  ``rd2d_retry`` (the acknowledged sequence into the replay event). The
+  fabric clock meets with 8 ps and the sideband clock with 2,291 ps. The best
+  figure of the attempts, on the tree before the settings-mirror, calibration
+  and RAM-wrapper changes, was +54 ps on the link clock and +43 ps on the
+  fabric clock, where the path through the send queues and the packer, the
+  message priority of the sequencer and the partner-restart flag had been
+  closed. Figures move by up to 100 ps between small changes of the tree,
+  because synthesis trades slack for area against its own estimate, so
+  closing the link clock with margin needs the release head select
+  registered. On its own unit constraints, whose port budget is tighter than
+  the top's paths, ``rd2d_flit_tx`` misses by 73 ps from ``i_aw_valid`` to
+  the packer's slot register, while its layout meets.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
   timing only, so they are not timed at the true corners.
-- Release 1.0 is not marked, because the timing and layout items above are
-  open.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows by induction that no step outlives its
   timeout, but not that training reaches ``TS_ACTIVE`` or ``TS_FAILED``: a
