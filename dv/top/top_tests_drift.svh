@@ -157,6 +157,11 @@ task automatic watch_codes(int die);
     codes = vif.dcode;
     clock = vif.ccode;
     drift = env.phy[die].drift;
+
+    // At the headroom the die leaves TS_ACTIVE and stops tracking until it calibrates again.
+    // A drift far above the specified rate leaves the frozen codes behind within that gap,
+    // so the check stops there and the headroom count is checked by the test.
+    if (magnitude(net_moves[die]) >= DRIFT_HEADROOM_STEPS) armed = 1'b0;
   end
 endtask
 
