@@ -483,10 +483,15 @@ class rd2d_phy_model;
     if (hdr.kind != KIND_DATA && hdr.kind != KIND_REPLAY) return;
     for (int s = 0; s < SLOTS; s++) if (hdr.tags[s] == TAG_R_HDR || hdr.tags[s] == TAG_S_HDR) has_hdr_tag = 1'b1;
     if (cfg.tag_error_hdr_only && !has_hdr_tag) return;
+    // Flip distinct bits. Two flips of one bit cancel and leave a good flit that is
+    // logged as corrupt, and the scoreboard would then treat an accepted flit as dropped.
     if ($urandom < tag_threshold) begin
       int flips = $urandom_range(3, 1);
-      for (int i = 0; i < flips; i++) begin
+      bit flipped[int];
+      while (flipped.num() < flips) begin
         int bit_index = 30 + int'($urandom % (SLOTS * TAG_W));
+        if (flipped.exists(bit_index)) continue;
+        flipped[bit_index] = 1'b1;
         tx[flit_lanes[bit_index/WORD_W]][bit_index%WORD_W] ^= 1'b1;
       end
       injected++;
