@@ -69,160 +69,50 @@ Failing in the coverage build
 The tests below pass in the simulator but fail in the Verilator build of
 ``make coverage``, which starts every register from a random value and has its
 own random stream. Their items apply to the coverage run alone, so they never
-excuse a failure under ``make test``. Most fail on design assertions within
-the first few clock cycles (from 700 ps), and a few fail on their own checks
-later in the run. These failures were counted as passes until the error-in-log
-check matched Verilator's time-stamped messages. ``top_drift`` and the
-``top_det_latency`` tests were first run in the coverage build once it was
-compiled at ``-O2``. None of the runs has been analysed.
+excuse a failure under ``make test``. The cases were read from the last full
+coverage run.
 
-- ``proto_open_write_burst``: the assertion ``a_follow_step``
-  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,771 ps.
-- ``proto_partial_read``: the assertion ``a_follow_step``
-  (``rd2d_async_fifo_ptr.sv``) fails, first at 2,059 ps.
-- ``sideband_x_init``: the test reports at 312,786,000 ps: die 1 remote access
-  ended with timeout.
-- ``top_corr_repair``: the assertions ``a_write_free_entry`` and
-  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 1,876 ps.
-- ``top_det_offset_small``: the assertions ``a_follow_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_drift_hyst_min``: the assertions ``a_credit_bound``,
-  ``a_follow_step``, ``a_rdptr_step``, ``a_write_free_entry`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_drift_x32``: the assertions ``a_credit_bound``, ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_efficiency``: the assertions ``a_credit_bound``, ``a_follow_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 7,504 ps.
-- ``top_efficiency_err``: the assertions ``a_follow_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_fabric_reset``: the assertions ``a_commit_bound``, ``a_rdptr_step``,
-  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_flit_rx.sv``,
-  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_failed_sideband``: the assertion ``a_ports_hit_both_banks``
-  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
-- ``top_halo``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_hdr_change``: the assertions ``a_follow_step`` and ``a_rdptr_step``
-  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail, first at 700 ps.
-- ``top_hdr_change_crc``: the assertions ``a_credit_bound``, ``a_rdptr_step``
-  and ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
-  first at 700 ps.
-- ``top_latency``: the assertions ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_linkup``: the assertions ``a_ports_hit_both_banks`` and
-  ``a_write_in_range`` (``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_nak_replay_ack``: the assertions ``a_rd_count_bound`` and
-  ``a_write_in_range`` (``rd2d_async_fifo.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 7,504 ps.
-- ``top_partner_reset``: the assertions ``a_follow_step``, ``a_rdptr_step``
-  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_partner_reset_sat``: the test reports at 124,676,283 ps:
-  partner_reset_sat: die A B SLVERR id c expected in write issue order, seen 2
-  older writes outstanding (oldest id e) at 124676283.
-- ``top_rate_replay``: the assertions ``a_credit_bound``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_regs``: the assertions ``a_credit_bound``, ``a_rdptr_step``,
-  ``a_write_free_entry`` and ``a_write_in_range`` (``rd2d_proto.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 7,504 ps, and the test reports at
-  679,474 ps: regs: die A REG_CNT_CRC expected to stay at 3390816527 with no
-  fault injected, seen 0.
-- ``top_remote``: the test reports at 53,655,922 ps: remote: die A REG_CNT_CRC
-  expected to stay at 3086084823 with no fault injected, seen 0.
-- ``top_repair``: the assertions ``a_credit_bound`` and ``a_follow_step``
-  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
-  ps.
-- ``top_reset_fabric_a``: the assertion ``a_commit_bound``
-  (``rd2d_flit_rx.sv``) fails, first at 124,620,804 ps, and the test reports
-  at 124,614,441 ps: scoreboard: B->A MC_R delivered with none outstanding: id
-  6 resp 0 last 0 data e31499a45a00bb9d... at 124614441.
-- ``top_reset_fabric_b``: the assertions ``a_commit_bound``, ``a_follow_step``
-  and ``a_ports_hit_both_banks`` (``rd2d_async_fifo_ptr.sv``,
-  ``rd2d_flit_rx.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_reset_link_a``: the assertions ``a_rdptr_step`` and
-  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
-  first at 7,504 ps, and the test reports at 124,640,677 ps: reset_link_a: die
-  A no AW, AR or beat of a new stream packet accepted while the link domain is
-  in reset, seen awready 0 arready 0 tready 1 at 124640677.
-- ``top_reset_link_b``: the assertions ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 2,502 ps, and the test reports at 124,635,055 ps:
-  reset_link_b: die A B SLVERR id 5 expected in write issue order, seen 21
-  older writes outstanding (oldest id c) at 124635055.
-- ``top_reset_sideband_a``: the assertions ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rd_count_bound``, ``a_rdptr_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo.sv``, ``rd2d_async_fifo_ptr.sv``,
-  ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_retrain``: the assertion ``a_write_in_range`` (``rd2d_proto_rxb.sv``)
-  fails, first at 700 ps.
-- ``top_rxb_full``: the assertions ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_sat_s``: the assertions ``a_follow_step``, ``a_ports_hit_both_banks``
-  and ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_sat_s_12g8``: the assertions ``a_follow_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_sb_retx_limit``: the assertions ``a_credit_bound``, ``a_follow_step``,
-  ``a_ports_hit_both_banks`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700
-  ps.
-- ``top_sideband_loss``: the assertions ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps.
-- ``top_sideband_reset``: the assertions ``a_ports_hit_both_banks``,
-  ``a_rdptr_step``, ``a_write_free_entry`` and ``a_write_in_range``
-  (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
-- ``top_skew_rates``: the assertion ``a_write_in_range``
-  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
-- ``top_x32_errors_degrade``: the assertions ``a_rdptr_step`` and
-  ``a_write_in_range`` (``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``) fail,
-  first at 1,876 ps, and the test reports at 149,563,114 ps:
-  x32_errors_degrade: die A REG_CNT_CRC expected to count each of the 103
-  corrupted flits once, seen +102.
-- ``top_x32_errors_forced``: the assertion ``a_follow_step``
-  (``rd2d_async_fifo_ptr.sv``) fails, first at 700 ps, and the test reports at
-  257,130,230 ps: x32_errors_forced: die A REG_CNT_CRC expected to count each
-  of the 100 corrupted flits once, seen +98.
-- ``top_det_latency_12g8``: the assertion ``a_write_in_range``
-  (``rd2d_proto_rxb.sv``) fails, first at 700 ps.
-- ``top_det_latency_17g07``: the assertions ``a_follow_step``,
-  ``a_ports_hit_both_banks``, ``a_rdptr_step`` and ``a_write_in_range``
-  (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and ``rd2d_proto_rxb.sv``)
-  fail, first at 700 ps, and the watchdog stops the run at link cycle 671,230
-  with both dies in ``TS_ACTIVE``, because not every transfer was delivered
-  and answered.
-- ``top_det_latency_x32``: the assertions ``a_follow_step`` and
-  ``a_rdptr_step`` (``rd2d_async_fifo_ptr.sv`` and ``rd2d_proto.sv``) fail,
-  first at 700 ps.
-- ``top_drift``: the assertions ``a_follow_step``, ``a_rdptr_step`` and
-  ``a_write_in_range`` (``rd2d_async_fifo_ptr.sv``, ``rd2d_proto.sv`` and
-  ``rd2d_proto_rxb.sv``) fail, first at 700 ps.
+- ``top_fabric_reset``: the assertion ``a_commit_bound`` of
+  ``rd2d_flit_rx`` fails on every channel in the link clock where the
+  fabric-domain reset reaches the link domain (124.46 us). The fabric side's
+  read pointers are back at zero one link clock before the sequencer's link
+  reset clears the committed pointers. The simulator reads the assertion's
+  disable condition after that clock edge and the coverage build before it,
+  so only the coverage build reports the clock. No transfer was lost or
+  delivered twice in the run, but whether a flit can be committed in that
+  clock has not been analysed.
+- ``top_reset_fabric_a``: ``a_commit_bound`` as in ``top_fabric_reset``
+  (124.13 us).
+- ``top_reset_fabric_b``: ``a_commit_bound`` as in ``top_fabric_reset``
+  (124.63 us).
+- ``top_reset_fabric_a_s4``: ``a_commit_bound`` as in ``top_fabric_reset``
+  (124.62 us).
+- ``top_reset_fabric_a_s6``: ``a_commit_bound`` as in ``top_fabric_reset``.
+- ``top_reset_fabric_a_s9``: ``a_commit_bound`` as in ``top_fabric_reset``.
+- ``top_reset_fabric_b_s5``: ``a_commit_bound`` as in ``top_fabric_reset``.
+- ``top_reset_fabric_b_s7``: ``a_commit_bound`` as in ``top_fabric_reset``.
+- ``top_reset_fabric_b_s8``: ``a_commit_bound`` as in ``top_fabric_reset``.
+- ``top_failed_lanes``: die A's ``REG_CNT_DROP`` rose by 14 for the stream
+  packets sent in ``TS_FAILED`` where the test expects 12 (315.48 us). Not
+  analysed.
+- ``top_failed_sideband``: die B's ``REG_CNT_DROP`` rose by 14 for the stream
+  packets sent in ``TS_FAILED`` where the test expects 12 (143.26 us). Not
+  analysed.
+- ``top_regs``: the first read of ``REG_CNT_CRC`` on each die returned
+  3,390,816,527 and a later one 0, with no fault injected (0.68 us). A status
+  register read before the first status mirror must read zero, so either the
+  register file shows its random start value before that mirror or the test
+  read it too early. Not analysed.
+- ``top_remote``: the same as ``top_regs``, with 3,086,084,823 (53.66 us).
+- ``sideband_x_init``: die 1's remote access ended with a timeout and its
+  read of register 0x004 returned 0 (312.79 us). Not analysed.
 
 Cover points not hit
 ====================
 
 Each item names a cover point of the test plan that the coverage run misses.
-``make coverage`` reports it and does not fail on it.
-
-- ``c_fail_clk_cal``: sent by ``top_fail_clk_cal`` in the simulator, listed
-  until a coverage run records it.
-- ``c_fail_lane_map``: sent by ``top_fail_lane_map`` in the simulator,
-  listed until a coverage run records it.
-- ``c_fail_echo``: sent by ``top_fail_echo`` in the simulator, listed until
-  a coverage run records it.
+``make coverage`` reports it and does not fail on it. The last full run hit
+every cover point.
 
 Mutants that cannot be caught
 =============================

@@ -28,8 +28,9 @@ module rd2d_top_cov
     input logic         [LANES-1:0][DCODE_W-1:0] i_dcode
 );
 
-  // Every cover point is a cover property. Covergroups of a module bound into both dies were
-  // seen to count samples of one instance in the other under the coverage build.
+  // Every cover point is a cover property of its own. Covergroups of a module bound into both
+  // dies were seen to count samples of one instance in the other under the coverage build, and
+  // the points of a generate loop are merged there into one.
   train_state_e state_r;
   logic         entered;
   logic         linked;
@@ -40,10 +41,34 @@ module rd2d_top_cov
   assign linked  = i_state == TS_ACTIVE && state_r != TS_ACTIVE;
 
   // training states entered
-  for (genvar state = TS_RESET; state <= TS_FAILED; state++) begin : g_state
-    c_entered :
-    cover property (@(posedge i_clk) entered && i_state == train_state_e'(state));
-  end
+  c_state_reset :
+  cover property (@(posedge i_clk) entered && i_state == TS_RESET);
+  c_state_sb_up :
+  cover property (@(posedge i_clk) entered && i_state == TS_SB_UP);
+  c_state_caps :
+  cover property (@(posedge i_clk) entered && i_state == TS_CAPS);
+  c_state_phy_rate :
+  cover property (@(posedge i_clk) entered && i_state == TS_PHY_RATE);
+  c_state_clk_cal :
+  cover property (@(posedge i_clk) entered && i_state == TS_CLK_CAL);
+  c_state_eye :
+  cover property (@(posedge i_clk) entered && i_state == TS_EYE);
+  c_state_deskew :
+  cover property (@(posedge i_clk) entered && i_state == TS_DESKEW);
+  c_state_repair :
+  cover property (@(posedge i_clk) entered && i_state == TS_REPAIR);
+  c_state_agree :
+  cover property (@(posedge i_clk) entered && i_state == TS_AGREE);
+  c_state_marker :
+  cover property (@(posedge i_clk) entered && i_state == TS_MARKER);
+  c_state_ll_init :
+  cover property (@(posedge i_clk) entered && i_state == TS_LL_INIT);
+  c_state_active :
+  cover property (@(posedge i_clk) entered && i_state == TS_ACTIVE);
+  c_state_retrain :
+  cover property (@(posedge i_clk) entered && i_state == TS_RETRAIN);
+  c_state_failed :
+  cover property (@(posedge i_clk) entered && i_state == TS_FAILED);
 
   // failure messages sent
   logic       fail_sent;
@@ -68,23 +93,36 @@ module rd2d_top_cov
   cover property (@(posedge i_clk) fail_sent && fail_final);
 
   // rate and width at link-up
-  for (genvar rate = RATE_4G27; rate <= RATE_17G07; rate++) begin : g_rate
-    c_linkup :
-    cover property (@(posedge i_clk) linked && i_rate == rate_e'(rate));
-  end
-
-  for (genvar width = WIDTH_X64; width <= WIDTH_X32_HI; width++) begin : g_width
-    c_tx_linkup :
-    cover property (@(posedge i_clk) linked && i_tx_map.width == width_e'(width));
-    c_rx_linkup :
-    cover property (@(posedge i_clk) linked && i_rx_map.width == width_e'(width));
-  end
+  c_linkup_4g27 :
+  cover property (@(posedge i_clk) linked && i_rate == RATE_4G27);
+  c_linkup_8g53 :
+  cover property (@(posedge i_clk) linked && i_rate == RATE_8G53);
+  c_linkup_12g8 :
+  cover property (@(posedge i_clk) linked && i_rate == RATE_12G8);
+  c_linkup_17g07 :
+  cover property (@(posedge i_clk) linked && i_rate == RATE_17G07);
+  c_tx_linkup_x64 :
+  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X64);
+  c_rx_linkup_x64 :
+  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X64);
+  c_tx_linkup_x32_lo :
+  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X32_LO);
+  c_rx_linkup_x32_lo :
+  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X32_LO);
+  c_tx_linkup_x32_hi :
+  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X32_HI);
+  c_rx_linkup_x32_hi :
+  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X32_HI);
 
   // flit kinds checked
-  for (genvar kind = KIND_IDLE; kind <= KIND_MARKER; kind++) begin : g_kind
-    c_checked :
-    cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == flit_kind_e'(kind));
-  end
+  c_checked_idle :
+  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_IDLE);
+  c_checked_data :
+  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_DATA);
+  c_checked_replay :
+  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_REPLAY);
+  c_checked_marker :
+  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_MARKER);
 
   // slot tags packed
   logic [TAG_S_DATA_LAST:0] tag_packed;
@@ -98,10 +136,32 @@ module rd2d_top_cov
     end
   end
 
-  for (genvar tag = TAG_EMPTY; tag <= TAG_S_DATA_LAST; tag++) begin : g_tag
-    c_packed :
-    cover property (@(posedge i_clk) tag_packed[tag]);
-  end
+  c_packed_empty :
+  cover property (@(posedge i_clk) tag_packed[TAG_EMPTY]);
+  c_packed_aw :
+  cover property (@(posedge i_clk) tag_packed[TAG_AW]);
+  c_packed_ar :
+  cover property (@(posedge i_clk) tag_packed[TAG_AR]);
+  c_packed_b :
+  cover property (@(posedge i_clk) tag_packed[TAG_B]);
+  c_packed_w_strb :
+  cover property (@(posedge i_clk) tag_packed[TAG_W_STRB]);
+  c_packed_w_data :
+  cover property (@(posedge i_clk) tag_packed[TAG_W_DATA]);
+  c_packed_w_data_last :
+  cover property (@(posedge i_clk) tag_packed[TAG_W_DATA_LAST]);
+  c_packed_r_hdr :
+  cover property (@(posedge i_clk) tag_packed[TAG_R_HDR]);
+  c_packed_r_data :
+  cover property (@(posedge i_clk) tag_packed[TAG_R_DATA]);
+  c_packed_r_data_last :
+  cover property (@(posedge i_clk) tag_packed[TAG_R_DATA_LAST]);
+  c_packed_s_hdr :
+  cover property (@(posedge i_clk) tag_packed[TAG_S_HDR]);
+  c_packed_s_data :
+  cover property (@(posedge i_clk) tag_packed[TAG_S_DATA]);
+  c_packed_s_data_last :
+  cover property (@(posedge i_clk) tag_packed[TAG_S_DATA_LAST]);
 
   // replay cases
   logic [SEQ_W-1:0] behind;
@@ -166,11 +226,25 @@ module rd2d_credit_cov
     input credit_vec_t i_avail
 );
 
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
-    c_zero :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_init[ch] != '0 && i_avail[ch] == '0);
-  end
+  // credits run out on each channel
+  c_zero_aw :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_AW] != '0 && i_avail[CH_AW] == '0);
+  c_zero_w :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_W] != '0 && i_avail[CH_W] == '0);
+  c_zero_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_B] != '0 && i_avail[CH_B] == '0);
+  c_zero_ar :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_AR] != '0 && i_avail[CH_AR] == '0);
+  c_zero_r :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_R] != '0 && i_avail[CH_R] == '0);
+  c_zero_s :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init[CH_S] != '0 && i_avail[CH_S] == '0);
 
 endmodule
 
