@@ -796,7 +796,8 @@ arrive, whatever the state, and consumed by the state that waits for them.
      -
      -
    * - ``TS_RETRAIN`` (12)
-     - Passed on the way from ``TS_ACTIVE`` back to ``TS_CAPS``.
+     - Not entered. A retrain passes ``TS_SB_UP`` on its way from
+       ``TS_ACTIVE`` back to ``TS_CAPS``, and the code is kept free.
      -
      -
    * - ``TS_FAILED`` (13)

@@ -111,8 +111,12 @@ Cover points not hit
 ====================
 
 Each item names a cover point of the test plan that the coverage run misses.
-``make coverage`` reports it and does not fail on it. The last full run hit
-every cover point.
+``make coverage`` reports it and does not fail on it.
+
+- ``c_zero_b``: no test uses up the 64 B credits of a die. A port has at
+  most 64 writes outstanding, so every one of them would have to be answered
+  and held in the partner's B buffer at once, and no test holds the B
+  channel back long enough.
 
 Mutants that cannot be caught
 =============================

@@ -262,13 +262,16 @@ its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
 failure actions no passing test reaches, and the two constant functions of
 the CRC unit, which are evaluated at elaboration.
 
-Over the last complete run (every test but the six slow ones, at
-``OPT_FAST=-O0``), the figures were 1,534 of 1,538 lines (99.7%, 97
-excluded) and 987 of 1,002 branches (98.5%, 12 excluded), and 55 of the 58
-cover points were hit. The three missed cover points are listed in the known
-issues. That run counted 41 tests as passing whose logs held Verilator error
-messages, which the check now catches. They are listed in the known issues as
-failing in the coverage build.
+The last complete run, on this tree, ran every test of ``dv/tests.txt``
+under Verilator: 105 passed and 14 failed, each of the 14 listed in the
+known issues as failing in the coverage build. The figures were 1,588 of
+1,592 lines (99.7%, 110 excluded) and 1,008 of 1,022 branches (98.6%, 22
+excluded), and 61 of the 62 cover points were hit. The one missed,
+``c_zero_b``, is listed in the known issues. The points were written as
+covergroups before, whose bins the coverage build was seen to miscount, and
+a generate loop of cover properties merges its points there, so the earlier
+figure of 55 of 58 is not comparable. ``TS_RETRAIN`` is never entered and
+has no cover point.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
@@ -281,7 +284,8 @@ counts when it is hit on either die.
    * - Cover point
      - Hit when
    * - training states
-     - each of the 14 states of ``train_state_e`` is entered
+     - each of the 13 states of ``train_state_e`` that training uses is
+       entered
    * - failure causes
      - ``SBM_FAIL`` is sent with each reason (timeout, clock calibration,
        lane map, echo mismatch), with and without the final flag

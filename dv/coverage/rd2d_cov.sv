@@ -65,8 +65,6 @@ module rd2d_top_cov
   cover property (@(posedge i_clk) entered && i_state == TS_LL_INIT);
   c_state_active :
   cover property (@(posedge i_clk) entered && i_state == TS_ACTIVE);
-  c_state_retrain :
-  cover property (@(posedge i_clk) entered && i_state == TS_RETRAIN);
   c_state_failed :
   cover property (@(posedge i_clk) entered && i_state == TS_FAILED);
 
