@@ -712,7 +712,8 @@ Training starts by itself when the link domain leaves reset, as soon as a
 settings mirror launched after the reset has arrived from the register file. Both directions
 train at the same time, because each receiver needs only the partner's
 transmitter to send the right pattern. The training state is reported in
-``REG_STATUS.STATE`` with the ``train_state_e`` encoding.
+``REG_STATUS.STATE`` with the ``train_state_e`` encoding, in which code 12
+is not used.
 
 Steps
 -----
@@ -793,11 +794,6 @@ arrive, whatever the state, and consumed by the state that waits for them.
    * - ``TS_ACTIVE`` (11)
      - DATA flits flow. After a retrain that kept state the link layer
        resumes.
-     -
-     -
-   * - ``TS_RETRAIN`` (12)
-     - Not entered. A retrain passes ``TS_SB_UP`` on its way from
-       ``TS_ACTIVE`` back to ``TS_CAPS``, and the code is kept free.
      -
      -
    * - ``TS_FAILED`` (13)

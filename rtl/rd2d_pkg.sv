@@ -243,6 +243,7 @@ package rd2d_pkg;
   localparam int unsigned OFFSET_W = 8;
 
   // training sequencer states
+  // Code 12 is unused, because software reads these codes and TS_FAILED keeps 13.
   typedef enum logic [4:0] {
     TS_RESET    = 5'd0,
     TS_SB_UP    = 5'd1,
@@ -256,7 +257,6 @@ package rd2d_pkg;
     TS_MARKER   = 5'd9,
     TS_LL_INIT  = 5'd10,
     TS_ACTIVE   = 5'd11,
-    TS_RETRAIN  = 5'd12,
     TS_FAILED   = 5'd13
   } train_state_e;
 

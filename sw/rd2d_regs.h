@@ -153,7 +153,6 @@
 #define RD2D_TS_MARKER    9u
 #define RD2D_TS_LL_INIT   10u
 #define RD2D_TS_ACTIVE    11u
-#define RD2D_TS_RETRAIN   12u
 #define RD2D_TS_FAILED    13u
 
 /* link widths */
