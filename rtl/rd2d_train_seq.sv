@@ -154,6 +154,7 @@ module rd2d_train_seq
   logic training;
   logic caps_phase;
   logic timed_out;
+  logic [TIMER_W-1:0] timer_count;
   logic tx_free;
   logic retrain_local;
   logic [3:0] retrain_sources;
@@ -167,6 +168,7 @@ module rd2d_train_seq
   assign timed_out = training && (cfg_r.step_timeout != '0)
                   && (timer_r[TIMER_W-1:TIMER_SHIFT] >= cfg_r.step_timeout);
   assign tx_free = !tx_valid_r && !fail_pend_r;
+  assign timer_count = (timer_r != '1) ? timer_r + 1'b1 : timer_r;
 
   // zero attempts behaves as one
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
@@ -313,8 +315,8 @@ module rd2d_train_seq
       linkup_clear_r <= 1'b0;
       cfg_load_r     <= 1'b0;
 
-      if (training && timer_r != '1) begin
-        timer_r <= timer_r + 1'b1;
+      if (training) begin
+        timer_r <= timer_count;
       end
 
       // Training starts a clock before its settings are taken and its link-up count
@@ -357,14 +359,15 @@ module rd2d_train_seq
           end
         end
 
-        // the capabilities carry the settings, so they wait for them
+        // The capabilities carry the settings, so they wait for them. The timer runs on
+        // into TS_CAPS, so both states together get one step timeout per attempt.
         TS_SB_UP: begin
           if (i_sb_up && tx_free && !cfg_load_r) begin
             epoch_r       <= epoch_r + 1'b1;
             caps_ok_r     <= caps_rx_r && caps_seen_next;
             caps_resend_r <= 1'b0;
             send(SBM_CAPS, caps_payload);
-            go(TS_CAPS);
+            state_r <= TS_CAPS;
           end
         end
 
@@ -422,7 +425,10 @@ module rd2d_train_seq
       if (i_sb_partner_new) begin
         peer_epoch_valid_r <= 1'b0;
         if (caps_phase) begin
-          back_to_sb_up();
+          // a timeout has already restarted the attempt
+          if (!timed_out) begin
+            back_to_sb_up();
+          end
         end else if (training) begin
           restart_attempt();
         end
@@ -539,9 +545,14 @@ module rd2d_train_seq
     tx_map_r  <= MAP_DEFAULT;
   endtask
 
+  // The attempt's timer keeps running back in TS_SB_UP, also over a move to
+  // TS_PHY_RATE made earlier in the same clock, so that a partner that keeps
+  // restarting cannot hold the die in the capabilities exchange.
   task automatic back_to_sb_up();
     clear_recorded();
-    go(TS_SB_UP);
+    state_r <= TS_SB_UP;
+    phase_r <= '0;
+    timer_r <= timer_count;
   endtask
 
   task automatic enter_failed(input logic tell_partner);
