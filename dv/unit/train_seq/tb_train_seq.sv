@@ -501,6 +501,49 @@ module tb_train_seq;
     end
   end
 
+  // Each restart opens a new sideband session and brings new capabilities with
+  // another rate. The partner is reset as soon as its capabilities reach die 0,
+  // before the exchange can finish.
+  int partner_restarts;
+  int train_cycles;
+  int fail_cycles[$];
+  fail_payload_t fail_sent[$];
+  bit storm_stop;
+  logic failed_seen;
+  logic fail_valid_r;
+
+  task automatic restart_partner();
+    @(posedge link_clk[0] iff (storm_stop || (msg_rx_valid[0] && msg_rx[0].code == SBM_CAPS)));
+    if (storm_stop) return;
+    @(posedge sb_clk[1]);
+    sb_rst_n[1]   = 1'b0;
+    link_rst_n[1] = 1'b0;
+    cfg_pending[1].rate = (cfg_pending[1].rate == RATE_12G8) ? RATE_8G53 : RATE_12G8;
+    repeat (20) @(posedge sb_clk[1]);
+    sb_rst_n[1]   = 1'b1;
+    link_rst_n[1] = 1'b1;
+    partner_restarts++;
+  endtask
+
+  // die 0 from the start of its training, with every SBM_FAIL it sends
+  always @(posedge link_clk[0]) begin
+    if (!link_rst_n[0] || state[0] == TS_RESET) begin
+      train_cycles = 0;
+      fail_cycles.delete();
+      fail_sent.delete();
+      failed_seen  <= 1'b0;
+      fail_valid_r <= 1'b0;
+    end else begin
+      if (!failed[0] && !active[0]) train_cycles++;
+      if (failed[0]) failed_seen <= 1'b1;
+      fail_valid_r <= msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL;
+      if (msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL && !fail_valid_r) begin
+        fail_cycles.push_back(train_cycles);
+        fail_sent.push_back(tx_payload[0].fail);
+      end
+    end
+  end
+
   task automatic wait_active(input string what, input int limit_cycles);
     int cycles;
     cycles = 0;
@@ -532,6 +575,7 @@ module tb_train_seq;
     int resets_before[2];
     int retrains_before[2];
     lane_map_t expect_map;
+    int restart_count;
 
     void'($value$plusargs("ref_period=%d", ref_period));
     void'($value$plusargs("ref_phase=%d", ref_phase));
@@ -614,6 +658,70 @@ module tb_train_seq;
       wait_active("stalled message", 100000);
       if (stalled_done == 0) $error("no eye sweep ended during the stall");
       $display("tb_train_seq: PASS done pulse during a stalled message, frame drops %0d", drops);
+      $finish;
+    end
+
+    // A partner that never lets the capabilities exchange finish holds die 0 in
+    // TS_SB_UP and TS_CAPS. Each attempt must time out there after one step timeout
+    // and die 0 must fail after ATTEMPTS of them.
+    if ($test$plusargs("caps_storm")) begin
+      int step_cycles;
+      int attempts;
+      int failed_cycles;
+      attempts_fail = 1;
+      partner_restarts = 0;
+      storm_stop = 0;
+      step_cycles = 64 * cfg_pending[0].step_timeout + 1;
+      attempts = (cfg_pending[0].attempts == 0) ? 1 : cfg_pending[0].attempts;
+      fork
+        while (!storm_stop) restart_partner();
+        begin
+          wait (failed[0]);
+          storm_stop = 1;
+          failed_cycles = train_cycles;
+        end
+      join
+      repeat (10) @(posedge link_clk[0]);
+      $display("caps storm: die 0 failed after %0d cycles, bound %0d, partner restarts %0d",
+               failed_cycles, attempts * step_cycles, partner_restarts);
+      if (failed_cycles > attempts * step_cycles)
+        $error("TS_FAILED after %0d cycles, bound %0d", failed_cycles, attempts * step_cycles);
+      if (partner_restarts < 2 * attempts)
+        $error("only %0d partner restarts, too few to hold an attempt", partner_restarts);
+
+      // a timeout SBM_FAIL ends each attempt but the last, then the final SBM_FAIL follows
+      if (fail_sent.size() != attempts) begin
+        $error("%0d SBM_FAIL sent, expected %0d", fail_sent.size(), attempts);
+      end else begin
+        // the first length also holds the two clocks from the timeout to the message
+        for (int attempt = 0; attempt < attempts; attempt++) begin
+          automatic int length = fail_cycles[attempt] - ((attempt == 0) ? 2 : fail_cycles[attempt-1]);
+          $display("attempt %0d: %0d cycles, reason %0d, last %0d", attempt, length,
+                   fail_sent[attempt].reason, fail_sent[attempt].last);
+          if (length > step_cycles + 1) $error("attempt %0d lasted %0d cycles", attempt, length);
+          if (attempt < attempts - 1 && (fail_sent[attempt].reason != FAIL_TIMEOUT
+                                         || fail_sent[attempt].last))
+            $error("attempt %0d did not fail as a timeout", attempt);
+        end
+        if (!fail_sent[attempts-1].last) $error("no final SBM_FAIL on entering TS_FAILED");
+      end
+      if (!ll_ctrl[0].link_reset || !ll_ctrl[0].failed) $error("link layer not reset in TS_FAILED");
+
+      // a partner left alone again brings die 0 out of TS_FAILED
+      attempts_fail = 0;
+      wait_active("after the storm", 300000);
+      $display("tb_train_seq: PASS capabilities storm, frame drops %0d", drops);
+      $finish;
+    end
+
+    // a partner that restarts a few times and then settles must train without a failure
+    if ($value$plusargs("partner_restarts=%d", restart_count)) begin
+      partner_restarts = 0;
+      repeat (restart_count) restart_partner();
+      wait_active("settled partner", 300000);
+      if (failed_seen) $error("die 0 passed TS_FAILED");
+      if (fail_sent.size() != 0) $error("die 0 sent %0d SBM_FAIL", fail_sent.size());
+      $display("tb_train_seq: PASS partner restarts, frame drops %0d", drops);
       $finish;
     end
 
