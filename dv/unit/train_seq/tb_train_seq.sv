@@ -510,7 +510,6 @@ module tb_train_seq;
   fail_payload_t fail_sent[$];
   bit storm_stop;
   logic failed_seen;
-  logic fail_valid_r;
 
   task automatic restart_partner();
     @(posedge link_clk[0] iff (storm_stop || (msg_rx_valid[0] && msg_rx[0].code == SBM_CAPS)));
@@ -525,24 +524,26 @@ module tb_train_seq;
     partner_restarts++;
   endtask
 
-  // die 0 from the start of its training, with every SBM_FAIL it sends
-  always @(posedge link_clk[0]) begin
-    if (!link_rst_n[0] || state[0] == TS_RESET) begin
-      train_cycles = 0;
-      fail_cycles.delete();
-      fail_sent.delete();
-      failed_seen  <= 1'b0;
-      fail_valid_r <= 1'b0;
-    end else begin
-      if (!failed[0] && !active[0]) train_cycles++;
-      if (failed[0]) failed_seen <= 1'b1;
-      fail_valid_r <= msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL;
-      if (msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL && !fail_valid_r) begin
-        fail_cycles.push_back(train_cycles);
-        fail_sent.push_back(tx_payload[0].fail);
+  // Die 0 from the start of its training, with every SBM_FAIL it sends. This runs
+  // only in the tests that need it, so that the other tests keep their random draws.
+  task automatic watch_die0();
+    logic fail_valid;
+    train_cycles = 0;
+    failed_seen = 1'b0;
+    fail_valid = 1'b0;
+    forever begin
+      @(posedge link_clk[0]);
+      if (state[0] != TS_RESET) begin
+        if (!failed[0] && !active[0]) train_cycles++;
+        if (failed[0]) failed_seen = 1'b1;
+        if (msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL && !fail_valid) begin
+          fail_cycles.push_back(train_cycles);
+          fail_sent.push_back(tx_payload[0].fail);
+        end
+        fail_valid = msg_tx_valid[0] && msg_tx[0].code == SBM_FAIL;
       end
     end
-  end
+  endtask
 
   task automatic wait_active(input string what, input int limit_cycles);
     int cycles;
@@ -668,6 +669,9 @@ module tb_train_seq;
       int step_cycles;
       int attempts;
       int failed_cycles;
+      fork
+        watch_die0();
+      join_none
       attempts_fail = 1;
       partner_restarts = 0;
       storm_stop = 0;
@@ -716,6 +720,9 @@ module tb_train_seq;
 
     // a partner that restarts a few times and then settles must train without a failure
     if ($value$plusargs("partner_restarts=%d", restart_count)) begin
+      fork
+        watch_die0();
+      join_none
       partner_restarts = 0;
       repeat (restart_count) restart_partner();
       wait_active("settled partner", 300000);
