@@ -121,6 +121,7 @@ module rd2d_train_seq
   logic         [  MSG_BODY_W-1:0] echo_payload;
   logic         [SB_PAYLOAD_W-1:0] caps_payload;
   logic         [SB_PAYLOAD_W-1:0] caps_payload_now;
+  logic         [             3:0] attempts_limit;
   logic                            last_attempt;
 
   rd2d_train_seq_msg #(
@@ -170,8 +171,10 @@ module rd2d_train_seq
   assign tx_free = !tx_valid_r && !fail_pend_r;
   assign timer_count = (timer_r != '1) ? timer_r + 1'b1 : timer_r;
 
-  // zero attempts behaves as one
-  assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, cfg_r.attempts};
+  // Zero attempts behaves as one. The settings are taken a clock after training
+  // starts, so a restart in that clock is counted against the new limit.
+  assign attempts_limit = cfg_load_r ? i_cfg_pending.attempts : cfg_r.attempts;
+  assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, attempts_limit};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
   // The software request is a single pulse from the settings mirror. It is held here
