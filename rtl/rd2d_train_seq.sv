@@ -635,7 +635,8 @@ module rd2d_train_seq
       peer_epoch_valid_r <= 1'b1;
     end else if (rx.fail) begin
       if (rx.fail_final) begin
-        if (state_r != TS_FAILED) begin
+        // a die still waiting for its settings has not trained, so it starts as usual
+        if (state_r != TS_FAILED && state_r != TS_RESET) begin
           enter_failed(1'b0);
         end
       end else if (rx.current && state_r == TS_ACTIVE) begin
