@@ -807,27 +807,56 @@ is reset and its receiver enabled before any flit can follow the MARKER.
 Attempts and failure
 --------------------
 
-Every wait has a timeout of ``STEP_TIMEOUT`` x 64 link clocks. An attempt
-fails on a timeout, when clock calibration finds no edge, when no clean half
-is left for the map, on an echo that differs from the map, on a MARKER that
-does not arrive, and when the partner sends ``SBM_FAIL``. A die whose own
-attempt fails sends ``SBM_FAIL`` with the reason, unless that attempt was
-its last, in which case it sends only the final ``SBM_FAIL`` with reason 0.
-A failed attempt starts the next one at ``TS_SB_UP``, which goes on to
-``TS_CAPS`` once the sideband is up. After ``ATTEMPTS`` failed attempts in a row (0 counts as 1) the
-state is ``TS_FAILED``, ``REG_STATUS.FAILED`` is set and the ``FAILED``
-interrupt cause is recorded. Entering ``TS_FAILED`` performs the link-reset
-completions at the fabric ports and discards the link-layer state. Only a
-software retrain request or a ``SBM_CAPS`` from the partner starts training
-again, with a fresh link layer.
+Every wait has a timeout of ``STEP_TIMEOUT`` x 64 link clocks, and a
+``STEP_TIMEOUT`` of 0 turns the timeouts off. The timer restarts at each
+state and phase from ``TS_PHY_RATE`` on. ``TS_SB_UP`` and ``TS_CAPS`` count as
+one wait, whose timer starts with the attempt and keeps running when the die
+goes back from ``TS_CAPS`` to ``TS_SB_UP``, so an attempt spends at most
+64 x ``STEP_TIMEOUT`` + 1 link clocks in the two states together.
 
-A die that receives a second ``SBM_CAPS`` within one attempt takes it as a
-restart of the partner: its own attempt fails, and the new capabilities are
-used in the next one. While a die waits for the partner's capabilities it
-discards any ``SBM_FAIL``, ``SBM_STEP``, ``SBM_MAP`` or ``SBM_MAP_ECHO`` left
-from the previous attempt. A training die whose sideband goes down or whose
-partner starts a new session restarts its attempt at ``TS_SB_UP``, and the
-attempt is counted.
+An attempt fails on a timeout, when clock calibration finds no edge, when no
+clean half is left for the map, on an echo that differs from the map, on a
+MARKER that does not arrive, and when the partner sends ``SBM_FAIL``. A die
+whose own attempt fails sends ``SBM_FAIL`` with the reason, unless that
+attempt was its last, in which case it sends only the final ``SBM_FAIL`` with
+reason 0. A failed attempt starts the next one at ``TS_SB_UP``, which goes on
+to ``TS_CAPS`` once the sideband is up. After ``ATTEMPTS`` failed attempts in
+a row (0 counts as 1) the state is ``TS_FAILED``, ``REG_STATUS.FAILED`` is set
+and the ``FAILED`` interrupt cause is recorded. Entering ``TS_FAILED``
+performs the link-reset completions at the fabric ports and discards the
+link-layer state. Only a software retrain request or a ``SBM_CAPS`` from the
+partner starts training again, with a fresh link layer. A final ``SBM_FAIL``
+that arrives in ``TS_RESET`` is ignored, and the die trains as usual once its
+settings have arrived.
+
+While a die waits for the partner's capabilities it discards any
+``SBM_FAIL``, ``SBM_STEP``, ``SBM_MAP`` or ``SBM_MAP_ECHO`` left from the
+previous attempt. Capabilities with a new epoch that arrive in ``TS_SB_UP``
+or ``TS_CAPS`` replace the ones received before, and the die sends its own
+again. A sideband that goes down in ``TS_CAPS``, or a partner that starts a
+new sideband session in either state, sends the die back to ``TS_SB_UP``.
+Either way the attempt goes on and keeps its timer. From ``TS_PHY_RATE`` on,
+new capabilities are taken as a restart of the partner, and a lost sideband
+or a new session restarts the attempt at ``TS_SB_UP``. The attempt is
+counted, and new capabilities are used in the next one.
+
+With timeouts on, training therefore reaches ``TS_ACTIVE`` or ``TS_FAILED``
+whatever the partner does. An attempt has 20 waits: the capabilities
+exchange, four phases of ``TS_PHY_RATE``, one of ``TS_CLK_CAL``, two each of
+``TS_EYE`` and ``TS_DESKEW``, three each of ``TS_REPAIR`` and ``TS_AGREE``, one
+of ``TS_LL_INIT`` and three of ``TS_MARKER``. Training ends within
+
+    ``ATTEMPTS`` x 20 x (64 x ``STEP_TIMEOUT`` + 1) link clocks
+
+of its start (see `Settings`_), with ``ATTEMPTS`` of 0 taken as 1. With the
+reset values this is 7,864,380 link clocks. A partner that restarts at every
+capabilities exchange holds each attempt for one step timeout, so the die
+enters ``TS_FAILED`` after ``ATTEMPTS`` x (64 x ``STEP_TIMEOUT`` + 1) link
+clocks. With a partner that sends each attempt's capabilities once, the
+exchange completes within a few sideband round trips, far inside one step
+timeout, so it never makes an attempt fail. After reset a die waits in
+``TS_RESET`` until its settings have arrived and starts training in the next
+clock.
 
 Settings
 --------
