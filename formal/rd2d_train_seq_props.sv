@@ -23,7 +23,28 @@ module rd2d_train_seq_props
     input logic                  i_drift_retrain,
     input logic                  i_marker_sent,
     input logic                  i_marker_seen,
-    input logic                  i_retry_retrain
+    input logic                  i_retry_retrain,
+    input link_cfg_t             i_fair_cfg_pending,
+    input logic                  i_fair_cfg_seen,
+    input logic                  i_fair_sw_retrain,
+    input logic                  i_fair_fab_down,
+    input logic                  i_fair_sb_msg_ready,
+    input logic                  i_fair_sb_msg_valid,
+    input sb_msg_t               i_fair_sb_msg,
+    input logic                  i_fair_sb_up,
+    input logic                  i_fair_sb_partner_new,
+    input logic                  i_fair_phy_cal_done,
+    input logic                  i_fair_phy_ready,
+    input logic                  i_fair_cal_done,
+    input logic                  i_fair_cal_fail,
+    input logic                  i_fair_eye_done,
+    input logic      [LANES-1:0] i_fair_eye_fail,
+    input logic                  i_fair_dsk_done,
+    input logic      [LANES-1:0] i_fair_dsk_fail,
+    input logic                  i_fair_drift_retrain,
+    input logic                  i_fair_marker_sent,
+    input logic                  i_fair_marker_seen,
+    input logic                  i_fair_retry_retrain
 );
 
   // the sequencer's step timer is 22 bits and counts its timeout in units of 64 clocks
@@ -97,6 +118,145 @@ module rd2d_train_seq_props
   always @(posedge i_clk) begin
     if (started_r && u_seq.training && u_seq.cfg_r.step_timeout != '0) begin
       assert ((u_seq.timer_r >> STEP_SHIFT) <= TIMER_W'(u_seq.cfg_r.step_timeout));
+    end
+  end
+
+  // A second sequencer shows that training ends. Its step timeout is kept below
+  // TIMEOUT_LIMIT so that the clock counts below stay narrow enough to prove.
+  localparam int unsigned TIMEOUT_LIMIT = 32;
+  localparam int unsigned COUNT_W = 24;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rd2d_train_seq u_fair (
+      .i_clk             (i_clk),
+      .i_rst_n           (started_r),
+      .i_ref_pulse       (i_ref_pulse),
+      .i_cfg_pending     (i_fair_cfg_pending),
+      .i_cfg_seen        (i_fair_cfg_seen),
+      .i_sw_retrain      (i_fair_sw_retrain),
+      .i_fab_down        (i_fair_fab_down),
+      .o_cfg             (),
+      .o_mf_cnt          (),
+      .o_sb_msg_valid    (),
+      .o_sb_msg          (),
+      .i_sb_msg_ready    (i_fair_sb_msg_ready),
+      .i_sb_msg_valid    (i_fair_sb_msg_valid),
+      .i_sb_msg          (i_fair_sb_msg),
+      .o_sb_msg_ready    (),
+      .i_sb_up           (i_fair_sb_up),
+      .i_sb_partner_new  (i_fair_sb_partner_new),
+      .o_phy_rate        (),
+      .o_phy_cal_req     (),
+      .i_phy_cal_done    (i_fair_phy_cal_done),
+      .i_phy_ready       (i_fair_phy_ready),
+      .o_cal_start       (),
+      .i_cal_done        (i_fair_cal_done),
+      .i_cal_fail        (i_fair_cal_fail),
+      .o_track_enable    (),
+      .o_eye_start       (),
+      .i_eye_done        (i_fair_eye_done),
+      .i_eye_fail        (i_fair_eye_fail),
+      .o_dsk_start       (),
+      .i_dsk_done        (i_fair_dsk_done),
+      .i_dsk_fail        (i_fair_dsk_fail),
+      .i_drift_retrain   (i_fair_drift_retrain),
+      .o_tx_mode         (),
+      .o_tx_map          (),
+      .o_rx_map          (),
+      .o_ll_ctrl         (),
+      .o_rx_enable       (),
+      .o_credit_init     (),
+      .o_credit_load     (),
+      .o_marker_req      (),
+      .i_marker_sent     (i_fair_marker_sent),
+      .i_marker_seen     (i_fair_marker_seen),
+      .i_retry_retrain   (i_fair_retry_retrain),
+      .o_state           (),
+      .o_active          (),
+      .o_failed          (),
+      .o_rate            (),
+      .o_ev_retrain      (),
+      .o_linkup_cycles   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // environment
+  always @(posedge i_clk) begin
+    assume (i_fair_cfg_pending.step_timeout != '0);
+    assume (i_fair_cfg_pending.step_timeout < 16'(TIMEOUT_LIMIT));
+  end
+
+  // Each wait of an attempt, from TS_SB_UP to the end of TS_MARKER, is one of
+  // ATTEMPT_WAITS stages that each last one step timeout at most.
+  localparam int unsigned ATTEMPT_WAITS = 20;
+
+  function automatic logic [4:0] wait_stage(input train_state_e state, input logic [2:0] phase);
+    unique case (state)
+      TS_PHY_RATE: wait_stage = 5'd1 + ((phase > 3'd3) ? 5'd3 : 5'(phase));
+      TS_CLK_CAL: wait_stage = 5'd5;
+      TS_EYE: wait_stage = 5'd6 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
+      TS_DESKEW: wait_stage = 5'd8 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
+      TS_REPAIR: wait_stage = 5'd10 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      TS_AGREE: wait_stage = 5'd13 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      TS_LL_INIT: wait_stage = 5'd16;
+      TS_MARKER: wait_stage = 5'd17 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      default: wait_stage = 5'd0;
+    endcase
+  endfunction
+
+  // clocks since training started, after reset, a retrain, a fabric reset or TS_FAILED
+  logic [COUNT_W-1:0] since_start_r;
+  logic [COUNT_W-1:0] since_start;
+  logic               reset_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_wait_r <= started_r && u_fair.state_r == TS_RESET && i_fair_cfg_seen;
+    if (u_fair.cfg_load_r) begin
+      since_start_r <= COUNT_W'(1);
+    end else if (since_start_r != '1) begin
+      since_start_r <= since_start_r + 1'b1;
+    end
+  end
+
+  assign since_start = u_fair.cfg_load_r ? '0 : since_start_r;
+
+  // one step timeout in clocks, a whole attempt, and the bound of a training
+  logic [COUNT_W-1:0] step_clocks;
+  logic [COUNT_W-1:0] attempt_clocks;
+  logic [COUNT_W-1:0] used_clocks;
+  logic [COUNT_W-1:0] train_bound;
+  logic [        3:0] attempts;
+  logic               timeouts_on;
+
+  assign timeouts_on = u_fair.cfg_r.step_timeout != '0;
+  assign step_clocks = (COUNT_W'(u_fair.cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
+  assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
+  assign used_clocks = COUNT_W'(u_fair.attempts_r) * attempt_clocks
+                     + COUNT_W'(wait_stage(u_fair.state_r, u_fair.phase_r)) * step_clocks
+                     + COUNT_W'(u_fair.timer_r);
+  assign attempts = (u_fair.cfg_r.attempts == '0) ? 4'd1 : u_fair.cfg_r.attempts;
+  assign train_bound = COUNT_W'(attempts) * attempt_clocks;
+
+  // Training ends within the bound, whatever the partner, the PHY and the units do.
+  // A zero step timeout disables the timeouts, and with them this bound. The clock
+  // in which the settings are taken still holds the old ones, so it is left out.
+  always @(posedge i_clk) begin
+    if (started_r) begin
+      assert (!reset_wait_r || u_fair.state_r != TS_RESET);
+      if (u_fair.cfg_load_r && u_fair.training) begin
+        assert (u_fair.state_r == TS_SB_UP && u_fair.attempts_r == '0 && u_fair.timer_r == '0);
+      end
+      if (!u_fair.cfg_load_r && u_fair.state_r != TS_RESET) begin
+        assert (u_fair.cfg_r.step_timeout < 16'(TIMEOUT_LIMIT));
+      end
+      if (u_fair.training && !u_fair.cfg_load_r) begin
+        assert (u_fair.attempts_r == '0 || u_fair.attempts_r < u_fair.cfg_r.attempts);
+      end
+      if (u_fair.training && !u_fair.cfg_load_r && timeouts_on) begin
+        assert (u_fair.timer_r <= TIMER_W'(u_fair.cfg_r.step_timeout) << STEP_SHIFT);
+        assert (since_start <= used_clocks);
+        assert (since_start < train_bound);
+      end
     end
   end
 

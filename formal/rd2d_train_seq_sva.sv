@@ -1,15 +1,22 @@
 module rd2d_train_seq_sva
   import rd2d_pkg::*;
 (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic             training,
-    input logic      [21:0] timer_r,
-    input link_cfg_t        cfg_r
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                i_cfg_seen,
+    input logic                training,
+    input train_state_e        state_r,
+    input logic         [ 2:0] phase_r,
+    input logic         [21:0] timer_r,
+    input logic         [ 3:0] attempts_r,
+    input logic                cfg_load_r,
+    input link_cfg_t           cfg_r
 );
 
   // the step timer counts its timeout in units of 64 clocks
   localparam int unsigned STEP_SHIFT = 6;
+  localparam int unsigned ATTEMPT_WAITS = 20;
+  localparam int unsigned COUNT_W = 32;
 
   // no training step outlives its timeout, the same property as the sequencer proof
   a_step_bound :
@@ -22,6 +29,71 @@ module rd2d_train_seq_sva
       training && timer_r != '1 |=> timer_r == $past(
       timer_r
   ) + 1'b1 || timer_r == '0);
+
+  // progress, the same properties as the proof of training's end
+  function automatic logic [4:0] wait_stage(input train_state_e state, input logic [2:0] phase);
+    unique case (state)
+      TS_PHY_RATE: wait_stage = 5'd1 + ((phase > 3'd3) ? 5'd3 : 5'(phase));
+      TS_CLK_CAL: wait_stage = 5'd5;
+      TS_EYE: wait_stage = 5'd6 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
+      TS_DESKEW: wait_stage = 5'd8 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
+      TS_REPAIR: wait_stage = 5'd10 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      TS_AGREE: wait_stage = 5'd13 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      TS_LL_INIT: wait_stage = 5'd16;
+      TS_MARKER: wait_stage = 5'd17 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
+      default: wait_stage = 5'd0;
+    endcase
+  endfunction
+
+  logic [COUNT_W-1:0] since_start_r;
+  logic [COUNT_W-1:0] since_start;
+  logic [COUNT_W-1:0] step_clocks;
+  logic [COUNT_W-1:0] attempt_clocks;
+  logic [COUNT_W-1:0] used_clocks;
+  logic [COUNT_W-1:0] train_bound;
+  logic [        3:0] attempts;
+  logic               counted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_start_r <= '0;
+    end else if (cfg_load_r) begin
+      since_start_r <= COUNT_W'(1);
+    end else if (since_start_r != '1) begin
+      since_start_r <= since_start_r + 1'b1;
+    end
+  end
+
+  assign since_start = cfg_load_r ? '0 : since_start_r;
+  assign step_clocks = (COUNT_W'(cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
+  assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
+  assign used_clocks = COUNT_W'(attempts_r) * attempt_clocks
+                     + COUNT_W'(wait_stage(state_r, phase_r)) * step_clocks + COUNT_W'(timer_r);
+  assign attempts = (cfg_r.attempts == '0) ? 4'd1 : cfg_r.attempts;
+  assign train_bound = COUNT_W'(attempts) * attempt_clocks;
+  assign counted = training && !cfg_load_r && cfg_r.step_timeout != '0;
+
+  a_reset_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TS_RESET && i_cfg_seen |=> state_r != TS_RESET);
+
+  a_start_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_load_r && training |-> state_r == TS_SB_UP && attempts_r == '0 && timer_r == '0);
+
+  a_attempts_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      training && !cfg_load_r |-> attempts_r == '0 || attempts_r < cfg_r.attempts);
+
+  a_step_timer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      counted |-> timer_r <= 22'(cfg_r.step_timeout) << STEP_SHIFT);
+
+  a_clocks_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counted |-> since_start <= used_clocks);
+
+  a_training_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counted |-> since_start < train_bound);
 
 endmodule
 
