@@ -223,6 +223,7 @@ module rd2d_train_seq_props
   // one step timeout in clocks, a whole attempt, and the bound of a training
   logic [COUNT_W-1:0] step_clocks;
   logic [COUNT_W-1:0] attempt_clocks;
+  logic [COUNT_W-1:0] stage_clocks;
   logic [COUNT_W-1:0] used_clocks;
   logic [COUNT_W-1:0] train_bound;
   logic [        3:0] attempts;
@@ -231,8 +232,8 @@ module rd2d_train_seq_props
   assign timeouts_on = u_fair.cfg_r.step_timeout != '0;
   assign step_clocks = (COUNT_W'(u_fair.cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
   assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
-  assign used_clocks = COUNT_W'(u_fair.attempts_r) * attempt_clocks
-                     + COUNT_W'(wait_stage(u_fair.state_r, u_fair.phase_r)) * step_clocks
+  assign stage_clocks = COUNT_W'(wait_stage(u_fair.state_r, u_fair.phase_r)) * step_clocks;
+  assign used_clocks = COUNT_W'(u_fair.attempts_r) * attempt_clocks + stage_clocks
                      + COUNT_W'(u_fair.timer_r);
   assign attempts = (u_fair.cfg_r.attempts == '0) ? 4'd1 : u_fair.cfg_r.attempts;
   assign train_bound = COUNT_W'(attempts) * attempt_clocks;

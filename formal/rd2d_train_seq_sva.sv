@@ -49,6 +49,7 @@ module rd2d_train_seq_sva
   logic [COUNT_W-1:0] since_start;
   logic [COUNT_W-1:0] step_clocks;
   logic [COUNT_W-1:0] attempt_clocks;
+  logic [COUNT_W-1:0] stage_clocks;
   logic [COUNT_W-1:0] used_clocks;
   logic [COUNT_W-1:0] train_bound;
   logic [        3:0] attempts;
@@ -67,8 +68,8 @@ module rd2d_train_seq_sva
   assign since_start = cfg_load_r ? '0 : since_start_r;
   assign step_clocks = (COUNT_W'(cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
   assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
-  assign used_clocks = COUNT_W'(attempts_r) * attempt_clocks
-                     + COUNT_W'(wait_stage(state_r, phase_r)) * step_clocks + COUNT_W'(timer_r);
+  assign stage_clocks = COUNT_W'(wait_stage(state_r, phase_r)) * step_clocks;
+  assign used_clocks = COUNT_W'(attempts_r) * attempt_clocks + stage_clocks + COUNT_W'(timer_r);
   assign attempts = (cfg_r.attempts == '0) ? 4'd1 : cfg_r.attempts;
   assign train_bound = COUNT_W'(attempts) * attempt_clocks;
   assign counted = training && !cfg_load_r && cfg_r.step_timeout != '0;

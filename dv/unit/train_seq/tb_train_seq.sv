@@ -515,7 +515,7 @@ module tb_train_seq;
     @(posedge link_clk[0] iff (storm_stop || (msg_rx_valid[0] && msg_rx[0].code == SBM_CAPS)));
     if (storm_stop) return;
     @(posedge sb_clk[1]);
-    sb_rst_n[1]   = 1'b0;
+    sb_rst_n[1] = 1'b0;
     link_rst_n[1] = 1'b0;
     cfg_pending[1].rate = (cfg_pending[1].rate == RATE_12G8) ? RATE_8G53 : RATE_12G8;
     repeat (20) @(posedge sb_clk[1]);
@@ -529,8 +529,8 @@ module tb_train_seq;
   task automatic watch_die0();
     logic fail_valid;
     train_cycles = 0;
-    failed_seen = 1'b0;
-    fail_valid = 1'b0;
+    failed_seen  = 1'b0;
+    fail_valid   = 1'b0;
     forever begin
       @(posedge link_clk[0]);
       if (state[0] != TS_RESET) begin
@@ -699,7 +699,8 @@ module tb_train_seq;
       end else begin
         // the first length also holds the two clocks from the timeout to the message
         for (int attempt = 0; attempt < attempts; attempt++) begin
-          automatic int length = fail_cycles[attempt] - ((attempt == 0) ? 2 : fail_cycles[attempt-1]);
+          int length;
+          length = fail_cycles[attempt] - ((attempt == 0) ? 2 : fail_cycles[attempt-1]);
           $display("attempt %0d: %0d cycles, reason %0d, last %0d", attempt, length,
                    fail_sent[attempt].reason, fail_sent[attempt].last);
           if (length > step_cycles + 1) $error("attempt %0d lasted %0d cycles", attempt, length);
