@@ -37,10 +37,9 @@ Missed targets and weaknesses
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
   timing only, so they are not timed at the true corners.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
-  at 8. The training proof shows by induction that no step outlives its
-  timeout, but not that training reaches ``TS_ACTIVE`` or ``TS_FAILED``: a
-  partner that keeps sending new capabilities can hold a die in
-  ``TS_SB_UP`` and ``TS_CAPS``.
+  at 8. The training proof shows the bound on the end of training for step
+  timeouts of 1 to 31 only, because wider clock counts take too long to
+  decide.
 - With a reference-pulse period longer than the time from ``TS_PHY_RATE`` to
   the deskew step, a training can wait up to one period in ``TS_EYE``,
   because the deskew pattern starts only after a pulse has aligned the

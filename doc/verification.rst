@@ -103,14 +103,16 @@ step is one less than the depth.
      - bounded, 5
      - passes
    * - ``rd2d_train_seq``
-     - no training step outlives its step timeout
-     - unbounded (induction)
-     - passes
+     - no training step outlives its step timeout (every input free), and
+       training reaches ``TS_ACTIVE`` or ``TS_FAILED`` within ATTEMPTS x 20 x
+       (64 x STEP_TIMEOUT + 1) link clocks of its start whatever the partner
+       does (step timeout 1 to 31)
+     - unbounded (induction, 4 steps)
+     - passes (36 s)
 
-A planted fault in the lane-map decode fails its proof at step 4. Training
-progress to ``TS_ACTIVE`` or ``TS_FAILED`` is not proved, because a partner
-that keeps sending new capabilities can hold a die in ``TS_SB_UP`` and
-``TS_CAPS``. Each property is also bound into the unit testbenches as
+A planted fault in the lane-map decode fails its proof at step 4.
+Restarting the step timer when a die goes back to ``TS_SB_UP`` makes the
+training proof fail. Each property is also bound into the unit testbenches as
 concurrent SVA (``retry_props``, ``retry_props_small``, ``lane_map_props``,
 ``flit_tx_props_x64``, ``flit_tx_props_x32`` and the ``train_seq`` tests).
 
@@ -270,8 +272,7 @@ excluded), and 61 of the 62 cover points were hit. The one missed,
 ``c_zero_b``, is listed in the known issues. The points were written as
 covergroups before, whose bins the coverage build was seen to miscount, and
 a generate loop of cover properties merges its points there, so the earlier
-figure of 55 of 58 is not comparable. ``TS_RETRAIN`` is never entered and
-has no cover point.
+figure of 55 of 58 is not comparable.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
@@ -284,8 +285,7 @@ counts when it is hit on either die.
    * - Cover point
      - Hit when
    * - training states
-     - each of the 13 states of ``train_state_e`` that training uses is
-       entered
+     - each of the 13 states of ``train_state_e`` is entered
    * - failure causes
      - ``SBM_FAIL`` is sent with each reason (timeout, clock calibration,
        lane map, echo mismatch), with and without the final flag
