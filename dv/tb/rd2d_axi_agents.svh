@@ -51,6 +51,8 @@ class rd2d_axi_manager;
   int unsigned ready_pct = 100;
   int unsigned partial_strb_pct = 10;
   int unsigned max_outstanding = MAX_OUTSTANDING;
+  // BREADY held low while set, whatever ready_pct says
+  bit hold_bready = 1'b0;
 
   int outstanding_w = 0;
   int outstanding_r = 0;

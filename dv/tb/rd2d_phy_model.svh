@@ -76,6 +76,9 @@ class rd2d_phy_model;
   longint unsigned down_crossings = 0;
   longint unsigned code_jumps = 0;
   longint unsigned range_errors = 0;
+  // B responses in DATA flits, and the last credit report seen for each channel
+  longint unsigned b_packed = 0;
+  int credit_report[NUM_CH];
   int pattern_lanes = 0;
   int error_prints = 0;
   int errors = 0;
@@ -91,6 +94,7 @@ class rd2d_phy_model;
     end
     foreach (kind_count[k]) kind_count[k] = 0;
     foreach (tag_count[k]) tag_count[k] = 0;
+    foreach (credit_report[c]) credit_report[c] = 0;
     ready_wait = $urandom_range(500, 100);
   endfunction
 
@@ -393,6 +397,13 @@ class rd2d_phy_model;
     last_credit_ch = int'(hdr.credit_ch);
     if (launch_log && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY))
       launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt, flit});
+    if (!probe && hdr.credit_ch < NUM_CH) credit_report[hdr.credit_ch] = int'(hdr.credit_count);
+    if (!probe && hdr.kind == KIND_DATA)
+      for (int s = 0; s < SLOTS; s++)
+        if (hdr.tags[s] == TAG_B) begin
+          b_slot_t responses = flit[HDR_W+SLOT_W*s+:SLOT_W];
+          b_packed += responses.count;
+        end
     if (hdr.kind == KIND_DATA) begin
       if (crc_check_en && last_data_seq >= 0 && int'(hdr.seq) != (last_data_seq + 1) % 256)
         format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_data_seq + 1) % 256, hdr.seq), hdr);

@@ -45,8 +45,29 @@ module rd2d_sb_channel
   localparam int unsigned PAYLOAD_LSB = 8;
   localparam int unsigned ECHO_FLIP_BIT = PAYLOAD_LSB + 2;
 
-  assign out_clk  = in_clk & !drop_frame;
-  assign out_data = drop_frame ? 1'b0 : in_data ^ (flip_bit >= 0 && falls == flip_bit) ^ echo_flip;
+  // frames of a forging partner, sent in the sender's idle time, and the sender's requests held back
+  logic [SB_FRAME_W-1:0] inject_queue[$];
+  bit hold_requests = 1'b0;
+  int unsigned injected = 0;
+  int unsigned held = 0;
+
+  bit claim = 1'b0;
+  bit injecting = 1'b0;
+  logic inject_clk = 1'b0;
+  logic inject_data = 1'b0;
+  logic [SB_FRAME_W-1:0] inject_frame;
+  int inject_bit = 0;
+  int inject_phase = 0;
+  int inject_gap = 0;
+  bit frame_held = 1'b0;
+  logic hold;
+
+  // A sender's frame is held whole or passed whole, decided by its first bit (ack) at its first rising edge.
+  assign hold = rises == 0 ? claim || injecting || (hold_requests && !in_data) : frame_held;
+
+  assign out_clk = injecting ? inject_clk : in_clk & !drop_frame & !hold;
+  assign out_data = injecting ? inject_data :
+      (drop_frame || hold) ? 1'b0 : in_data ^ (flip_bit >= 0 && falls == flip_bit) ^ echo_flip;
 
   function automatic logic [SB_CRC_W-1:0] frame_crc(logic [SB_FRAME_W-1:0] frame);
     logic [SB_CRC_W-1:0] crc = '0;
@@ -99,6 +120,43 @@ module rd2d_sb_channel
 
   always @(negedge in_clk) fall_total <= fall_total + 1;
 
+  always @(posedge sb_clk) if (rises == 0) frame_held <= claim || injecting || (hold_requests && !in_data);
+
+  // injected frame, one bit every four clocks with the data set while the clock is low
+  always @(posedge sb_clk) begin
+    if (injecting) begin
+      if (inject_bit < SB_FRAME_W) begin
+        if (inject_phase == 0) begin
+          inject_data <= inject_frame[inject_bit];
+          inject_clk  <= 1'b0;
+        end else if (inject_phase == 2) inject_clk <= 1'b1;
+        if (inject_phase == 3) begin
+          inject_phase <= 0;
+          inject_bit   <= inject_bit + 1;
+        end else inject_phase <= inject_phase + 1;
+      end else begin
+        inject_clk  <= 1'b0;
+        inject_data <= 1'b0;
+        if (inject_gap == MIN_GAP) begin
+          injecting <= 1'b0;
+          claim     <= 1'b0;
+          injected  <= injected + 1;
+        end
+        inject_gap <= inject_gap + 1;
+      end
+    end else if (claim) begin
+      // a frame that the sender started on the claiming edge goes first
+      if (rises != 0 && !frame_held) claim <= 1'b0;
+      else begin
+        inject_frame = inject_queue.pop_front();
+        inject_bit   <= 0;
+        inject_phase <= 0;
+        inject_gap   <= 0;
+        injecting    <= 1'b1;
+      end
+    end else if (inject_queue.size() != 0 && rises == 0 && idle >= MIN_GAP + SB_OVERSAMPLE) claim <= 1'b1;
+  end
+
   // frame end
   always @(posedge sb_clk) begin
     if (rise_total != last_rise) idle <= 0;
@@ -117,6 +175,7 @@ module rd2d_sb_channel
         echoes_corrupted++;
       end
       if (drop_frame) dropped++;
+      if (frame_held) held++;
       if (flip_bit >= 0) flipped++;
       frames <= frames + 1;
       rise_base <= rise_total;

@@ -1222,6 +1222,7 @@ module tb_top;
   `include "top_tests_drift.svh"
   `include "top_tests_gaps.svh"
   `include "top_tests_fail.svh"
+  `include "top_tests_close.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1267,6 +1268,7 @@ module tb_top;
         if (!found) run_drift_test(test_name, found);
         if (!found) run_gaps_test(test_name, found);
         if (!found) run_fail_test(test_name, found);
+        if (!found) run_close_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
