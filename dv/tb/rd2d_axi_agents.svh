@@ -192,7 +192,7 @@ class rd2d_axi_manager;
     vif.awvalid <= aw_busy;
     vif.wvalid  <= w_busy;
     vif.arvalid <= ar_busy;
-    vif.bready  <= chance(ready_pct * 10);
+    vif.bready  <= !hold_bready && chance(ready_pct * 10);
     vif.rready  <= chance(ready_pct * 10);
   endfunction
 

@@ -12,13 +12,18 @@ task automatic run_close_test(string name, output bit found);
 endtask
 
 // B responses that die B has packed for die A and that die A has not yet freed, from the flits on the
-// wires: die B's available B credit is its initial credit minus this count
-function automatic int b_entries_held(longint unsigned packed_base);
+// wires. A report of die A's is seen here within 2 link clocks of its launch and reaches die B's packer
+// D + 4 link clocks after it, so the report seen D + 2 clocks ago is at least what die B has taken, and
+// the count is at most what die B holds: die B's available B credit is its initial credit minus it, or less.
+function automatic int b_entries_held(longint unsigned packed_base, int report);
   longint unsigned count = env.phy[0].b_packed - packed_base;
-  return mod(int'(count % 256) - env.phy[1].credit_report[CH_B], 256);
+  return mod(int'(count % 256) - report, 256);
 endfunction
 
-// die A's subordinate port holds BREADY low with 64 writes outstanding, until die B has no B credit left
+// Die A's subordinate port holds BREADY low with 64 writes outstanding, and its output stage takes one
+// response out of the B buffer, so die B is left one credit once die A's report of it arrives. To use up the
+// credit before that report, die B's memory answers the 64 writes while the link retrains, so that die B's
+// send queue and B accumulator are full when the link resumes and die B packs all 64 in a burst.
 task automatic test_b_credit_zero();
   int writes = MAX_OUTSTANDING + 8;
   int hold_cycles = 20000;
@@ -28,13 +33,18 @@ task automatic test_b_credit_zero();
   longint unsigned start_r;
   longint unsigned start_s[DIES];
   longint unsigned start_b;
-  longint unsigned changed_at;
+  longint unsigned zero_cycle = 0;
   int held = 0;
   int most = 0;
+  bit watching = 1'b1;
+  int reports[$];
+  logic [31:0] latency;
   bit link_dropped = 1'b0;
   logic [31:0] retrains[DIES][2];
   logic [31:0] expiries[DIES][2];
 
+  // the receivers count bad flits while the partner retrains
+  expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
     env.phy_cfg[d].randomize_lanes();
     env.mem[d].error_pct = 0;
@@ -44,43 +54,60 @@ task automatic test_b_credit_zero();
   env.mgr[0].item.max_beats = 4;
   use_random_streams();
   bring_up();
+  read_reg(1, RI_LATENCY, latency);
+
+  // 64 writes from die A with B held, their responses kept at die B's memory until all are in
+  packed_base = env.phy[0].b_packed;
+  start_b = env.sb.count[MC_B][1];
+  env.mgr[0].hold_bready = 1'b1;
+  env.mem[1].valid_pct = 0;
+  env.mgr[0].writes_left = writes;
+  expect_within("die A's 64 writes at die B's memory", 100000);
+  while (env.mgr[0].accepted_w < MAX_OUTSTANDING || env.mem[1].b_pending.size() < MAX_OUTSTANDING)
+    @(posedge link_clk[0]);
+
+  // held responses, counted on every link clock from here on
+  repeat (latency[7:0] + 3) reports.push_back(env.phy[1].credit_report[CH_B]);
+  fork
+    while (watching) begin
+      @(posedge link_clk[0]);
+      reports.push_back(env.phy[1].credit_report[CH_B]);
+      held = b_entries_held(packed_base, reports.pop_front());
+      if (held > most) most = held;
+      if (held == initial_credit && zero_cycle == 0) zero_cycle = env.link_cycle();
+    end
+  join_none
+
+  retrain_from(1, "responses answered during the retrain");
+  env.mem[1].valid_pct = 100;
+  wait_link_up("both dies back in TS_ACTIVE with die B's B responses queued");
+  repeat (settle_cycles) @(posedge link_clk[0]);
+  watching = 1'b0;
   for (int d = 0; d < DIES; d++) begin
     read_reg(d, RI_CNT_RETRAIN, retrains[d][0]);
     read_reg(d, RI_CNT_TIMER, expiries[d][0]);
   end
-
-  // writes from die A with B held, reads and stream both ways, writes from die B
-  packed_base = env.phy[0].b_packed;
-  start_b = env.sb.count[MC_B][1];
-  env.mgr[0].hold_bready = 1'b1;
-  env.mgr[0].writes_left = writes;
-  env.mgr[0].reads_left = 100000;
-  env.mgr[1].writes_left = 100000;
-  env.mgr[1].reads_left = 100000;
-  for (int d = 0; d < DIES; d++) env.src[d].packets_left = 100000;
-
-  // wait until the count of held responses stops moving
-  expect_within("die A's B receive buffer to stop filling", 100000);
-  changed_at = env.link_cycle();
-  while (env.link_cycle() - changed_at < settle_cycles) begin
-    int now;
-    @(posedge link_clk[0]);
-    now = b_entries_held(packed_base);
-    if (now != held) changed_at = env.link_cycle();
-    held = now;
-    if (held > most) most = held;
-  end
-  $display("%s: %0d writes accepted at die A with BREADY low, %0d B responses held for die A, die B's B credit %0d of %0d at link cycle %0d",
-           test_name, env.mgr[0].accepted_w, held, initial_credit - most, initial_credit, env.link_cycle());
+  held = b_entries_held(packed_base, env.phy[1].credit_report[CH_B]);
+  $display("%s: %0d writes accepted at die A with BREADY low, %0d B responses held for die A, die B's B credit at least %0d at its lowest and %0d once settled, at link cycle %0d",
+           test_name, env.mgr[0].accepted_w, held, initial_credit - most, initial_credit - held, env.link_cycle());
+  if (zero_cycle != 0)
+    $display("%s: die B's B credit used up at link cycle %0d, D of die B %0d link cycles", test_name, zero_cycle,
+             latency[7:0]);
   if (env.mgr[0].accepted_w != MAX_OUTSTANDING)
     fail($sformatf("%s: die A subordinate port expected to hold %0d writes outstanding with BREADY low, seen %0d",
                    test_name, MAX_OUTSTANDING, env.mgr[0].accepted_w));
   if (most > initial_credit)
     fail($sformatf("%s: die B expected to pack at most its %0d B credits ahead of die A's credit reports, seen %0d",
                    test_name, initial_credit, most));
-  if (most != initial_credit)
-    $display("%s: die B's B credit did not reach zero, die A freed %0d of the %0d responses it had not delivered",
-             test_name, initial_credit - most, MAX_OUTSTANDING);
+  if (zero_cycle == 0)
+    $display("%s: die B's B credit not seen used up from the wires, at least %0d left at its lowest", test_name,
+             initial_credit - most);
+
+  // reads, stream and die B's writes
+  env.mgr[0].reads_left = 100000;
+  env.mgr[1].writes_left = 100000;
+  env.mgr[1].reads_left = 100000;
+  for (int d = 0; d < DIES; d++) env.src[d].packets_left = 100000;
 
   // the rest of the traffic keeps moving while B is held
   start_r = env.sb.count[MC_R][1];
@@ -89,9 +116,9 @@ task automatic test_b_credit_zero();
   for (int i = 0; i < hold_cycles; i++) begin
     @(posedge link_clk[0]);
     if (!env.active[0] || !env.active[1]) link_dropped = 1'b1;
-    if (b_entries_held(packed_base) != held)
+    if (b_entries_held(packed_base, env.phy[1].credit_report[CH_B]) != held)
       fail($sformatf("%s: B responses held for die A expected to stay at %0d while BREADY is low, seen %0d",
-                     test_name, held, b_entries_held(packed_base)));
+                     test_name, held, b_entries_held(packed_base, env.phy[1].credit_report[CH_B])));
   end
   for (int d = 0; d < DIES; d++) begin
     read_reg(d, RI_CNT_RETRAIN, retrains[d][1]);
@@ -115,11 +142,12 @@ task automatic test_b_credit_zero();
 
   // release, then every write answered once and in order per ID
   env.mgr[0].hold_bready = 1'b0;
-  repeat (3000) @(posedge link_clk[0]);
+  repeat (1000) @(posedge link_clk[0]);
   stop_traffic();
   drain(400000);
   $display("%s: B responses delivered at die A %0d for %0d writes, die B's B credit back to %0d", test_name,
-           env.sb.count[MC_B][1] - start_b, writes, initial_credit - b_entries_held(packed_base));
+           env.sb.count[MC_B][1] - start_b, writes,
+           initial_credit - b_entries_held(packed_base, env.phy[1].credit_report[CH_B]));
   if (env.sb.count[MC_B][1] - start_b != writes)
     fail($sformatf("%s: one B response at die A expected for each of its %0d writes, seen %0d", test_name, writes,
                    env.sb.count[MC_B][1] - start_b));
@@ -181,6 +209,12 @@ int unsigned forged_sent = 0;
 int unsigned forged_taken = 0;
 int unsigned swallowed = 0;
 
+// die A's last request, open until die B's answer to it has passed
+bit a_open = 1'b0;
+bit a_open_seq = 1'b0;
+int a_open_code = -1;
+realtime a_open_end = 0.0;
+
 // requests die A sent, with the link cycle each was seen
 logic [SB_FRAME_W-1:0] a_requests[$];
 longint unsigned a_request_cycles[$];
@@ -206,6 +240,10 @@ task automatic watch_forging();
       if (!bits[0]) begin
         a_requests.push_back(bits);
         a_request_cycles.push_back(env.link_cycle());
+        a_open = 1'b1;
+        a_open_seq = bits[1];
+        a_open_code = frame_code(bits);
+        a_open_end = $realtime;
       end else if (frame_code(bits) == SBM_HELLO) a_expected = 1'b0;
       else if (frame_code(bits) != SBM_SESSION_INFO) begin
         a_expected = !bits[1];
@@ -219,7 +257,11 @@ task automatic watch_forging();
       logic [SB_FRAME_W-1:0] bits;
       @(g_die[0].u_sb.frames);
       bits = g_die[0].u_sb.shift;
-      if (bits[0]) continue;
+      if (bits[0]) begin
+        if (!g_die[0].u_sb.frame_held && bits[1] == a_open_seq && frame_code(bits) == reply_code(a_open_code))
+          a_open = 1'b0;
+        continue;
+      end
       if (frame_code(bits) == SBM_SESSION_QUERY || frame_code(bits) == SBM_HELLO) begin
         b_last_seq  = 1'b1;
         b_answered  = 1'b1;
@@ -258,6 +300,10 @@ task automatic forge_request(logic [SB_CODE_W-1:0] code, logic [SB_PAYLOAD_W-1:0
   forge_waiting = 1'b1;
   while (!forge_answered) begin
     int waited = 0;
+    // a forged frame on the wire would hold back die B's answer to die A
+    while (g_die[1].u_sb.rises != 0 ||
+           (a_open && $realtime - a_open_end < real'(SB_SETTLE_CLOCKS * SB_PERIOD_PS[1])))
+      @(posedge sb_clk[1]);
     g_die[0].u_sb.inject_queue.push_back(frame);
     forged_sent++;
     while (g_die[0].u_sb.inject_queue.size() != 0 || g_die[0].u_sb.claim) @(posedge sb_clk[1]);
@@ -350,28 +396,42 @@ task automatic test_caps_churn();
                    (32'(step_timeout) << header_value("CFG_TRAIN_STEP_TIMEOUT_SHIFT")));
   forge_open();
 
-  // the churn ends in TS_FAILED, which discards the link-layer state
-  env.sb.link_reset();
+  stop_traffic();
   first_request = a_requests.size();
   env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
   start = env.link_cycle();
-  stop_traffic();
+  $display("%s: retrain requested on die A at link cycle %0d", test_name, start);
   fork
     forge_caps_loop(period_sb, 0);
+    trace_states();
   join_none
+  // The settings were captured at the retrain. Should a forged frame already on the wire reach die A in
+  // TS_FAILED and restart it, that training takes the reset values and can complete.
+  expect_within("die A to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
+  env.wait_not_active(0);
+  env.apb[0].write(RI_CFG_TRAIN, header_value("CFG_TRAIN_RESET"));
+
+  // no flit crosses once both dies train, and the churn ends in TS_FAILED, which discards the link-layer state
+  expect_within("die B to leave TS_ACTIVE after die A's retrain request", 20000);
+  env.wait_not_active(1);
+  repeat (2000) @(posedge link_clk[0]);
+  env.sb.link_reset();
   expect_within("die A in TS_FAILED under the forged capabilities", limit + 60000);
   while (env.status[0][failed_shift] !== 1'b1 && env.link_cycle() - start < limit + 40000) @(posedge sb_clk[0]);
+  forge_stop = 1'b1;
+  status = env.status[0];
   took = env.link_cycle() - start;
+  for (int i = first_request; i < a_requests.size(); i++)
+    $display("%s: die A sent %s at link cycle %0d", test_name, frame_text(a_requests[i]), a_request_cycles[i]);
   $display("%s: die A %s %0d link cycles after the retrain request, %0d forged SBM_CAPS taken, limit %0d (%0d attempts of %0d plus %0d)",
-           test_name, env.status[0][failed_shift] === 1'b1 ? "in TS_FAILED" : "still training", took, forged_taken,
+           test_name, status[failed_shift] === 1'b1 ? "in TS_FAILED" : "still training", took, forged_taken,
            limit, attempts, step_timeout * 64, CHURN_MARGIN_CYCLES);
-  if (env.status[0][failed_shift] !== 1'b1 || took > limit)
+  if (status[failed_shift] !== 1'b1 || took > limit)
     fail($sformatf("%s: die A expected in TS_FAILED within %0d link cycles of the retrain request (%0d attempts of one step timeout, %0d, plus %0d), seen %s after %0d, state %s",
                    test_name, limit, attempts, step_timeout * 64, CHURN_MARGIN_CYCLES,
-                   env.status[0][failed_shift] === 1'b1 ? "TS_FAILED" : "no TS_FAILED", took, env.state_text(0)));
+                   status[failed_shift] === 1'b1 ? "TS_FAILED" : "no TS_FAILED", took, env.state_text(0)));
 
-  // the final SBM_FAIL may still be on the wire when the status poll sees TS_FAILED
-  if (env.status[0][failed_shift] === 1'b1) begin
+  if (status[failed_shift] === 1'b1) begin
     expect_within("die A's link-reset completions in TS_FAILED", 40000);
     for (int i = 0; i < 30000 && !(env.mgr[0].idle() && env.src[0].idle()); i++) @(posedge link_clk[0]);
     $display("%s: die A link-loss completions B %0d R beats %0d, manager idle %0b, stream source idle %0b", test_name,
@@ -379,12 +439,19 @@ task automatic test_caps_churn();
     if (!env.mgr[0].idle() || !env.src[0].idle())
       fail($sformatf("%s: every transfer outstanding at die A expected complete within 30000 link cycles of TS_FAILED, seen %0d writes and %0d reads outstanding, stream source idle %0b",
                      test_name, env.mgr[0].outstanding_w, env.mgr[0].outstanding_r, env.src[0].idle()));
-    read_reg(0, RI_STATUS, status);
-    if (field_value(status, rd2d_reg_map::field[RF_STATUS_STATE], 5) != TS_FAILED || status[failed_shift] !== 1'b1)
+    if (field_value(status, rd2d_reg_map::field[RF_STATUS_STATE], 5) != TS_FAILED)
       fail($sformatf("%s: die A REG_STATUS expected TS_FAILED with FAILED set, seen %08h", test_name, status));
     expect_irq(0, "FAILED");
 
-    seen_attempts = caps_attempts(first_request, env.link_cycle());
+    // the final SBM_FAIL may wait behind a request still unanswered
+    seen_attempts = caps_attempts(first_request, start + took);
+    for (int i = 0; i < 30000; i++) begin
+      bit sent = 1'b0;
+      for (int k = first_request; k < a_requests.size(); k++)
+        if (frame_code(a_requests[k]) == SBM_FAIL && a_requests[k][11]) sent = 1'b1;
+      if (sent) break;
+      @(posedge link_clk[0]);
+    end
     for (int i = first_request; i < a_requests.size(); i++)
       if (frame_code(a_requests[i]) == SBM_FAIL && (fails.size() == 0 || fails[$] != a_requests[i]))
         fails.push_back(a_requests[i]);
@@ -403,7 +470,6 @@ task automatic test_caps_churn();
 
   // the forging stops and software asks die A for a retrain
   forge_close();
-  env.apb[0].write(RI_CFG_TRAIN, header_value("CFG_TRAIN_RESET"));
   for (int d = 0; d < DIES; d++) env.phy[d].last_data_seq = -1;
   env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
   wait_link_up("both dies in TS_ACTIVE after the forging stopped and a retrain request");
@@ -476,11 +542,12 @@ reg_index_e mirrored[] = '{
     RI_LINKUP_CYCLES
 };
 
-// one read of each, back to back, driven by hand from the current sideband edge
-task automatic read_mirrored(int die, string what, output logic [31:0] values[]);
+// one read of each, back to back, driven by hand from the current sideband edge, lead first
+task automatic read_mirrored(int die, string what, output logic [31:0] values[], input int lead = 0);
   values = new[mirrored.size()];
+  apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[lead]], '0, what, values[lead]);
   foreach (mirrored[i])
-    apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[i]], '0, what, values[i]);
+    if (i != lead) apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[i]], '0, what, values[i]);
 endtask
 
 function automatic string mirrored_text(logic [31:0] values[]);
@@ -604,61 +671,62 @@ task automatic test_reset_first_access();
   watch_ports();
   $display("%s: resets on die %s", test_name, dies[die]);
 
-  // sideband domain: a flit lost each way while it is in reset makes the link-domain counts differ from the
-  // values mirrored before it
+  // sideband domain, once for each register read first: a flit lost each way in the first reset makes the
+  // link-domain counts differ from the values mirrored before it
   traffic(300, 300, 300);
   repeat (3000) @(posedge link_clk[0]);
   env.poll_on = 1'b0;
   grab_apb(die);
-  die_edges("sb", die);
-  read_mirrored(die, "before the sideband-domain reset", prior);
-  die_edges("sb", die);
-  sb_rst_n[die] <= 1'b0;
-  for (int d = 0; d < DIES; d++) begin
-    env.phy_cfg[d].corrupt_kind  = -1;
-    env.phy_cfg[d].corrupt_skip  = 0;
-    env.phy_cfg[d].corrupt_flits = 1;
-  end
-  die_edges("sb", die, 2);
-  for (int i = 2; i < 20; i++) begin
-    if (env.apb[die].vif.pready !== 1'b0)
-      fail($sformatf("%s: die %s PREADY expected low in a sideband-domain reset, seen %b", test_name, dies[die],
-                     env.apb[die].vif.pready));
+  foreach (mirrored[lead]) begin
     die_edges("sb", die);
+    read_mirrored(die, "before the sideband-domain reset", prior);
+    die_edges("sb", die);
+    sb_rst_n[die] <= 1'b0;
+    if (lead == 0)
+      for (int d = 0; d < DIES; d++) begin
+        env.phy_cfg[d].corrupt_kind  = -1;
+        env.phy_cfg[d].corrupt_skip  = 0;
+        env.phy_cfg[d].corrupt_flits = 1;
+      end
+    die_edges("sb", die, 2);
+    for (int i = 2; i < 20; i++) begin
+      if (env.apb[die].vif.pready !== 1'b0)
+        fail($sformatf("%s: die %s PREADY expected low in a sideband-domain reset, seen %b", test_name, dies[die],
+                       env.apb[die].vif.pready));
+      die_edges("sb", die);
+    end
+    sb_rst_n[die] <= 1'b1;
+    read_mirrored(die, "in the first sideband clock after the sideband-domain reset", first, lead);
+    read_mirrored(die, "right after the sideband-domain reset", second);
+    die_edges("sb", die, 200);
+    read_mirrored(die, "200 sideband clocks after the sideband-domain reset", settled);
+    $display("%s: sideband-domain reset %0d, %s read first", test_name, lead, mirrored[lead].name());
+    $display("%s: before the reset %s", test_name, mirrored_text(prior));
+    $display("%s: first reads after it %s", test_name, mirrored_text(first));
+    $display("%s: second reads %s", test_name, mirrored_text(second));
+    $display("%s: reads 200 sideband clocks later %s", test_name, mirrored_text(settled));
+    if (first[lead] != 0)
+      fail($sformatf("%s: die %s %s in the first access after a sideband-domain reset expected its reset value 0, seen %0h (%0h before the reset, %0h from the link later)",
+                     test_name, dies[die], mirrored[lead].name(), first[lead], prior[lead], settled[lead]));
+    foreach (mirrored[i]) begin
+      logic [31:0] early[2] = '{first[i], second[i]};
+      if (i == retx_index) continue;
+      foreach (early[k])
+        if (early[k] != 0 && early[k] != settled[i])
+          fail($sformatf("%s: die %s %s read %0d after a sideband-domain reset expected 0 until the first status mirror and then the link's value %0h, seen %0h (%0h before the reset)",
+                         test_name, dies[die], mirrored[i].name(), k + 1, settled[i], early[k], prior[i]));
+    end
+    if (first[0][sb_up_shift] === 1'b1 || second[0][sb_up_shift] === 1'b1)
+      fail($sformatf("%s: die %s REG_STATUS.SB_UP expected 0 before the sideband has re-initialized, seen %08h and %08h",
+                     test_name, dies[die], first[0], second[0]));
+    if (lead == 0 && (settled[crc_index] == prior[crc_index] || settled[replay_index] == prior[replay_index]))
+      fail($sformatf("%s: die %s REG_CNT_CRC and REG_CNT_REPLAY expected to count the flits lost during the sideband-domain reset, seen %0d to %0d and %0d to %0d",
+                     test_name, dies[die], prior[crc_index], settled[crc_index], prior[replay_index],
+                     settled[replay_index]));
+    if (settled[0][active_shift] !== 1'b1 || settled[retrain_index] != prior[retrain_index])
+      fail($sformatf("%s: die %s expected in TS_ACTIVE with no retrain across its sideband-domain reset, seen REG_STATUS %08h, REG_CNT_RETRAIN %0d to %0d",
+                     test_name, dies[die], settled[0], prior[retrain_index], settled[retrain_index]));
   end
-  sb_rst_n[die] <= 1'b1;
-  read_mirrored(die, "in the first sideband clock after the sideband-domain reset", first);
-  read_mirrored(die, "right after the sideband-domain reset", second);
-  die_edges("sb", die, 200);
-  read_mirrored(die, "200 sideband clocks after the sideband-domain reset", settled);
-  $display("%s: before the sideband-domain reset %s", test_name, mirrored_text(prior));
-  $display("%s: first reads after it %s", test_name, mirrored_text(first));
-  $display("%s: second reads %s", test_name, mirrored_text(second));
-  $display("%s: reads 200 sideband clocks later %s", test_name, mirrored_text(settled));
-  if (first[0] != 0)
-    fail($sformatf("%s: die %s REG_STATUS in the first access after the sideband-domain reset expected its reset value 0, seen %08h",
-                   test_name, dies[die], first[0]));
-  if (first[retx_index] != 0)
-    fail($sformatf("%s: die %s REG_CNT_SB_RETX in the first access after the sideband-domain reset expected 0, seen %0d",
-                   test_name, dies[die], first[retx_index]));
-  foreach (mirrored[i]) begin
-    logic [31:0] early[2] = '{first[i], second[i]};
-    if (i == retx_index) continue;
-    foreach (early[k])
-      if (early[k] != 0 && early[k] != settled[i])
-        fail($sformatf("%s: die %s %s read %0d after the sideband-domain reset expected 0 until the first status mirror and then the link's value %0h, seen %0h (%0h before the reset)",
-                       test_name, dies[die], mirrored[i].name(), k + 1, settled[i], early[k], prior[i]));
-    if (first[i][sb_up_shift] === 1'b1 && i == 0)
-      fail($sformatf("%s: die %s REG_STATUS.SB_UP expected 0 before the sideband has re-initialized, seen %08h",
-                     test_name, dies[die], first[i]));
-  end
-  if (settled[crc_index] == prior[crc_index] || settled[replay_index] == prior[replay_index])
-    fail($sformatf("%s: die %s REG_CNT_CRC and REG_CNT_REPLAY expected to count the flits lost during the sideband-domain reset, seen %0d to %0d and %0d to %0d",
-                   test_name, dies[die], prior[crc_index], settled[crc_index], prior[replay_index],
-                   settled[replay_index]));
-  if (settled[0][active_shift] !== 1'b1 || settled[retrain_index] != prior[retrain_index])
-    fail($sformatf("%s: die %s expected in TS_ACTIVE with no retrain across its sideband-domain reset, seen REG_STATUS %08h, REG_CNT_RETRAIN %0d to %0d",
-                   test_name, dies[die], settled[0], prior[retrain_index], settled[retrain_index]));
   env.apb[die].busy = 1'b0;
   env.poll_on = 1'b1;
   clear_irqs();
