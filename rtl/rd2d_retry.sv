@@ -61,14 +61,18 @@ module rd2d_retry
 
   // ack stage
   logic ack_valid_r;
+  logic ack_take_r;
+  logic ack_take_nxt;
   seq_t ack_seq_r;
   logic ack_nak_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || link_reset) begin
       ack_valid_r <= 1'b0;
+      ack_take_r  <= 1'b0;
     end else begin
       ack_valid_r <= i_chk_valid && i_chk_crc_ok;
+      ack_take_r  <= ack_take_nxt;
     end
   end
 
@@ -97,9 +101,8 @@ module rd2d_retry
   logic   ack_take;
   logic   ack_progress;
   logic   nak_take;
-  seq_t   ptr_adv;
-  seq_t   ptr_offset;
-  logic   overtaken;
+  seq_t   ptr_adv[2];
+  logic   overtaken[2];
   logic   expiry;
   logic   timer_due;
   logic   replay_start;
@@ -107,15 +110,21 @@ module rd2d_retry
   assign pack_fire = i_flit_en && i_pack_valid && pack_ready_r;
   assign replay_read = i_flit_en && live && replay_r;
 
+  // An ack is tested against the window as it enters the ack stage, on the
+  // acked sequence and count that it will meet there, so the take is a register.
   assign ack_step = ack_seq_r - acked_r;
-  assign ack_take = ack_valid_r && (ack_step <= seq_t'(count_r));
+  assign ack_take = ack_take_r;
   assign ack_progress = ack_take && (ack_step != '0);
   assign nak_take = ack_take && ack_nak_r;
 
-  // a replay pointer overtaken by the ack skips to the first unacked entry
-  assign ptr_adv = replay_read ? replay_ptr_r + 1'b1 : replay_ptr_r;
-  assign ptr_offset = ptr_adv - acked_r;
-  assign overtaken = ack_take && replay_r && (ptr_offset <= ack_step);
+  // A replay pointer overtaken by the ack skips to the first unacked entry.
+  // Both pointer steps are tested, so that the flit enable only picks one.
+  always_comb begin
+    for (int read = 0; read < 2; read++) begin
+      ptr_adv[read]   = replay_ptr_r + seq_t'(read);
+      overtaken[read] = ack_take && replay_r && (seq_t'(ptr_adv[read] - acked_r) <= ack_step);
+    end
+  end
 
   assign replay_start = resume || (live && (nak_take || expiry));
 
@@ -124,24 +133,28 @@ module rd2d_retry
     acked_nxt = ack_take ? ack_seq_r : acked_r;
     count_nxt = count_r + count_t'(pack_fire) - (ack_take ? CNT_W'(ack_step) : '0);
 
-    replay_ptr_nxt = ptr_adv;
-    if (replay_start || overtaken) begin
+    replay_ptr_nxt = ptr_adv[replay_read];
+    if (replay_start || overtaken[replay_read]) begin
       replay_ptr_nxt = acked_nxt + 1'b1;
     end
   end
 
-  // Replay and pack ready are worked out ahead for each value of the late
-  // terms (the ack take, the flit step and the link state) and picked by them
-  // at the end, because the serial form missed the clock from i_ll_ctrl and
-  // from the ack registers. The step candidates assume a live link.
+  // Replay, pack ready, the replay event and the next ack's window test are
+  // worked out ahead for each value of the late terms (the ack take, the flit
+  // step and the link state) and picked by them at the end, because the serial
+  // form missed the clock from i_ll_ctrl and from the ack registers. The step
+  // candidates assume a live link.
   seq_t   take_acked[2];
   count_t take_count[2];
   logic   take_start[2];
   logic   resume_replay[2][2];
+  logic   start_event[2][2];
   logic   step_replay[2][2][2];
   logic   step_room[2][2];
+  logic   next_in_window[2][2];
   logic   step_read;
   logic   step_fire;
+  logic   ev_replay_nxt;
 
   assign take_acked[0] = acked_r;
   assign take_acked[1] = ack_seq_r;
@@ -158,7 +171,10 @@ module rd2d_retry
         next_seq = next_seq_r + seq_t'(fire);
         restart_ptr = take_acked[take] + 1'b1;
         resume_replay[take][fire] = restart_ptr != next_seq;
+        start_event[take][fire] = take_start[take] && resume_replay[take][fire];
         step_room[take][fire] = (take_count[take] + count_t'(fire)) < count_t'(DEPTH);
+        next_in_window[take][fire] = seq_t'(i_chk_ack[SEQ_BITS-1:0] - take_acked[take]) <=
+            seq_t'(take_count[take] + count_t'(fire));
 
         for (int read = 0; read < 2; read++) begin
           seq_t ptr;
@@ -178,12 +194,16 @@ module rd2d_retry
   always_comb begin
     if (resume) begin
       replay_nxt = resume_replay[ack_take][step_fire];
+      ev_replay_nxt = resume_replay[ack_take][step_fire];
     end else if (live) begin
       replay_nxt = step_replay[ack_take][step_read][step_fire];
+      ev_replay_nxt = start_event[ack_take][step_fire];
     end else begin
       replay_nxt = 1'b0;
+      ev_replay_nxt = 1'b0;
     end
     pack_ready_nxt = live && !replay_nxt && step_room[ack_take][step_fire];
+    ack_take_nxt   = i_chk_valid && i_chk_crc_ok && next_in_window[ack_take][step_fire];
   end
 
   always_ff @(posedge i_clk) begin
@@ -260,7 +280,7 @@ module rd2d_retry
       ev_replay_r <= 1'b0;
       ev_timer_r  <= 1'b0;
     end else begin
-      ev_replay_r <= replay_start && (seq_t'(acked_nxt + 1'b1) != next_seq_nxt);
+      ev_replay_r <= ev_replay_nxt;
       ev_timer_r  <= expiry;
     end
   end
@@ -422,6 +442,12 @@ module rd2d_retry
 
   a_ack_inside_window :
   assert property (ack_valid_r && !link_reset |-> ack_take);
+
+  a_window_ahead :
+  assert property (ack_take == (ack_valid_r && (ack_step <= seq_t'(count_r))));
+
+  a_replay_event :
+  assert property (ev_replay_nxt == (replay_start && (seq_t'(acked_nxt + 1'b1) != next_seq_nxt)));
 
   a_nak_one_shot :
   assert property (nak_event |-> !nak_sent_r);
