@@ -258,7 +258,7 @@ module rd2d_flit_tx_pack
   logic [POS_W-1:0] pick1_pos;
   logic [POS_W-1:0] pick2_pos;
   logic [POS_W-1:0] pick2_end;
-  logic [POS_W-1:0] free_pos;
+  logic             pick2_fits;
   logic             pick1_take;
   logic             pick2_take;
 
@@ -270,12 +270,51 @@ module rd2d_flit_tx_pack
   assign pick1_pos  = ar_pos + POS_W'(ar_count);
   assign pick1_take = pick1_found;
   assign pick2_pos  = pick1_pos + POS_W'(BEAT_SLOTS) + POS_W'(pick1_hdr);
-  assign pick2_take = pick1_found && pick2_found && pick2_pos < POS_W'(SLOTS);
   assign pick2_end  = pick2_pos + POS_W'(BEAT_SLOTS) + POS_W'(pick2_hdr);
-  assign free_pos   = pick1_take ? pick2_pos : pick1_pos;
+
+  // Each position is also kept as a mask of the slots below it, moved up by
+  // the counts as they settle. The slot selects and the fit tests then take
+  // a mux per count instead of an adder chain and a compare, which missed
+  // the clock from the queue valids.
+  typedef logic [SLOTS-1:0] below_t;
+
+  function automatic below_t raise(input below_t below, input int unsigned by);
+    return (below << by) | below_t'((1 << by) - 1);
+  endfunction
+
+  function automatic logic at(input below_t below, input int unsigned slot);
+    logic [SLOTS:0] edges;
+    edges = {below, 1'b1};
+    return edges[slot] && !edges[slot+1];
+  endfunction
+
+  below_t carry_below;
+  below_t aw_below;
+  below_t ar_below;
+  below_t pick1_below;
+  below_t pick1_data_below;
+  below_t pick2_below;
+  below_t pick2_data_below;
+  below_t free_below;
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      carry_below[j] = POS_W'(j) < carry_len_r;
+    end
+    aw_below = b_early ? raise(carry_below, 1) : carry_below;
+    ar_below = aw_ok[1] ? raise(aw_below, 2) : aw_ok[0] ? raise(aw_below, 1) : aw_below;
+    pick1_below = ar_ok[1] ? raise(ar_below, 2) : ar_ok[0] ? raise(ar_below, 1) : ar_below;
+    pick1_data_below = pick1_hdr ? raise(pick1_below, 1) : pick1_below;
+    pick2_below = raise(pick1_data_below, BEAT_SLOTS);
+    pick2_data_below = pick2_hdr ? raise(pick2_below, 1) : pick2_below;
+    free_below = pick1_take ? pick2_below : pick1_below;
+  end
+
+  assign pick2_fits = !pick2_below[SLOTS-1];
+  assign pick2_take = pick1_found && pick2_found && pick2_fits;
 
   // a b slot also goes wherever the flit would otherwise leave an empty slot
-  assign b_late     = b_ok && !b_early && !pick2_take && free_pos < POS_W'(SLOTS);
+  assign b_late = b_ok && !b_early && !pick2_take && !free_below[SLOTS-1];
 
   // slot fill
   logic       [ SLOTS-1:0][TAG_W-1:0] tags;
@@ -285,47 +324,52 @@ module rd2d_flit_tx_pack
   assign b_slot = b_slot_t'{rsvd: '0, rsp: i_b_rsp, count: i_b_count};
 
   always_comb begin
-    logic [POS_W-1:0] offset;
     logic [POS_W-1:0] index;
+    logic             last;
     for (int j = 0; j < SLOTS; j++) begin
       tags[j]  = TAG_EMPTY;
       slots[j] = '0;
-      offset   = '0;
       index    = '0;
-      if (POS_W'(j) < carry_len_r) begin
+      last     = 1'b0;
+      if (carry_below[j]) begin
         index    = POS_W'(BEAT_SLOTS) - carry_len_r + POS_W'(j);
         tags[j]  = tag_of(carry_ch_r, 1'b0, carry_last_r && index == POS_W'(BEAT_SLOTS - 1));
         slots[j] = carry_data_r[index[BEAT_IDX_W-1:0]];
-      end else if (b_early && POS_W'(j) < aw_pos) begin
+      end else if (b_early && aw_below[j]) begin
         tags[j]  = TAG_B;
         slots[j] = b_slot;
-      end else if (POS_W'(j) < ar_pos) begin
+      end else if (ar_below[j]) begin
         tags[j]  = TAG_AW;
-        slots[j] = ax_slot_t'{rsvd: '0, req: i_aw[POS_W'(j)!=aw_pos]};
-      end else if (POS_W'(j) < pick1_pos) begin
+        slots[j] = ax_slot_t'{rsvd: '0, req: i_aw[!at(aw_below, j)]};
+      end else if (pick1_below[j]) begin
         tags[j]  = TAG_AR;
-        slots[j] = ax_slot_t'{rsvd: '0, req: i_ar[POS_W'(j)!=ar_pos]};
-      end else if (pick1_take && POS_W'(j) < pick2_pos) begin
-        offset = POS_W'(j) - pick1_pos;
-        index  = offset - POS_W'(pick1_hdr);
-        if (pick1_hdr && offset == '0) begin
+        slots[j] = ax_slot_t'{rsvd: '0, req: i_ar[!at(ar_below, j)]};
+      end else if (pick1_take && pick2_below[j]) begin
+        if (pick1_hdr && at(pick1_below, j)) begin
           tags[j]  = tag_of(pick1_ch, 1'b1, 1'b0);
           slots[j] = pick1_hdr_slot;
         end else begin
-          tags[j]  = tag_of(pick1_ch, 1'b0, pick1_last && index == POS_W'(BEAT_SLOTS - 1));
-          slots[j] = pick1_data[index[BEAT_IDX_W-1:0]];
+          for (int k = 0; k < BEAT_SLOTS && k <= j; k++) begin
+            if (at(pick1_data_below, j - k)) begin
+              slots[j] = slots[j] | pick1_data[k];
+              last = last | (k == BEAT_SLOTS - 1);
+            end
+          end
+          tags[j] = tag_of(pick1_ch, 1'b0, pick1_last && last);
         end
       end else if (pick2_take) begin
-        offset = POS_W'(j) - pick2_pos;
-        index  = offset - POS_W'(pick2_hdr);
-        if (pick2_hdr && offset == '0) begin
+        if (pick2_hdr && at(pick2_below, j)) begin
           tags[j]  = tag_of(pick2_ch, 1'b1, 1'b0);
           slots[j] = pick2_hdr_slot;
         end else begin
-          tags[j]  = tag_of(pick2_ch, 1'b0, 1'b0);
-          slots[j] = pick2_data[index[BEAT_IDX_W-1:0]];
+          tags[j] = tag_of(pick2_ch, 1'b0, 1'b0);
+          for (int k = 0; k < BEAT_SLOTS && k <= j; k++) begin
+            if (at(pick2_data_below, j - k)) begin
+              slots[j] = slots[j] | pick2_data[k];
+            end
+          end
         end
-      end else if (b_late && POS_W'(j) == free_pos) begin
+      end else if (b_late && at(free_below, j)) begin
         tags[j]  = TAG_B;
         slots[j] = b_slot;
       end
@@ -449,7 +493,7 @@ module rd2d_flit_tx_pack
   logic [POS_W-1:0] axi_count;
   logic [POS_W-1:0] stream_count;
 
-  assign pick1_len = pick2_pos < POS_W'(SLOTS) ? POS_W'(BEAT_SLOTS) + POS_W'(pick1_hdr)
+  assign pick1_len = pick2_fits ? POS_W'(BEAT_SLOTS) + POS_W'(pick1_hdr)
       : POS_W'(SLOTS) - pick1_pos;
   assign pick2_len = POS_W'(SLOTS) - pick2_pos;
   assign carry_axi = carry_ch_r == BEAT_S ? '0 : carry_len_r;
