@@ -1,6 +1,7 @@
 rtl/rd2d_pkg.sv
 rtl/rd2d_seed_pkg.sv
 rtl/lib/rd2d_sync.sv
+rtl/lib/rd2d_reset_seen.sv
 rtl/lib/rd2d_cdc_bundle.sv
 rtl/lib/rd2d_ram_1p.sv
 rtl/lib/rd2d_ram_2c.sv

@@ -53,18 +53,15 @@ module rd2d_proto_rxb
   assign fab_open  = fab_up && i_fab_rst_n;
 
 `ifndef SYNTHESIS
-  // The link-side checks start once the link side has been in reset at a clock edge,
-  // because its reset comes from a register that keeps its random start value up to
-  // that edge.
-  bit link_reset_seen;
+  // The link-side reset comes from a register, so the link-side checks wait until it
+  // has been low at a clock edge.
+  logic link_reset_seen;
 
-  initial link_reset_seen = 1'b0;
-
-  always @(posedge i_link_clk) begin
-    if (!i_link_rst_n) begin
-      link_reset_seen <= 1'b1;
-    end
-  end
+  rd2d_reset_seen u_link_seen (
+      .i_clk  (i_link_clk),
+      .i_rst_n(i_link_rst_n),
+      .o_seen (link_reset_seen)
+  );
 `endif
 
   // The entry writes are gated by link_up alone, which keeps the reset port off the

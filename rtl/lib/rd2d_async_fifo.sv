@@ -45,27 +45,22 @@ module rd2d_async_fifo #(
   assign rd_open = rd_up && i_rd_rst_n;
 
 `ifndef SYNTHESIS
-  // The checks of a side start once that side has been in reset at a clock edge. A
-  // reset driven by a register keeps its random start value up to that edge.
-  bit wr_reset_seen;
-  bit rd_reset_seen;
+  // Either reset can come from a register, so the checks of a side wait until that
+  // side has been in reset at a clock edge.
+  logic wr_reset_seen;
+  logic rd_reset_seen;
 
-  initial begin
-    wr_reset_seen = 1'b0;
-    rd_reset_seen = 1'b0;
-  end
+  rd2d_reset_seen u_wr_seen (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(i_wr_rst_n),
+      .o_seen (wr_reset_seen)
+  );
 
-  always @(posedge i_wr_clk) begin
-    if (!i_wr_rst_n) begin
-      wr_reset_seen <= 1'b1;
-    end
-  end
-
-  always @(posedge i_rd_clk) begin
-    if (!i_rd_rst_n) begin
-      rd_reset_seen <= 1'b1;
-    end
-  end
+  rd2d_reset_seen u_rd_seen (
+      .i_clk  (i_rd_clk),
+      .i_rst_n(i_rd_rst_n),
+      .o_seen (rd_reset_seen)
+  );
 `endif
 
   always_comb begin

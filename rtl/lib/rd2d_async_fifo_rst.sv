@@ -74,27 +74,22 @@ module rd2d_async_fifo_rst (
 
   // assertions
 `ifndef SYNTHESIS
-  // The checks of a side start once that side has been in reset at a clock edge. A
-  // reset driven by a register keeps its random start value up to that edge.
-  bit a_reset_seen;
-  bit b_reset_seen;
+  // Either reset can come from a register, so the checks of a side wait until that
+  // side has been in reset at a clock edge.
+  logic a_reset_seen;
+  logic b_reset_seen;
 
-  initial begin
-    a_reset_seen = 1'b0;
-    b_reset_seen = 1'b0;
-  end
+  rd2d_reset_seen u_a_seen (
+      .i_clk  (i_a_clk),
+      .i_rst_n(i_a_rst_n),
+      .o_seen (a_reset_seen)
+  );
 
-  always @(posedge i_a_clk) begin
-    if (!i_a_rst_n) begin
-      a_reset_seen <= 1'b1;
-    end
-  end
-
-  always @(posedge i_b_clk) begin
-    if (!i_b_rst_n) begin
-      b_reset_seen <= 1'b1;
-    end
-  end
+  rd2d_reset_seen u_b_seen (
+      .i_clk  (i_b_clk),
+      .i_rst_n(i_b_rst_n),
+      .o_seen (b_reset_seen)
+  );
 
   a_a_up_not_clear :
   assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n || !a_reset_seen)

@@ -1,5 +1,6 @@
 rtl/rd2d_pkg.sv
 rtl/lib/rd2d_sync.sv
+rtl/lib/rd2d_reset_seen.sv
 rtl/lib/rd2d_ram_2c.sv
 rtl/lib/rd2d_async_fifo_rst.sv
 rtl/lib/rd2d_async_fifo_ptr.sv
