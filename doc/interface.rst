@@ -1778,7 +1778,8 @@ Errors and resets
        them the subordinate port answers every new request with SLVERR: a
        read with ``ARLEN + 1`` beats of RDATA zero, RLAST on the last, and a
        write after taking its W beats. Every beat at the stream input is
-       accepted and dropped, and each dropped packet is counted.
+       accepted and dropped, and each packet counts once in ``REG_CNT_DROP``
+       when its TLAST beat is taken.
    * - sideband-only reset
      - See `Reset of one domain alone`_.
 
@@ -1825,11 +1826,21 @@ Stream ports.
   in ``REG_CNT_DROP`` when its TLAST beat is taken.
 * At the stream output, a packet that was open (some beats delivered, no
   TLAST yet) is closed with one extra beat with TDATA zero, TLAST set and the
-  packet's TDEST and TUSER. It counts once in ``REG_CNT_DROP``.
+  packet's TDEST and TUSER. It counts once in ``REG_CNT_DROP`` when that beat
+  is taken.
 * Beats in flight at the link reset may be lost. What the partner delivers is
   a prefix, in order, of what was accepted before the reset.
 * The closing beat carries the TDEST and TUSER of the last beat delivered for
   the packet.
+
+``REG_CNT_DROP`` counts only the packets above and those dropped in
+``TS_FAILED``. A packet still open at the input when the die enters
+``TS_FAILED`` counts once, at its TLAST beat. A packet sent or delivered in
+full does not count, and neither do beats lost in flight. Each count reaches
+the link-domain counter within 16 fabric clocks plus 16 link clocks of the
+beat that makes it, and then reaches the register through the status mirror
+(see `Status`_). A read made just after the last dropped packet can therefore
+miss its count.
 
 Every AXI channel follows the same prefix rule as the stream. On each
 channel and direction, the partner delivers a prefix of what was accepted

@@ -1105,6 +1105,12 @@ module tb_top;
     check_drop_count(0);
   endtask
 
+  // A drop reaches REG_CNT_DROP through the fabric-to-link crossing and the status mirror, so a
+  // read right after the last stream beat can miss the packets dropped just before it.
+  task automatic settle_drop_count();
+    die_edges("sb", 0, 64);
+  endtask
+
   // die kept its link domain through the reset, so its counter saw every drop
   task automatic check_drop_count(int die);
     logic [31:0] value;

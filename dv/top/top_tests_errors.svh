@@ -799,6 +799,7 @@ task automatic test_failed(bit lanes);
 
   // what was outstanding completes, then the ports answer on their own
   drain(200000);
+  settle_drop_count();
   for (int d = 0; d < DIES; d++) begin
     $display("%s: die %s link-loss completions B %0d R beats %0d", test_name, dies[d], slverr_b[d], slverr_r[d]);
     read_reg(d, RI_CNT_DROP, drops[d]);
@@ -807,6 +808,7 @@ task automatic test_failed(bit lanes);
   end
   traffic(20, 20, packets);
   drain(200000);
+  settle_drop_count();
   for (int d = 0; d < DIES; d++) begin
     logic [31:0] value;
     read_reg(d, RI_CNT_DROP, value);

@@ -273,6 +273,7 @@ task automatic test_train_fail(train_fault_e fault, bit ports, int attempts = 0)
              env.src[d].packets_left, env.mgr[d].idle(), env.src[d].idle()));
       return;
     end
+    settle_drop_count();
     for (int d = 0; d < DIES; d++) begin
       logic [31:0] value;
       read_reg(d, RI_CNT_DROP, value);
