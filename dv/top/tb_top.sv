@@ -397,15 +397,6 @@ module tb_top;
     deadline = env.link_cycle() + cycles;
   endtask
 
-  // A reset driven by a register keeps its random start value up to the first clock edge, and
-  // the coverage build reads a disable condition before that edge's updates. The checks start
-  // once every clock has seen its reset, long before any reset is released.
-  initial begin
-    $assertoff;
-    repeat (8) @(posedge sb_clk[1]);
-    $asserton;
-  end
-
   // resets, released in step with each clock
   task automatic release_resets();
     fork
