@@ -397,15 +397,6 @@ module tb_top;
     deadline = env.link_cycle() + cycles;
   endtask
 
-  // A reset driven by a register keeps its random start value up to the first clock edge, and
-  // the coverage build reads a disable condition before that edge's updates. The checks start
-  // once every clock has seen its reset, long before any reset is released.
-  initial begin
-    $assertoff;
-    repeat (8) @(posedge sb_clk[1]);
-    $asserton;
-  end
-
   // resets, released in step with each clock
   task automatic release_resets();
     fork
@@ -1103,6 +1094,12 @@ module tb_top;
     read_reg(1, RI_CNT_DROP, value);
     $display("%s: die B REG_CNT_DROP %0d", test_name, value);
     check_drop_count(0);
+  endtask
+
+  // A drop reaches REG_CNT_DROP through the fabric-to-link crossing and the status mirror, so a
+  // read right after the last stream beat can miss the packets dropped just before it.
+  task automatic settle_drop_count();
+    die_edges("sb", 0, 64);
   endtask
 
   // die kept its link domain through the reset, so its counter saw every drop
