@@ -91,12 +91,6 @@ coverage run.
 - ``top_reset_fabric_b_s5``: ``a_commit_bound`` as in ``top_fabric_reset``.
 - ``top_reset_fabric_b_s7``: ``a_commit_bound`` as in ``top_fabric_reset``.
 - ``top_reset_fabric_b_s8``: ``a_commit_bound`` as in ``top_fabric_reset``.
-- ``top_failed_lanes``: die A's ``REG_CNT_DROP`` rose by 14 for the stream
-  packets sent in ``TS_FAILED`` where the test expects 12 (315.48 us). Not
-  analysed.
-- ``top_failed_sideband``: die B's ``REG_CNT_DROP`` rose by 14 for the stream
-  packets sent in ``TS_FAILED`` where the test expects 12 (143.26 us). Not
-  analysed.
 - ``top_regs``: the first read of ``REG_CNT_CRC`` on each die returned
   3,390,816,527 and a later one 0, with no fault injected (0.68 us). A status
   register read before the first status mirror must read zero, so either the

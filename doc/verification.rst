@@ -243,7 +243,10 @@ Verilator reads the disable condition of an assertion before the register
 updates of the same clock edge, where the simulator reads it after them. A
 check whose reset is driven by a register (the link side of the protocol
 unit) therefore starts only once that reset has been seen low at a clock
-edge, because before that edge the reset holds its random start value.
+edge, which the simulation-only primitive ``rd2d_reset_seen`` records,
+because before that edge the reset holds its random start value. Every
+other reset of the testbenches is driven low from time zero, so no
+testbench holds its assertions off at start.
 Verilator also evaluates the index of a compound assignment (``x[i] ^= 1``)
 once for the read and again for the write, so a random index is drawn into a
 variable before the flip in every fault injector of the testbenches. The
