@@ -2404,3 +2404,529 @@ Requests that meet
    * - ``SBM_CAPS`` from the partner in ``TS_ACTIVE``
      - Taken as the partner's restart after a reset, and the die trains again
        as for a retrain (see `Retrain`_).
+
+Bonded build
+============
+
+The bonded build (x128) is specified in this section, and the x64 build is
+the one that the RTL currently builds.
+
+The bonded build joins two PHY modules into one link, which doubles the raw
+bandwidth to 272 GB/s each way at 17.07 GT/s. It is the same ``rd2d_top``
+with ``MODULES`` set to 2. The fabric ports keep their widths and behaviour.
+Every section above applies to the bonded build except where this section
+says otherwise.
+
+Below the protocol layer the bonded build runs two link stacks, stack 0 and
+stack 1, in each direction. Each stack is a complete link layer as specified
+in `Link layer`_, with its own sequence numbers, replay buffer, replay timer,
+NAK state, credits, R and S contexts, straddle positions, B accumulator,
+packer and release queue. A stack's flits carry entries of any channel and
+the ack, NAK and credit report of the stack with the same number in the
+reverse direction. The flit format is unchanged, and no stack number or
+extra sequence number is added. Training decides which module carries which
+stack, so the link-layer state of a stack never depends on the modules that
+trained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 22 22
+
+   * - Part
+     - Per module
+     - Per link stack
+     - Shared
+   * - PHY interface
+     - 68 lanes and a track lane each way, delay codes, clock code, rate,
+       calibrate and ready
+     -
+     - link clock, reference pulse, multiframe counter
+   * - PHY-side units
+     - clock calibration with its drift tracker, eye sweep, deskew, lane map
+     -
+     -
+   * - link layer
+     -
+     - flit send and receive, replay, release queue, credits
+     -
+   * - protocol
+     -
+     - send queues and receive buffers of every channel
+     - fabric ports, outstanding tables, link-reset completions
+   * - control
+     -
+     -
+     - training sequencer, sideband, register file
+
+Parameter
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - ``MODULES``
+     - Build
+     - Effect
+   * - 1
+     - x64
+     - as specified above. The module 1 ports below are present, their
+       outputs are held low and their inputs are ignored.
+   * - 2
+     - x128
+     - as specified in this section
+
+Module 1 PHY ports
+------------------
+
+Module 0 uses the PHY ports of `PHY`_ unchanged. Module 1 has a second set
+of the same ports, in the link domain, with ``phy1`` in place of ``phy``.
+Physical lane ``l`` of module 1 is index ``l`` of its own ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 14 48
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_phy1_tx_data``
+     - out
+     - 68 x 32
+     - transmit word of each physical lane of module 1
+   * - ``o_phy1_tx_track``
+     - out
+     - 32
+     - track lane word of module 1
+   * - ``i_phy1_rx_data``
+     - in
+     - 68 x 32
+     - received word of each physical lane of module 1
+   * - ``i_phy1_rx_track``
+     - in
+     - 32
+     - track lane data samples of module 1
+   * - ``i_phy1_rx_track_edge``
+     - in
+     - 32
+     - track lane edge samples of module 1
+   * - ``o_phy1_rx_dcode``
+     - out
+     - 68 x 6
+     - receive delay code of each lane of module 1
+   * - ``o_phy1_rx_ccode``
+     - out
+     - 7
+     - track lane clock code of module 1
+   * - ``o_phy1_rate``
+     - out
+     - 2
+     - rate select, always equal to ``o_phy_rate``
+   * - ``o_phy1_cal_req``
+     - out
+     - 1
+     - calibrate request of module 1
+   * - ``i_phy1_cal_done``
+     - in
+     - 1
+     - calibrate done of module 1
+   * - ``i_phy1_ready``
+     - in
+     - 1
+     - module 1 locked at the selected rate
+
+Both modules run on ``i_link_clk`` and share ``i_ref_pulse`` and the
+multiframe counter. Each module has its own forwarded clock on its track
+lane.
+
+Placement of the stacks
+-----------------------
+
+The placement is decided for each direction at every training by the
+receiver of that direction, from the modules that train in it (see
+`Training of both modules`_), and is given as a ``place_e`` value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 20 20 30
+
+   * - Code
+     - ``place_e``
+     - Module 0 carries
+     - Module 1 carries
+     - Flit enable of each stack
+   * - 0
+     - ``PLACE_SPLIT``
+     - stack 0
+     - stack 1
+     - its module's rate
+   * - 1
+     - ``PLACE_M0``
+     - both stacks
+     - nothing
+     - half of module 0's rate
+   * - 2
+     - ``PLACE_M1``
+     - nothing
+     - both stacks
+     - half of module 1's rate
+
+Code 3 is never sent. When neither module trains in a direction, the attempt
+fails. A module that carries nothing keeps sending PRBS on every lane.
+
+On a module that carries both stacks, a flit whose first word is driven at
+transmit word count ``w`` belongs to stack ``(w / k) mod 2``, where ``w`` is
+counted modulo 32 from the start of the deskew pattern (as in `Lane
+mapping`_) and ``k`` is the flit length in words (1 at x64, 2 at x32). The
+receiver knows the same count from deskew. Each stack's flit enable is
+therefore asserted in every second link clock at x64 and in every fourth at
+x32. A stack with nothing to send sends an IDLE flit in its own slot, which
+carries its ack, NAK and credit report.
+
+Because a stack does not depend on the module that carries it, a retrain may
+change the placement and still keep the link-layer state of both stacks. A
+module that trains again at a later retrain carries its stack again from
+that retrain on. When the two modules carry one stack each at different
+widths, each stack runs at its own module's rate. Because the turns below
+alternate, a channel then runs at no more than twice the rate of the slower
+stack.
+
+Deal and merge turns
+--------------------
+
+Each channel has a deal turn at the port that sends it and a merge turn at
+the partner's port that delivers it. The deal turn names the stack whose send
+queue takes the next entry accepted on the channel. The merge turn names the
+stack whose receive buffer gives the next entry to the fabric. Both turns
+start at stack 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 24 40
+
+   * - Channel
+     - Dealt at
+     - Merged at
+     - Turn changes
+   * - AW
+     - subordinate port
+     - partner's manager port
+     - after every request
+   * - AR
+     - subordinate port
+     - partner's manager port
+     - after every request
+   * - W
+     - subordinate port
+     - partner's manager port
+     - after two beats or after a beat with WLAST, whichever comes first
+   * - B
+     - manager port
+     - partner's subordinate port
+     - after every response
+   * - R
+     - manager port
+     - partner's subordinate port
+     - after two beats or after a beat with RLAST, whichever comes first
+   * - S
+     - stream input
+     - partner's stream output
+     - after two beats or after a beat with TLAST, whichever comes first
+
+The beat count of W, R and S restarts at every change of stack, so a burst
+of five beats puts beats 1 and 2 on one stack, beats 3 and 4 on the other
+and beat 5 on the first, and the next burst starts on the second. Each stack
+delivers each channel once and in order, so reading every channel in the
+same turns restores the order in which the sending port accepted it. A send
+queue that is full, or a receive buffer that is empty, for the stack whose
+turn it is holds its channel, even when the other stack could take or give
+an entry.
+
+Each stack has its own send queue of 16 entries per channel and its own
+receive buffers with the depths of `Credits`_. A stack's credits cover only
+its own receive buffers. The outstanding limits of `Subordinate port`_ and
+the 15 open write bursts of `Manager port`_ apply to the link as a whole.
+
+At a link reset the deal turn of each channel restarts at stack 0 in the
+reset handshake that empties that channel's send queues, and the merge turn
+restarts at stack 0 in the reset handshake that empties its receive buffers.
+A request accepted after that handshake is dealt from stack 0 and waits in
+its send queue until the link is active. A retrain keeps both turns of every
+channel, because neither stack loses or repeats an entry.
+
+Training of both modules
+------------------------
+
+One sequencer trains both modules with one sideband dialogue, through the
+states of `Training`_. Every step runs on both modules at once, and every
+barrier waits for both. Both modules run at the same rate, and
+``TS_PHY_RATE`` waits for the calibrate handshake and PHY ready of both.
+Clock calibration, the eye sweep and the drift tracker run on each module
+separately. ``FORCE_X32`` applies to both modules.
+
+A module trains in a receive direction when its clock calibration finds the
+data edge and its lane map has a width (repair onto its own spares, or x32
+on a clean half, as in `Lane mapping`_). Otherwise its map is sent with width
+``WIDTH_NONE`` and no failed lanes, and its lanes are left out of the deskew.
+A clock calibration that finds no edge on one module does not fail the
+attempt. The attempt fails with reason 3 when neither module trains in the
+receiver's direction. The receiver then chooses the placement of its
+direction by the table of `Placement of the stacks`_.
+
+Cross-module deskew. The partner launches the deskew pattern on both
+modules from the same multiframe boundary. Each lane's arrival is found as
+on one link. The latest lane and the guard word are then taken over the
+lanes of both modules together (136 at most), from the largest circular gap,
+so every lane of both modules is delayed to one common word. The skew
+``S_l`` of `Receive`_ may reach 287 bits (8 words plus 31 bits) across all
+136 lanes, counted from the earliest lane of either module.
+
+D check. In ``TS_MARKER`` a MARKER is launched on every module that carries
+a stack, in the same link clock. The receiver measures D on each module that
+carries a stack in its direction. When two modules carry a stack and their D
+values differ, the attempt fails with reason 5. Otherwise the common D is
+reported in ``REG_LATENCY``.
+
+Both dies agree on both maps and the placement of each direction before the
+link becomes active, through the messages of `Bonded sideband messages`_.
+In ``TS_AGREE`` a die waits for the partner's ``SBM_MAP`` and ``SBM_MAP1``,
+applies and echoes each, and goes on only when both echoes equal its own
+maps.
+
+Retrains and link resets are bond-wide. A retrain cause of either stack or
+either module (replay timer expiries, drift headroom) retrains both modules,
+keeping both stacks' link-layer state and every turn. A link reset discards
+the link-layer state of both stacks and restarts the turns as given in `Deal
+and merge turns`_.
+
+Bonded latency modes
+--------------------
+
+Both stacks commit at the same ``OFFSET`` after launch on the common
+multiframe, and each stack has its own release queue.
+
+In deterministic mode the two stacks drop flits in lockstep. A flit that
+either stack's receiver drops by its own rules (a bad CRC, an unexpected
+sequence number, or a drop behind a dropped flit that was unpacked) makes
+the other stack's receiver drop its flit of the same arrival clock as if it
+had a bad CRC. On a module that carries both stacks, that is the other
+stack's next flit. The forced drop follows `Sequence numbers and replay`_,
+so it sends the NAK only when none is outstanding and drops the flits behind
+it as any bad CRC does, and both stacks replay together. It is not counted
+in ``REG_CNT_CRC``, records no ``CRC_ERR`` cause and never forces the first
+stack in turn. A duplicate dropped without a NAK forces nothing. Cross-module
+deskew makes the arrival clocks of both modules equal, so a beat that the
+merge holds behind a replayed beat is itself on a replayed flit, late and
+counted. The rules of `Deterministic mode`_ hold for every on-time flit of
+either stack. When the two modules carry one stack each at different
+widths, the merge can also hold an on-time entry behind an entry of the
+slower stack, and this wait is one of those that `End to end`_ says the
+block cannot hold constant.
+
+In low-latency mode the stacks replay independently. The bound of 16 link
+clocks each way of `Low-latency mode`_ holds, and the merge adds no link
+clock to it.
+
+Bonded sideband messages
+------------------------
+
+The bonded build adds two message codes and uses bits that are zero in the
+x64 build. Unlisted payload bits are zero as in `Message codes`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Code
+     - Value
+     - Payload
+   * - ``SBM_CAPS``
+     - 0x10
+     - as on one link, and [47] bonded build. The depth fields give the
+       depth of each stack's receive buffers, the same for both stacks.
+   * - ``SBM_MAP``
+     - 0x12
+     - module 0's map as on one link, width ``WIDTH_NONE`` when module 0
+       carries no stack, and [34:33] placement of the sender's receive
+       direction (``place_e``)
+   * - ``SBM_MAP_ECHO``
+     - 0x13
+     - bits [44:0] of the ``SBM_MAP`` it answers, [47:45] sender's epoch
+   * - ``SBM_MAP1``
+     - 0x16
+     - module 1's map in the ``SBM_MAP`` format, with the same placement
+       at [34:33], [47:45] sender's epoch
+   * - ``SBM_MAP1_ECHO``
+     - 0x17
+     - bits [44:0] of the ``SBM_MAP1`` it answers, [47:45] sender's epoch
+   * - ``SBM_FAIL``
+     - 0x15
+     - as on one link, with two more reasons in [2:0]: 5 unequal D, 6
+       partner of the other build
+
+``SBM_MAP1`` and ``SBM_MAP1_ECHO`` follow the rules of ``SBM_MAP`` and
+``SBM_MAP_ECHO``. They are taken only with the partner's current epoch, and
+a second copy within one attempt is ignored. A die sends ``SBM_MAP`` before
+``SBM_MAP1``. A die whose partner's ``SBM_CAPS`` bit 47 differs from its own
+build fails the attempt with reason 6. A die that receives maps whose
+placement field differs between ``SBM_MAP`` and ``SBM_MAP1``, or does not
+follow from their widths, fails the attempt with reason 3.
+
+Bonded registers
+----------------
+
+Settings apply to both modules and both stacks. These registers report
+module 0 or stack 0 in the bonded build, and their module 1 or stack 1
+copies are given below:
+
+* module 0: ``REG_STATUS.RX_WIDTH`` and ``TX_WIDTH`` (``WIDTH_NONE`` when
+  module 0 carries no stack), ``REG_RX_FAIL0`` to ``2``, ``REG_TX_FAIL0`` to
+  ``2`` and ``REG_LANE``;
+* stack 0: ``REG_CNT_CRC``, ``REG_CNT_REPLAY``, ``REG_CNT_TIMER`` and
+  ``REG_CNT_LATE``.
+
+Every other register is bond-wide. ``REG_LATENCY`` holds the common D, and
+``CRC_ERR`` is recorded for a bad CRC on either stack. A flit with a bad CRC
+counts on the stack that owns its slot. The new addresses below are not in
+the map of the x64 build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - 0x0A4
+     - ``REG_BOND_STATUS``
+     - RO
+     - placement of both directions, module 1 widths
+   * - 0x0A8 to 0x0B0
+     - ``REG_M1_RX_FAIL0`` to ``2``
+     - RO
+     - failed lanes of module 1's receive map
+   * - 0x0B4 to 0x0BC
+     - ``REG_M1_TX_FAIL0`` to ``2``
+     - RO
+     - failed lanes of module 1's transmit map
+   * - 0x0C0
+     - ``REG_S1_CNT_CRC``
+     - RO
+     - flits of stack 1 with a bad CRC
+   * - 0x0C4
+     - ``REG_S1_CNT_REPLAY``
+     - RO
+     - replays started by stack 1
+   * - 0x0C8
+     - ``REG_S1_CNT_TIMER``
+     - RO
+     - replay timer expiries of stack 1
+   * - 0x0CC
+     - ``REG_S1_CNT_LATE``
+     - RO
+     - late flits of stack 1 in deterministic mode
+   * - 0x300 + 4 x lane
+     - ``REG_M1_LANE``
+     - RO
+     - status of module 1's physical lane 0 to 67 (up to 0x40C), fields as
+       ``REG_LANE``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 52
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``REG_BOND_STATUS``
+     - ``RX_PLACE``
+     - 1:0
+     - placement of the receive direction (``place_e``)
+   * -
+     - ``TX_PLACE``
+     - 3:2
+     - placement of the transmit direction (``place_e``)
+   * -
+     - ``M1_RX_WIDTH``
+     - 5:4
+     - width of module 1's receive map (``width_e``)
+   * -
+     - ``M1_TX_WIDTH``
+     - 7:6
+     - width of module 1's transmit map (``width_e``)
+
+The module 1 and stack 1 registers are mirrored, cleared and saturated as
+their module 0 and stack 0 copies are. The placement and widths are updated
+when the link enters ``TS_ACTIVE``.
+
+Bonded errors
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - flit with a bad CRC, lost flit, on one stack
+     - That stack replays and counts, as on one link. In deterministic mode
+       the other stack drops in lockstep and replays too.
+   * - one module does not train in one direction
+     - Both stacks share the other module in that direction at half rate.
+       The link goes active and no transaction is lost.
+   * - neither module trains in one direction
+     - The attempt fails with reason 3.
+   * - unequal D on the two modules
+     - The attempt fails with reason 5.
+   * - partner of the other build
+     - Every attempt fails with reason 6.
+   * - placement in ``SBM_MAP`` and ``SBM_MAP1`` unequal, or not following
+       from the widths
+     - The attempt fails with reason 3.
+   * - echo of either map differs from the map sent
+     - The attempt fails with reason 4.
+   * - replay timer expiries on either stack, drift headroom on either module
+     - Both modules retrain and both stacks keep their state.
+   * - link reset
+     - Both stacks discard their state, the turns restart as in `Deal and
+       merge turns`_, and the completions of `Link-reset completions`_ are
+       made once for the link.
+
+Protocol model
+--------------
+
+A Murphi model of the turns, run by ``make model``, checks them at the
+smallest size at which requests collide. It has one direction with two
+in-order link stacks on two modules, a single-entry channel of three
+requests (turn after every entry) and a beat channel of bursts of 2, 3 and
+1 beats (turn after two beats or a LAST beat), with one entry per send queue
+and receive buffer. Two retrains may move the stacks onto one module and
+back, and one link reset may happen with requests accepted before the link
+is active. The model checks that each channel's entries arrive once and in
+order, with gaps only for entries accepted before the last send-queue flush,
+that every W-like beat joins its own burst, that a quiet channel has equal
+deal and merge turns and the oldest entry in flight sits on the merge turn's
+stack, and that every accepted entry can still be delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Turn restart
+     - Result
+   * - as specified
+     - no error in 115,120 states and 497,553 rules fired
+   * - both turns at link-layer init (``RESTART_IN_FLUSH`` false)
+     - Request 0 leaves the deal turn at stack 1 and the link resets.
+       Requests X and Y are then dealt to stacks 1 and 0 from the stale
+       turn, the turns restart, and the partner delivers Y before X.
+   * - deal turn in the flush, merge turn at link-layer init
+     - no error, because no entry reaches a receive buffer between its flush
+       and link-layer init
+
+The deal turn must therefore restart in the send-queue flush. The merge turn
+may restart at any point from the receive-buffer flush to the first commit
+after the link reset.
