@@ -2506,71 +2506,72 @@ Parameter
      - Effect
    * - 1
      - x64
-     - as specified above. The module 1 ports below are present, their
-       outputs are held low and their inputs are ignored.
+     - as specified above
    * - 2
      - x128
      - as specified in this section
 
-Module 1 PHY ports
-------------------
+PHY ports of the modules
+------------------------
 
-Module 0 uses the PHY ports of `PHY`_ unchanged. Module 1 has a second set
-of the same ports, in the link domain, with ``phy1`` in place of ``phy``.
-Physical lane ``l`` of module 1 is index ``l`` of its own ports.
+Every PHY port of `PHY`_ except ``o_phy_rate`` gains an outer packed
+dimension of ``MODULES`` entries, and entry ``m`` belongs to module ``m``.
+Physical lane ``l`` of module ``m`` is ``[m][l]`` of the lane ports. With
+``MODULES`` of 1 each port has exactly the bits of the x64 build, so the x64
+build's ports do not change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 14 48
+   :widths: 28 10 22 40
 
    * - Port
      - Dir
      - Width
      - Description
-   * - ``o_phy1_tx_data``
+   * - ``o_phy_tx_data``
      - out
-     - 68 x 32
-     - transmit word of each physical lane of module 1
-   * - ``o_phy1_tx_track``
+     - ``MODULES`` x 68 x 32
+     - transmit word of each physical lane
+   * - ``o_phy_tx_track``
      - out
-     - 32
-     - track lane word of module 1
-   * - ``i_phy1_rx_data``
+     - ``MODULES`` x 32
+     - track lane word
+   * - ``i_phy_rx_data``
      - in
-     - 68 x 32
-     - received word of each physical lane of module 1
-   * - ``i_phy1_rx_track``
+     - ``MODULES`` x 68 x 32
+     - received word of each physical lane
+   * - ``i_phy_rx_track``
      - in
-     - 32
-     - track lane data samples of module 1
-   * - ``i_phy1_rx_track_edge``
+     - ``MODULES`` x 32
+     - track lane data samples
+   * - ``i_phy_rx_track_edge``
      - in
-     - 32
-     - track lane edge samples of module 1
-   * - ``o_phy1_rx_dcode``
+     - ``MODULES`` x 32
+     - track lane edge samples
+   * - ``o_phy_rx_dcode``
      - out
-     - 68 x 6
-     - receive delay code of each lane of module 1
-   * - ``o_phy1_rx_ccode``
+     - ``MODULES`` x 68 x 6
+     - receive delay code of each lane
+   * - ``o_phy_rx_ccode``
      - out
-     - 7
-     - track lane clock code of module 1
-   * - ``o_phy1_rate``
+     - ``MODULES`` x 7
+     - track lane clock code
+   * - ``o_phy_rate``
      - out
      - 2
-     - rate select, always equal to ``o_phy_rate``
-   * - ``o_phy1_cal_req``
+     - rate select, shared by both modules
+   * - ``o_phy_cal_req``
      - out
-     - 1
-     - calibrate request of module 1
-   * - ``i_phy1_cal_done``
+     - ``MODULES``
+     - calibrate request
+   * - ``i_phy_cal_done``
      - in
-     - 1
-     - calibrate done of module 1
-   * - ``i_phy1_ready``
+     - ``MODULES``
+     - calibrate done
+   * - ``i_phy_ready``
      - in
-     - 1
-     - module 1 locked at the selected rate
+     - ``MODULES``
+     - module locked at the selected rate
 
 Both modules run on ``i_link_clk`` and share ``i_ref_pulse`` and the
 multiframe counter. Each module has its own forwarded clock on its track
