@@ -10,8 +10,10 @@ failing the run.
 Features not yet built
 ======================
 
-Every feature of the requirements is built. The items below are missed
-targets and weaknesses.
+Every feature of the requirements is built. Of the later work, the bonded
+build (``MODULES`` of 2) is specified in the interface document, section
+Bonded build, and its deal and merge turns are checked by the bonded
+protocol model, but the RTL builds only the x64 build and no test runs x128.
 
 Missed targets and weaknesses
 =============================

@@ -3,7 +3,8 @@ Verification
 ============
 
 The block is verified at three levels. Murphi models check the replay
-protocol, the receive pipeline and the training handshake. Unit testbenches
+protocol, the receive pipeline, the training handshake and the deal and
+merge turns of the bonded build. Unit testbenches
 check each unit against a model written from the specification. A two-die
 testbench joins two adapters through a behavioural PHY model and a lossy
 sideband channel, and a transaction-level model of the link predicts every
@@ -48,6 +49,15 @@ integration. Each was run on this design and finished with no error.
      - 2,262,086 states, 69 to 136 s on 8 threads
      - the mailbox crossings, remote register access, timing, the PHY units,
        rate and capability values other than fresh
+   * - ``model/bond.m``
+     - one direction, two in-order link stacks on two modules, a channel of 3
+       single entries and a channel of bursts of 2, 3 and 1 beats, one entry
+       per send queue and receive buffer, 2 flits in flight per module, 2
+       retrains that may change the placement, 1 link reset with requests
+       accepted while the link is down
+     - 115,120 states, 11 to 16 s on 8 threads
+     - the reverse direction and its acks, CRC errors and the lockstep drop,
+       timing, the AR, B, R and S channels, x32 and unequal module widths
 
 The replay model checks delivery exactly once and in order, that no entry is
 freed before its ack, the window bound and progress (from every state all
@@ -68,6 +78,15 @@ that the partner sends the deskew pattern while a die correlates, that a
 single fault never ends in FAILED, and that both dies can always reach
 ACTIVE. It led to the quiet time after a sideband reset, the attempt epochs,
 and the final FAIL message.
+
+The bonded model checks delivery once and in order per channel, that W
+beats stay with their burst, that the deal and merge turns stay aligned, and
+progress. With the turns restarted at link-layer init instead of in the
+flush handshakes it delivers requests X and Y, accepted while the link is
+down, in the wrong order. Restarting only the merge turn at link-layer init
+passes, because no entry reaches a receive buffer between its flush and
+link-layer init. The bonded build's RTL is not built, so the model is the
+only check of it.
 
 Proofs
 ======
