@@ -56,6 +56,11 @@ Missed targets and weaknesses
   receive unit tests by hand, but no test in ``dv/tests.txt`` runs it.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
+- In the specified bonded build, deterministic mode makes every drop of a
+  recovering stack drop the other stack's flit too, so a stack that has
+  recovered advances about one flit per NAK round trip until the other
+  recovers. The cost has not been measured, because the bonded build is not
+  built.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
   it runs outside continuous integration.
 
