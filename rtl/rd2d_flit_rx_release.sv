@@ -36,6 +36,7 @@ module rd2d_flit_rx_release
 
   // release time
   logic   [STAMP_W-1:0] now_r;
+  logic   [STAMP_W-1:0] next_time_r;
   logic   [DELAY_W-1:0] delay;
   logic   [DELAY_W-1:0] delay_r;
   logic                 too_small;
@@ -46,12 +47,15 @@ module rd2d_flit_rx_release
   logic                 push;
   entry_t               in_r;
   logic                 in_valid_r;
+  logic                 in_due_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r <= '0;
+      now_r       <= '0;
+      next_time_r <= STAMP_W'(1);
     end else begin
-      now_r <= now_r + 1'b1;
+      now_r       <= next_time_r;
+      next_time_r <= next_time_r + 1'b1;
     end
   end
 
@@ -90,6 +94,7 @@ module rd2d_flit_rx_release
       in_r.late   <= late;
       in_r.stamp  <= now_r + STAMP_W'(delay_r);
       in_r.end_wp <= i_end_wp;
+      in_due_r    <= late || delay_r == DELAY_W'(1);
     end
   end
 
@@ -101,8 +106,11 @@ module rd2d_flit_rx_release
   logic   [QUEUE_ADDR_W-1:0] rd_ptr_r;
   logic   [  QUEUE_ADDR_W:0] ram_count_r;
   entry_t                    ram_rdata;
+  entry_t                    head_r;
+  logic                      head_valid_r;
+  logic                      head_due_r;
 
-  assign pending = stage_count_r != '0 || inflight_r || ram_count_r != '0 || in_valid_r;
+  assign pending = head_valid_r || stage_count_r != '0 || inflight_r || ram_count_r != '0 || in_valid_r;
 
   // Candidates in sequence order: stage, read data, then the newest entry. The newest
   // entry joins only if the stage has room without the pop, which keeps the pop off
@@ -110,9 +118,11 @@ module rd2d_flit_rx_release
   entry_t [STAGE:0] cand;
   logic   [    1:0] cand_count;
   logic             in_listed;
-  entry_t           head;
-  logic             due;
+  logic             head_free;
+  logic             bypass;
+  logic             advance;
   logic             pop;
+  logic             release_now;
   logic             ram_read;
   logic             ram_write;
   logic   [    1:0] kept;
@@ -137,18 +147,50 @@ module rd2d_flit_rx_release
     end
   end
 
-  // Each candidate source is checked against the time on its own and only the
-  // result is selected, which keeps the stamp compare off the wide head select.
-  logic stage_due;
-  logic ram_due;
-  logic in_due;
+  // The head register holds the oldest entry and whether it is due in this cycle,
+  // both decided a cycle ahead, so the commit sees neither the candidate select nor
+  // a stamp compare. The first candidate moves into the head while the head is empty
+  // or being released. An empty head leaves only the newest entry queued, and that
+  // entry is released from its own register if due at once.
+  assign head_free   = !head_valid_r || head_due_r;
+  assign bypass      = !head_valid_r && in_valid_r && in_due_r;
+  assign pop         = head_free && cand_count != '0;
+  assign advance     = pop && !bypass;
+  assign release_now = (head_valid_r && head_due_r) || bypass;
 
-  assign stage_due = stage_r[0].late || stage_r[0].stamp == now_r;
-  assign ram_due = ram_rdata.late || ram_rdata.stamp == now_r;
-  assign in_due = in_r.late || in_r.stamp == now_r;
-  assign head = cand[0];
-  assign due = stage_count_r != '0 ? stage_due : inflight_r ? ram_due : in_due;
-  assign pop = cand_count != '0 && due;
+  // each source is compared with the next cycle on its own, then selected
+  logic stage_due_next;
+  logic ram_due_next;
+  logic in_due_next;
+  logic cand_due_next;
+  logic head_due_next;
+
+  assign stage_due_next = stage_r[0].late || stage_r[0].stamp == next_time_r;
+  assign ram_due_next = ram_rdata.late || ram_rdata.stamp == next_time_r;
+  assign in_due_next = in_r.late || in_r.stamp == next_time_r;
+  assign cand_due_next = stage_count_r != '0 ? stage_due_next : inflight_r ? ram_due_next : in_due_next;
+  assign head_due_next = head_r.late || head_r.stamp == next_time_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_valid_r <= 1'b0;
+      head_due_r   <= 1'b0;
+    end else if (advance) begin
+      head_valid_r <= 1'b1;
+      head_due_r   <= cand_due_next;
+    end else if (head_free) begin
+      head_valid_r <= 1'b0;
+      head_due_r   <= 1'b0;
+    end else begin
+      head_due_r <= head_due_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      head_r <= cand[0];
+    end
+  end
 
   // a read is issued only when its data will find room in the stage
   assign ram_read = ram_count_r != '0 && ({1'b0, stage_count_r} + {2'b0, inflight_r}) <= 3'd1;
@@ -203,8 +245,8 @@ module rd2d_flit_rx_release
       commit_r <= '0;
     end else if (direct) begin
       commit_r <= i_end_wp;
-    end else if (pop) begin
-      commit_r <= head.end_wp;
+    end else if (release_now) begin
+      commit_r <= head_valid_r ? head_r.end_wp : in_r.end_wp;
     end
   end
 
@@ -234,17 +276,29 @@ module rd2d_flit_rx_release
   assign o_ev_late = ev_late_r;
 
 `ifndef SYNTHESIS
+  logic               oldest_late;
   logic [STAMP_W-1:0] overdue;
-  assign overdue = now_r - head.stamp;
 
-  // an on-time entry reaches the head no later than its release cycle
+  assign oldest_late = head_valid_r ? head_r.late : in_r.late;
+  assign overdue = now_r - (head_valid_r ? head_r.stamp : in_r.stamp);
+
+  // an on-time entry is released no later than its release cycle
   a_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    cand_count != '0 && !head.late |-> overdue == '0 || overdue[STAMP_W-1]);
+    (head_valid_r || in_valid_r) && !oldest_late |-> overdue == '0 || overdue[STAMP_W-1]);
 
-  a_due_of_head :
+  a_head_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    cand_count != '0 |-> due == (head.late || head.stamp == now_r));
+    head_valid_r |-> head_due_r == (head_r.late || head_r.stamp == now_r));
+
+  a_in_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    in_valid_r |-> in_due_r == (in_r.late || in_r.stamp == now_r));
+
+  // with the head empty, the newest entry is the only one held
+  a_head_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    !head_valid_r |-> stage_count_r == '0 && !inflight_r && ram_count_r == '0);
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -260,7 +314,7 @@ module rd2d_flit_rx_release
     i_accept && !i_lat_det |-> !pending);
 
   a_direct_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !release_now);
 `endif
 
 endmodule
