@@ -147,28 +147,28 @@ module rd2d_flit_rx_release
     end
   end
 
-  // The head register holds the oldest entry and whether it is due in this cycle,
-  // both decided a cycle ahead, so the commit sees neither the candidate select nor
-  // a stamp compare. The first candidate moves into the head while the head is empty
-  // or being released. An empty head leaves only the newest entry queued, and that
-  // entry is released from its own register if due at once.
+  // The head holds the oldest entry and its due flag, both set a cycle ahead, so the
+  // commit sees neither the candidate select nor a stamp compare. With the head empty
+  // only the newest entry can be held, and it is released from its own register.
   assign head_free   = !head_valid_r || head_due_r;
   assign bypass      = !head_valid_r && in_valid_r && in_due_r;
   assign pop         = head_free && cand_count != '0;
   assign advance     = pop && !bypass;
   assign release_now = (head_valid_r && head_due_r) || bypass;
 
-  // each source is compared with the next cycle on its own, then selected
-  logic stage_due_next;
-  logic ram_due_next;
-  logic in_due_next;
-  logic cand_due_next;
-  logic head_due_next;
+  // first candidate and its due flag for the next cycle
+  entry_t first;
+  logic   stage_due_next;
+  logic   ram_due_next;
+  logic   in_due_next;
+  logic   first_due_next;
+  logic   head_due_next;
 
+  assign first = stage_count_r != '0 ? stage_r[0] : inflight_r ? ram_rdata : in_r;
   assign stage_due_next = stage_r[0].late || stage_r[0].stamp == next_time_r;
   assign ram_due_next = ram_rdata.late || ram_rdata.stamp == next_time_r;
   assign in_due_next = in_r.late || in_r.stamp == next_time_r;
-  assign cand_due_next = stage_count_r != '0 ? stage_due_next : inflight_r ? ram_due_next : in_due_next;
+  assign first_due_next = stage_count_r != '0 ? stage_due_next : inflight_r ? ram_due_next : in_due_next;
   assign head_due_next = head_r.late || head_r.stamp == next_time_r;
 
   always_ff @(posedge i_clk) begin
@@ -177,7 +177,7 @@ module rd2d_flit_rx_release
       head_due_r   <= 1'b0;
     end else if (advance) begin
       head_valid_r <= 1'b1;
-      head_due_r   <= cand_due_next;
+      head_due_r   <= first_due_next;
     end else if (head_free) begin
       head_valid_r <= 1'b0;
       head_due_r   <= 1'b0;
@@ -186,9 +186,11 @@ module rd2d_flit_rx_release
     end
   end
 
+  // A free head loads the first candidate whether or not one is queued, and the valid
+  // flag alone says whether it counts. This keeps the queue counts off the wide load.
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      head_r <= cand[0];
+    if (head_free) begin
+      head_r <= first;
     end
   end
 
@@ -294,6 +296,9 @@ module rd2d_flit_rx_release
   a_in_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     in_valid_r |-> in_due_r == (in_r.late || in_r.stamp == now_r));
+
+  a_first_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) advance |-> first == cand[0]);
 
   // with the head empty, the newest entry is the only one held
   a_head_oldest :
