@@ -48,6 +48,7 @@ module rd2d_flit_rx
     output s_beat_t    [MSG_PER_FLIT-1:0]                o_rxb_s_data,
     output logic       [      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_commit,
     input  logic       [      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
+    input  logic       [      NUM_CH-1:0]                i_rxb_open,
     output logic                                         o_ev_crc,
     output logic                                         o_ev_late
 );
@@ -445,13 +446,15 @@ module rd2d_flit_rx
   a_dropped_not_unpacked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_drop_r |-> !c_unpacked_r);
 
-  // committed entries never exceed the buffer
+  // Committed entries never exceed an open buffer. A buffer closes a link clock before
+  // its read pointer returns to zero, which can be a clock ahead of the link reset here,
+  // and opens only after that reset, so nothing committed while it is closed is read.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_commit
     localparam int unsigned DEPTH = ch == CH_AW ? RXB_DEPTH_AW : ch == CH_W ? RXB_DEPTH_W :
                                     ch == CH_B ? RXB_DEPTH_B : ch == CH_AR ? RXB_DEPTH_AR :
                                     ch == CH_R ? RXB_DEPTH_R : RXB_DEPTH_S;
     a_commit_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear || !i_rxb_open[ch])
       RXB_PTR_W'(o_rxb_commit[ch] - i_rxb_rdptr[ch]) <= RXB_PTR_W'(DEPTH));
   end
 

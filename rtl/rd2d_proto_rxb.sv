@@ -13,6 +13,7 @@ module rd2d_proto_rxb
     input  logic [WRITE_PORTS-1:0][    WIDTH-1:0] i_data,
     input  logic [  RXB_PTR_W-1:0]                i_commit,
     output logic [  RXB_PTR_W-1:0]                o_rdptr,
+    output logic                                  o_link_open,
     input  logic                                  i_fab_clk,
     input  logic                                  i_fab_rst_n,
     output logic                                  o_valid,
@@ -49,8 +50,9 @@ module rd2d_proto_rxb
       .o_b_clear(fab_clear)
   );
 
-  assign link_open = link_up && i_link_rst_n;
-  assign fab_open  = fab_up && i_fab_rst_n;
+  assign link_open   = link_up && i_link_rst_n;
+  assign fab_open    = fab_up && i_fab_rst_n;
+  assign o_link_open = link_open;
 
 `ifndef SYNTHESIS
   // The link-side checks start once the link side has been in reset at a clock edge,

@@ -314,6 +314,7 @@ module rd2d_top
   s_beat_t      [MSG_PER_FLIT-1:0]                rxb_s_data;
   logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
   logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
+  logic         [      NUM_CH-1:0]                rxb_open;
 
   // lane status for the register file
   lane_stat_t   [       LANES-1:0]                lane_stat;
@@ -645,6 +646,7 @@ module rd2d_top
       .o_rxb_s_data      (rxb_s_data),
       .o_rxb_commit      (rxb_commit),
       .i_rxb_rdptr       (rxb_rdptr),
+      .i_rxb_open        (rxb_open),
       .o_ev_crc          (ev_crc),
       .o_ev_late         (ev_late)
   );
@@ -783,6 +785,7 @@ module rd2d_top
       .i_rxb_s_data     (rxb_s_data),
       .i_rxb_commit     (rxb_commit),
       .o_rxb_rdptr      (rxb_rdptr),
+      .o_rxb_open       (rxb_open),
       .o_cnt_stream_drop(cnt_stream_drop),
       .o_fab_down       (fab_down)
   );

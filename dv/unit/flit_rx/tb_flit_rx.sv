@@ -114,6 +114,7 @@ module tb_flit_rx;
       .o_rxb_s_data      (o_rxb_s_data),
       .o_rxb_commit      (o_rxb_commit),
       .i_rxb_rdptr       (i_rxb_rdptr),
+      .i_rxb_open        ('1),
       .o_ev_crc          (o_ev_crc),
       .o_ev_late         (o_ev_late)
   );
