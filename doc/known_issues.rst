@@ -50,10 +50,10 @@ Missed targets and weaknesses
   stated for link and fabric clocks at 533 MHz only.
 - Tests not covered: continuous integration runs each error-path test on
   one seed. The runs on further seeds are given in the verification summary.
-- The tests run the RAM wrapper on its flop arrays. The mapping to the
-  ASAP7 register-file macros and their simulation models is checked by lint
-  of the macro build (``make lint``) and was run with the release and
-  receive unit tests by hand, but no test in ``dv/tests.txt`` runs it.
+- The macro build runs in three tests of ``dv/tests.txt``
+  (``flit_rx_macros``, ``flit_rx_release_macros`` and
+  ``top_traffic_macros``). Every other test runs the RAM wrapper on its flop
+  arrays.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
 - In the specified bonded build, deterministic mode makes every drop of a
@@ -78,26 +78,6 @@ own random stream. Their items apply to the coverage run alone, so they never
 excuse a failure under ``make test``. The cases were read from the last full
 coverage run.
 
-- ``top_fabric_reset``: the assertion ``a_commit_bound`` of
-  ``rd2d_flit_rx`` fails on every channel in the link clock where the
-  fabric-domain reset reaches the link domain (124.46 us). The fabric side's
-  read pointers are back at zero one link clock before the sequencer's link
-  reset clears the committed pointers. The simulator reads the assertion's
-  disable condition after that clock edge and the coverage build before it,
-  so only the coverage build reports the clock. No transfer was lost or
-  delivered twice in the run, but whether a flit can be committed in that
-  clock has not been analysed.
-- ``top_reset_fabric_a``: ``a_commit_bound`` as in ``top_fabric_reset``
-  (124.13 us).
-- ``top_reset_fabric_b``: ``a_commit_bound`` as in ``top_fabric_reset``
-  (124.63 us).
-- ``top_reset_fabric_a_s4``: ``a_commit_bound`` as in ``top_fabric_reset``
-  (124.62 us).
-- ``top_reset_fabric_a_s6``: ``a_commit_bound`` as in ``top_fabric_reset``.
-- ``top_reset_fabric_a_s9``: ``a_commit_bound`` as in ``top_fabric_reset``.
-- ``top_reset_fabric_b_s5``: ``a_commit_bound`` as in ``top_fabric_reset``.
-- ``top_reset_fabric_b_s7``: ``a_commit_bound`` as in ``top_fabric_reset``.
-- ``top_reset_fabric_b_s8``: ``a_commit_bound`` as in ``top_fabric_reset``.
 - ``top_regs``: the first read of ``REG_CNT_CRC`` on each die returned
   3,390,816,527 and a later one 0, with no fault injected (0.68 us). A status
   register read before the first status mirror must read zero, so either the
