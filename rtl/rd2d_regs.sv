@@ -126,6 +126,8 @@ module rd2d_regs
   logic [31:0] rri_rdata_r;
   logic status_valid_r;
   logic status_active_r;
+  logic snapshot_valid_r;
+  logic link_run_sync;
 
   // register access, shared by apb and remote requests
   logic apb_access;
@@ -514,12 +516,14 @@ module rd2d_regs
     end
   end
 
+  // Each mirror offers a word only out of reset. A reset cuts the request short while the far side
+  // may still see it high, and the word must hold still until that side has taken it.
   rd2d_cdc_bundle #(
       .WIDTH(CFG_XFER_W)
   ) u_cfg_cdc (
       .i_src_clk  (i_sb_clk),
       .i_src_rst_n(i_sb_rst_n),
-      .i_src_valid(1'b1),
+      .i_src_valid(i_sb_rst_n),
       .o_src_ready(cfg_src_ready),
       .i_src_data (cfg_src),
       .i_dst_clk  (i_link_clk),
@@ -569,7 +573,7 @@ module rd2d_regs
   ) u_status_cdc (
       .i_src_clk  (i_link_clk),
       .i_src_rst_n(i_link_rst_n),
-      .i_src_valid(1'b1),
+      .i_src_valid(i_link_rst_n),
       .o_src_ready(status_src_ready),
       .i_src_data (status_src),
       .i_dst_clk  (i_sb_clk),
@@ -588,7 +592,26 @@ module rd2d_regs
     end
   end
 
-  assign snapshot = status_valid_r ? status_dst.status : '0;
+  // Reads show zero while the link domain is in reset and until a mirror launched after it lands.
+  // A mirror caught in the crossing by the reset is dropped, because its counters are stale.
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_link_run_sync (
+      .i_clk  (i_sb_clk),
+      .i_rst_n(i_sb_rst_n),
+      .i_d    (i_link_rst_n),
+      .o_q    (link_run_sync)
+  );
+
+  always_ff @(posedge i_sb_clk) begin
+    if (!i_sb_rst_n || !link_run_sync) begin
+      snapshot_valid_r <= 1'b0;
+    end else if (status_dst_valid) begin
+      snapshot_valid_r <= 1'b1;
+    end
+  end
+
+  assign snapshot = snapshot_valid_r ? status_dst.status : '0;
 
   // assertions
 `ifndef SYNTHESIS
@@ -625,6 +648,12 @@ module rd2d_regs
   endproperty
   a_apb_no_error_on_mapped_read :
   assert property (p_apb_no_error_on_mapped_read);
+
+  property p_snapshot_cleared_in_link_reset;
+    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) !link_run_sync |=> !snapshot_valid_r;
+  endproperty
+  a_snapshot_cleared_in_link_reset :
+  assert property (p_snapshot_cleared_in_link_reset);
 `endif
 
 endmodule
