@@ -1104,6 +1104,204 @@ module tb_regs;
     model_value[REG_CFG_OFFSET] = 32'h33;
   endtask
 
+
+  // reads in the first cycle after a reset
+  typedef enum int {
+    RESET_SB,
+    RESET_LINK,
+    RESET_BOTH
+  } reset_kind_e;
+
+  int unsigned status_addr[$];
+
+  function automatic void load_status_regs();
+    for (int unsigned addr = REG_STATUS; addr <= REG_LINKUP_CYCLES; addr += 4) begin
+      status_addr.push_back(addr);
+    end
+    status_addr.push_back(REG_IRQ_STATUS);
+    status_addr.push_back(REG_RMT_STATUS);
+    status_addr.push_back(REG_RMT_RDATA);
+    for (int lane = 0; lane < LANES; lane++) begin
+      status_addr.push_back(REG_LANE_BASE + 4 * lane);
+    end
+  endfunction
+
+  // Before the first mirror that follows a reset, every mirrored register reads zero. SB_UP and
+  // REG_CNT_SB_RETX come from the sideband, and the window and interrupt status keep their values
+  // unless the sideband domain was reset.
+  function automatic int unsigned first_read_value(input int unsigned addr,
+                                                   input reset_kind_e kind);
+    bit sb_domain_reset;
+    sb_domain_reset = kind != RESET_LINK;
+    case (addr)
+      REG_STATUS: return tb_regs_status(0, 0, 0, 0, 0, sb_up, 0, 0);
+      REG_CNT_SB_RETX: return cnt_sb_retx;
+      REG_IRQ_STATUS: return sb_domain_reset ? 0 : model_irq;
+      REG_RMT_STATUS: return sb_domain_reset ? 0 : model_rmt_status;
+      REG_RMT_RDATA: return sb_domain_reset ? 0 : model_rmt_rdata;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic set_status_nonzero();
+    @(posedge link_clk);
+    state        <= train_state_e'($urandom_range(13, 1));
+    active       <= 1'b1;
+    failed       <= 1'b1;
+    rate         <= rate_e'($urandom_range(3, 1));
+    latency      <= MF_W'($urandom_range(255, 1));
+    offset_small <= 1'b1;
+    tx_map       <= {width_e'($urandom_range(3, 1)), {$urandom, $urandom, $urandom | 32'h1}};
+    rx_map       <= {width_e'($urandom_range(3, 1)), {$urandom, $urandom, $urandom | 32'h1}};
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_stat[lane] <= lane_stat_t'({$urandom, $urandom | 32'h1});
+    end
+    linkup_cycles   <= $urandom | 32'h1;
+    cnt_stream_drop <= $urandom | 32'h1;
+    @(posedge link_clk);
+  endtask
+
+  task automatic count_events();
+    events_on = 1'b1;
+    repeat (40) @(posedge link_clk);
+    events_on = 1'b0;
+    repeat (2) @(posedge link_clk);
+    pulse_event(0);
+    pulse_event(1);
+    wait_mirror();
+  endtask
+
+  // a finished remote read, so the window and REMOTE_DONE hold something other than reset values
+  task automatic fill_window();
+    rra_req_t expected;
+    int unsigned rdata;
+    expected = '{
+        write: 1'b0,
+        addr: APB_ADDR_W'(model_value[REG_RMT_ADDR]),
+        wdata: model_value[REG_RMT_WDATA]
+    };
+    write_checked(REG_RMT_CTRL, tb_regs_const(2));
+    accept_request(expected);
+    rdata = $urandom | 32'h1;
+    remote_response(1'b0, 1'b0, rdata);
+    model_rmt_status = tb_regs_rmt_status(0, 1, 0, 0);
+    model_rmt_rdata = rdata;
+    model_irq = IRQ_W'(tb_regs_const(9));
+    write_checked(REG_IRQ_STATUS, ~tb_regs_const(9));
+    irq_known = 1'b1;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+  endtask
+
+  task automatic assert_resets(input reset_kind_e kind);
+    @(posedge link_clk);
+    if (kind != RESET_SB) begin
+      link_rst_n <= 1'b0;
+      foreach (model_count[k]) model_count[k] = 0;
+    end
+    @(negedge sb_clk);
+    if (kind != RESET_LINK) begin
+      sb_rst_n    = 1'b0;
+      sb_up       = 1'b0;
+      cnt_sb_retx = '0;
+      model_reset_sb();
+    end
+    repeat (RESET_CLOCKS) @(negedge sb_clk);
+    repeat (RESET_CLOCKS) @(posedge link_clk);
+  endtask
+
+  // The setup phase is placed in the last reset cycle and the access phase in the first cycle
+  // after it. A link reset is released at the first link clock edge from the setup edge on.
+  task automatic release_and_read(input reset_kind_e kind, input bit link_last,
+                                  input int unsigned addr, output int unsigned rdata,
+                                  output bit error);
+    realtime setup_edge;
+    if (kind == RESET_BOTH && link_last) begin
+      @(negedge sb_clk);
+      sb_rst_n = 1'b1;
+      repeat ($urandom_range(6, 2)) @(negedge sb_clk);
+    end
+    if (kind == RESET_BOTH && !link_last) begin
+      @(posedge link_clk);
+      link_rst_n <= 1'b1;
+      repeat ($urandom_range(6, 2)) @(negedge sb_clk);
+    end
+    apb_setup(1'b0, addr, 0, 4'h0);
+    setup_edge = $realtime + 3.75ns;
+    fork
+      begin
+        if (kind == RESET_LINK || link_last) begin
+          do @(posedge link_clk); while ($realtime < setup_edge);
+          link_rst_n <= 1'b1;
+        end
+      end
+      begin
+        @(negedge sb_clk);
+        if (kind != RESET_LINK && !link_last) sb_rst_n = 1'b1;
+        penable = 1'b1;
+      end
+    join
+    apb_finish(rdata, error);
+  endtask
+
+  task automatic check_after_mirror(input int unsigned addr, input string what);
+    int unsigned rdata;
+    int unsigned expected;
+    bit error;
+    wait_mirror();
+    case (addr)
+      REG_CNT_SB_RETX: expected = cnt_sb_retx;
+      REG_IRQ_STATUS: return;
+      REG_RMT_STATUS: expected = model_rmt_status;
+      REG_RMT_RDATA: expected = model_rmt_rdata;
+      default: expected = mirror_value(addr);
+    endcase
+    apb(1'b0, addr, 0, 4'h0, rdata, error);
+    check(!error && rdata == expected, $sformatf(
+          "%s: read 0x%03h after the first mirror = 0x%08h, expected 0x%08h", what, addr, rdata,
+          expected));
+  endtask
+
+  task automatic test_reset_reads();
+    string names[3] = '{"sideband reset", "link reset", "sideband and link reset"};
+    load_status_regs();
+    set_status_nonzero();
+    count_events();
+    for (int kind_index = 0; kind_index < 3; kind_index++) begin
+      reset_kind_e kind;
+      kind = reset_kind_e'(kind_index);
+      foreach (status_addr[index]) begin
+        int unsigned addr;
+        int unsigned rdata;
+        int unsigned expected;
+        bit error;
+        bit link_last;
+        string what;
+        addr = status_addr[index];
+        link_last = kind == RESET_BOTH && $urandom_range(1, 0);
+        what = {names[kind_index], link_last ? ", link released last" : ""};
+
+        // state to be cleared or held
+        if (kind != RESET_SB) count_events();
+        if (addr == REG_IRQ_STATUS || addr == REG_RMT_STATUS || addr == REG_RMT_RDATA) begin
+          fill_window();
+        end
+        @(posedge sb_clk);
+        sb_up       <= 1'b1;
+        cnt_sb_retx <= $urandom | 32'h1;
+        @(posedge sb_clk);
+
+        assert_resets(kind);
+        expected = first_read_value(addr, kind);
+        release_and_read(kind, link_last, addr, rdata, error);
+        check(!error && rdata == expected, $sformatf(
+              "%s: read 0x%03h in the first cycle after it = 0x%08h, expected 0x%08h", what,
+              addr, rdata, expected));
+        irq_known = 1'b0;
+        check_after_mirror(addr, what);
+      end
+    end
+  endtask
+
   // top
   initial begin
     load_table();
@@ -1123,20 +1321,24 @@ module tb_regs;
     link_rst_n <= 1'b1;
     sb_reset_first_access(1'b0, REG_ID, 0);
 
-    test_reset_values();
-    test_read_only_and_unmapped();
-    test_random_access();
-    test_cfg_mirror();
-    test_counters();
-    test_status();
-    test_irq();
-    // twice, so the retrain toggle meets the reset at both values
-    test_link_reset();
-    test_link_reset();
-    test_remote_window();
-    test_w1c_same_cycle();
-    test_remote_in();
-    test_sb_reset();
+    if ($test$plusargs("test=reset_reads")) begin
+      test_reset_reads();
+    end else begin
+      test_reset_values();
+      test_read_only_and_unmapped();
+      test_random_access();
+      test_cfg_mirror();
+      test_counters();
+      test_status();
+      test_irq();
+      // twice, so the retrain toggle meets the reset at both values
+      test_link_reset();
+      test_link_reset();
+      test_remote_window();
+      test_w1c_same_cycle();
+      test_remote_in();
+      test_sb_reset();
+    end
 
     $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t", errors == 0 ? "PASS" : "FAIL",
              checks, errors, link_period);
