@@ -321,6 +321,107 @@ module tb_sideband;
     end
   end
 
+
+  // outputs in the first cycle after a reset, sampled mid-cycle
+  int reset_checks;
+
+  function automatic void expect_output(input bit ok, input string what);
+    reset_checks++;
+    if (!ok) $error("%s", what);
+  endfunction
+
+  task automatic check_sideband_first_cycle(input int die, input bit sb_was_reset,
+                                            input logic [31:0] retx_before, input string what);
+    @(negedge sb_clk[die]);
+    if (sb_was_reset) begin
+      expect_output(sb_up[die] === 1'b0, $sformatf(
+                    "%s: die %0d o_sb_up %b in the first cycle, expected 0", what, die, sb_up[die]));
+      expect_output(cnt_retx[die] === '0, $sformatf(
+                    "%s: die %0d o_cnt_retx %0d in the first cycle, expected 0", what, die,
+                    cnt_retx[die]));
+    end else begin
+      expect_output(sb_up[die] === 1'b1, $sformatf(
+                    "%s: die %0d o_sb_up %b in the first cycle, expected 1", what, die, sb_up[die]));
+      expect_output(cnt_retx[die] === retx_before, $sformatf(
+                    "%s: die %0d o_cnt_retx %0d in the first cycle, expected %0d", what, die,
+                    cnt_retx[die], retx_before));
+    end
+    expect_output(rra_rsp_valid[die] === 1'b0 && rri_valid[die] === 1'b0, $sformatf(
+                  "%s: die %0d remote-access valid in the first cycle", what, die));
+  endtask
+
+  task automatic check_link_first_cycle(input int die, input string what);
+    @(negedge link_clk[die]);
+    expect_output(
+        link_up[die] === 1'b0 && msg_out_valid[die] === 1'b0 && partner_new[die] === 1'b0
+        && msg_in_ready[die] === 1'b0, $sformatf(
+        "%s: die %0d link side up %b valid %b partner_new %b ready %b in the first cycle, expected 0",
+        what, die, link_up[die], msg_out_valid[die], partner_new[die], msg_in_ready[die]));
+  endtask
+
+  // resets held for 20 clocks of each domain, released at a clock edge of their own
+  task automatic reset_and_check(input int die, input bit sb_reset, input bit link_reset);
+    logic [31:0] retx_before;
+    string what;
+    what = sb_reset && link_reset ? "sideband and link reset" : sb_reset ? "sideband reset"
+        : "link reset";
+    retx_before = cnt_retx[die];
+    @(posedge sb_clk[die]);
+    if (sb_reset) sb_rst_n[die] <= 1'b0;
+    if (link_reset) link_rst_n[die] <= 1'b0;
+    repeat (20) @(posedge sb_clk[die]);
+    repeat (20) @(posedge link_clk[die]);
+    fork
+      begin
+        if (sb_reset) begin
+          @(posedge sb_clk[die]);
+          sb_rst_n[die] <= 1'b1;
+          check_sideband_first_cycle(die, 1'b1, retx_before, what);
+        end
+      end
+      begin
+        if (link_reset) begin
+          repeat ($urandom_range(8)) @(posedge link_clk[die]);
+          @(posedge link_clk[die]);
+          link_rst_n[die] <= 1'b1;
+          fork
+            check_link_first_cycle(die, what);
+            if (!sb_reset) check_sideband_first_cycle(die, 1'b0, retx_before, what);
+          join
+        end
+      end
+    join
+  endtask
+
+  task automatic test_reset_reads();
+    int limit;
+    loss_allowed = '{1, 1};
+
+    // retransmissions on both dies, so the counter has something to clear
+    cut = 1;
+    quota = 2;
+    limit = 0;
+    while ((cnt_retx[0] < 2 || cnt_retx[1] < 2) && limit < 100000) begin
+      @(posedge sb_clk[0]);
+      limit++;
+    end
+    cut = 0;
+    if (cnt_retx[0] < 2 || cnt_retx[1] < 2) $fatal(1, "no retransmissions with the wire cut");
+    wait_traffic(2);
+    wait_up();
+
+    for (int die = 0; die < 2; die++) begin
+      reset_and_check(die, 1'b0, 1'b1);
+      wait_up();
+      reset_and_check(die, 1'b1, 1'b0);
+      wait_up();
+      reset_and_check(die, 1'b1, 1'b1);
+      wait_up();
+    end
+    remote_check(2);
+    $display("tb_sideband: PASS, %0d first-cycle checks after resets", reset_checks);
+  endtask
+
   // watchdog
   initial begin
     #20ms;
@@ -330,6 +431,7 @@ module tb_sideband;
   initial begin
     rra_rsp_t rsp;
     int limit;
+    reset_checks = 0;
 
     for (int die = 0; die < 2; die++) begin
       sent_count[die] = 0;
@@ -358,6 +460,10 @@ module tb_sideband;
     // clean start, then lossy traffic
     wait_up();
     remote_check(2);
+    if ($test$plusargs("test=reset_reads")) begin
+      test_reset_reads();
+      $finish;
+    end
     drop_pct = 5;
     flip_pct = 5;
     quota = MSGS / 3;
