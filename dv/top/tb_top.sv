@@ -927,6 +927,8 @@ module tb_top;
   task automatic test_regs();
     logic [31:0] value;
     bit slverr;
+    // no link-up count of REG_CNT_CRC is taken, so the summary has nothing to compare it with
+    expect_clean = 1'b0;
     env.start();
     release_resets();
     expect_within("register accesses to complete", 20000);
@@ -1132,6 +1134,7 @@ module tb_top;
     logic [31:0] status;
     logic [31:0] rdata;
     logic [31:0] value;
+    expect_clean = 1'b0;
     env.start();
     release_resets();
     expect_within("the sideband up on both dies", 60000);
