@@ -83,7 +83,9 @@ Reset of one domain alone
        the link-reset completions of `Errors and resets`_. The partner die
        sees the capabilities announce a fresh link layer and performs a link
        reset of its own. The event counters clear. Registers in the sideband
-       domain keep their values, and the settings mirror resends them.
+       domain keep their values, and the settings mirror resends them. The
+       sideband keeps its session. The mirrored status reads zero until the
+       first status mirror after the reset (see `Status`_).
    * - fabric domain
      - The agents attached to the local fabric ports are taken to be reset
        with it, so the local ports start empty and complete nothing that was
@@ -98,8 +100,10 @@ Reset of one domain alone
        partner may count flits with a bad CRC until it leaves ``TS_ACTIVE``.
    * - sideband domain
      - The register file returns to its reset values and the sideband
-       re-initializes with the partner (see `Sessions`_). An active link keeps
-       the settings it captured at its last training and keeps its traffic.
+       re-initializes with the partner (see `Sessions`_). The mirrored status
+       reads zero until the first status mirror after the reset. An active
+       link keeps the settings it captured at its last training and keeps its
+       traffic.
        The shadowed settings that the next retrain captures are the reset
        values unless software writes them again. A remote access in progress
        is lost, and one that the partner has in progress to this die ends
@@ -1648,7 +1652,11 @@ valid session of the partner. Messages from the link side are dropped while
 it is down.
 
 A sideband reset alone leaves an active link in ``TS_ACTIVE``. If the partner
-is training, it restarts its attempt at ``TS_SB_UP``.
+is training, it restarts its attempt at ``TS_SB_UP``. A link-domain reset
+alone leaves the session, ``o_sb_up`` and the retransmission count as they
+are. Only the link-side mailboxes restart, so a message that one of them holds
+can be lost, and the link side sees the sideband down in its first 2 link
+clocks.
 
 Message codes
 -------------
@@ -2126,9 +2134,7 @@ Status
 Status, counters and lane status are kept in the link domain and mirrored
 continuously into the sideband domain, so an APB read never waits on the link
 clock. A change in the link domain is visible to APB reads within 16 sideband
-clocks plus 16 link clocks. Until the first mirror arrives after a sideband
-reset, these registers read zero. While the link domain is in reset they
-hold the last mirrored values.
+clocks plus 16 link clocks.
 
 .. list-table::
    :header-rows: 1
@@ -2207,6 +2213,42 @@ hold the last mirrored values.
      - 17
      - lane failed correlation
 
+The mirrored registers are ``REG_STATUS`` except ``SB_UP``, ``REG_LATENCY``,
+``REG_RX_FAIL0`` to ``2``, ``REG_TX_FAIL0`` to ``2``, ``REG_CNT_CRC`` to
+``REG_CNT_RETRAIN``, ``REG_CNT_DROP``, ``REG_LINKUP_CYCLES`` and ``REG_LANE``.
+After a reset of either domain they read zero until the first mirror that
+follows the reset arrives, within 16 sideband clocks plus 16 link clocks after
+the reset ends (the later one when both domains are reset). After a
+link-domain reset that mirror was launched after the reset, so no value from
+before the reset is read again. A link-domain reset alone clears the
+registers within 4 sideband clocks after it is asserted. The table gives what
+a read returns from the first APB access after the reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Reset
+     - Mirrored registers before the first mirror
+     - Mirrored registers after the first mirror
+     - ``SB_UP`` and ``REG_CNT_SB_RETX``
+     - ``REG_IRQ_STATUS``, ``REG_RMT_STATUS`` and ``REG_RMT_RDATA``
+   * - sideband domain
+     - 0
+     - link-domain values, event counters unchanged
+     - 0 (the sideband is down)
+     - 0
+   * - link domain
+     - 0
+     - link-domain values, event counters counting from 0
+     - kept
+     - kept
+   * - both
+     - 0
+     - link-domain values, event counters counting from 0
+     - 0 (the sideband is down)
+     - 0
+
 Counters
 --------
 
@@ -2269,7 +2311,10 @@ Interrupts
 ``REG_IRQ_STATUS`` records causes and clears a bit on a write of 1 (W1C).
 ``REG_IRQ_ENABLE`` resets to 0. ``o_irq`` is high while any bit is set in both
 registers. Every cause from the link domain is recorded, even when several
-occur between two mirrors. Both registers clear on a sideband-domain reset.
+occur between two mirrors. A cause that occurs within 16 sideband clocks plus
+16 link clocks before a link-domain reset can be lost with that reset, except
+``LINK_DOWN``, which the sideband domain records from the first mirror after
+it. Both registers clear on a sideband-domain reset.
 
 Remote-access window
 --------------------
