@@ -385,7 +385,9 @@ module tb_sideband_x;
       errors++;
     end
     if (first && rra_rsp[d].error) rra_first_err++;
-    if (rra_rsp[d].error) begin
+    if (rra_rsp[d].timeout) begin
+      // already reported, and a timed-out access carries no read data
+    end else if (rra_rsp[d].error) begin
       rra_err[d]++;
       if (up_throughout && start_epoch == epoch) begin
         $error("die %0d remote access failed while the session was up", d);
