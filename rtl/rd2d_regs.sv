@@ -154,6 +154,7 @@ module rd2d_regs
   link_status_t link_status;
   logic [IRQ_W-1:0] link_events;
   status_xfer_t status_src;
+  logic status_offer;
   logic status_src_ready;
   logic status_dst_valid;
   status_xfer_t status_dst;
@@ -516,8 +517,8 @@ module rd2d_regs
     end
   end
 
-  // Each mirror offers a word only out of reset. A reset cuts the request short while the far side
-  // may still see it high, and the word must hold still until that side has taken it.
+  // The settings word is offered only out of reset. A reset cuts the request short while the far
+  // side may still see it high, and the word must hold still until that side has taken it.
   rd2d_cdc_bundle #(
       .WIDTH(CFG_XFER_W)
   ) u_cfg_cdc (
@@ -560,6 +561,7 @@ module rd2d_regs
       .i_ev_retrain     (i_ev_retrain),
       .i_linkup_cycles  (i_linkup_cycles),
       .i_cnt_stream_drop(i_cnt_stream_drop),
+      .o_status_valid   (status_offer),
       .i_status_ready   (status_src_ready),
       .o_status         (link_status),
       .o_events         (link_events)
@@ -573,7 +575,7 @@ module rd2d_regs
   ) u_status_cdc (
       .i_src_clk  (i_link_clk),
       .i_src_rst_n(i_link_rst_n),
-      .i_src_valid(i_link_rst_n),
+      .i_src_valid(status_offer),
       .o_src_ready(status_src_ready),
       .i_src_data (status_src),
       .i_dst_clk  (i_sb_clk),

@@ -27,6 +27,7 @@ module rd2d_regs_link
     input  logic                     i_ev_retrain,
     input  logic         [     31:0] i_linkup_cycles,
     input  logic         [     31:0] i_cnt_stream_drop,
+    output logic                     o_status_valid,
     input  logic                     i_status_ready,
     output link_status_t             o_status,
     output logic         [IRQ_W-1:0] o_events
@@ -54,6 +55,7 @@ module rd2d_regs_link
   logic offset_small_q_r;
   logic [IRQ_W-1:0] events_now;
   logic [IRQ_W-1:0] events_pending_r;
+  logic status_offer_r;
 
   // The first mirror after either reset only sets the reference toggles. It may have been
   // launched before the link-domain reset and held there, so the settings are taken from the
@@ -143,14 +145,26 @@ module rd2d_regs_link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       events_pending_r <= '0;
-    end else if (i_status_ready) begin
+    end else if (status_offer_r && i_status_ready) begin
       events_pending_r <= '0;
     end else begin
       events_pending_r <= o_events;
     end
   end
 
-  // status snapshot
+  // The status word is offered only from the clock after reset, so that it holds still through a
+  // reset for a sideband side that still sees the request the reset cut short. A register is used
+  // rather than the reset, which would have to be buffered out to every bit of the wide word.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_offer_r <= 1'b0;
+    end else begin
+      status_offer_r <= 1'b1;
+    end
+  end
+
+  assign o_status_valid = status_offer_r;
+
   assign o_status = '{
           lane: i_lane_stat,
           cnt: '{
