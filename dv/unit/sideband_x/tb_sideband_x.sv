@@ -62,6 +62,7 @@ module tb_sideband_x;
   int              frames_flipped;
   int              rra_ok         [DIES];
   int              rra_err        [DIES];
+  int              rra_timeout    [DIES];
   int              rra_first_err;
   bit              rra_hold       [DIES];
   logic     [31:0] mem            [DIES] [MEM_WORDS];
@@ -376,9 +377,17 @@ module tb_sideband_x;
         return;
       end
     end
+    // a lossy channel may hold the answer past the timeout, a clean one never
     if (rra_rsp[d].timeout) begin
-      $error("die %0d remote access ended with timeout", d);
-      errors++;
+      if (waited < 16 * int'(timeout)) begin
+        $error("die %0d remote access timed out after %0d clocks, before 16 x %0d", d, waited,
+               timeout);
+        errors++;
+      end else if (drop_pct == 0 && flip_pct == 0) begin
+        $error("die %0d remote access timed out on a clean channel", d);
+        errors++;
+      end
+      rra_timeout[d]++;
     end
     if (first && !rra_rsp[d].error) begin
       $error("die %0d access in the first cycle after reset did not end with error", d);
@@ -506,6 +515,7 @@ module tb_sideband_x;
       frames_sent[d] = 0;
       rra_ok[d] = 0;
       rra_err[d] = 0;
+      rra_timeout[d] = 0;
       sb_half[d] = 3.75 + 0.013 * $urandom_range(10) * (d == 0 ? 1 : -1);
       link_half[d] = 0.9375 + 0.3 * $urandom_range(4);
       sb_rst_n[d] = 1'b0;
@@ -600,10 +610,11 @@ module tb_sideband_x;
       errors++;
     end
     $display(
-        "tb_sideband_x %s: messages %0d/%0d, retx %0d/%0d, frames %0d/%0d dropped %0d flipped %0d, remote ok %0d/%0d error %0d/%0d, partner_new %0d/%0d, errors %0d",
+        "tb_sideband_x %s: messages %0d/%0d, retx %0d/%0d, frames %0d/%0d dropped %0d flipped %0d, remote ok %0d/%0d error %0d/%0d timeout %0d/%0d, partner_new %0d/%0d, errors %0d",
         errors == 0 ? "PASS" : "FAIL", delivered[0], delivered[1], cnt_retx[0], cnt_retx[1],
         frames_sent[0], frames_sent[1], frames_dropped, frames_flipped, rra_ok[0], rra_ok[1],
-        rra_err[0], rra_err[1], pn_count[0], pn_count[1], errors);
+        rra_err[0], rra_err[1], rra_timeout[0], rra_timeout[1], pn_count[0], pn_count[1],
+        errors);
     $finish;
   end
 
