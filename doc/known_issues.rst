@@ -78,15 +78,6 @@ own random stream. Their items apply to the coverage run alone, so they never
 excuse a failure under ``make test``. The cases were read from the last full
 coverage run.
 
-- ``top_regs``: the first read of ``REG_CNT_CRC`` on each die returned
-  3,390,816,527 and a later one 0, with no fault injected (0.68 us). A status
-  register read before the first status mirror must read zero, so either the
-  register file shows its random start value before that mirror or the test
-  read it too early. Not analysed.
-- ``top_remote``: the same as ``top_regs``, with 3,086,084,823 (53.66 us).
-- ``sideband_x_init``: die 1's remote access ended with a timeout and its
-  read of register 0x004 returned 0 (312.79 us). Not analysed.
-
 Cover points not hit
 ====================
 

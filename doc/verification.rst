@@ -268,7 +268,10 @@ other reset of the testbenches is driven low from time zero, so no
 testbench holds its assertions off at start.
 Verilator also evaluates the index of a compound assignment (``x[i] ^= 1``)
 once for the read and again for the write, so a random index is drawn into a
-variable before the flip in every fault injector of the testbenches. The
+variable before the flip in every fault injector of the testbenches. The regs and sideband benches read every status and counter register in the
+first cycle after a sideband, a link and a whole-die reset
+(``regs_reset_reads``, ``regs_reset_reads_533``, ``sideband_reset_reads``),
+so a register that shows its random start value fails there. The
 databases of all tests are merged, and points of the same source are merged
 over the two dies, the parameter sets and the unit testbenches. The line
 figure counts the source lines that Verilator's line points span, and the
