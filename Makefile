@@ -114,3 +114,35 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# one proof on its own, so that continuous integration can schedule the proofs with its other steps
+
+proof-%: formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	sby -f $< -d $(BUILD)/formal/$*
+
+# the tests of the continuous-integration subset: every unit test and the top-level tests marked ci
+.PHONY: ci-test ci-coverage
+ci-test:
+	python3 dv/run_tests.py --ci $(TESTS)
+
+ci-coverage:
+	python3 dv/coverage/run.py --ci $(TESTS)
+
+# Continuous integration and the full regression run their steps side by side under one make
+# jobserver, so that the steps and the tests inside them share nproc job slots.
+CI_STEPS := ci-coverage $(PROOFS:formal/%.sby=proof-%) ci-test mutants lint-verilator lint-slang elab
+REGRESS_STEPS := coverage test
+
+.PHONY: ci-steps regress-steps regress
+ci-steps: $(CI_STEPS:%=step-%)
+regress-steps: $(REGRESS_STEPS:%=step-%)
+
+regress:
+	bash .ci/run regress
+
+step-%:
+	@mkdir -p $(BUILD)/steps
+	@start=$$SECONDS; \
+	if $(MAKE) --no-print-directory $* > $(BUILD)/steps/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict $* ($$((SECONDS - start)) s)" | tee $(BUILD)/steps/$*.result

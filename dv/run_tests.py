@@ -2,16 +2,20 @@
 """Run the tests listed in dv/tests.txt and print one line per test and a total.
 
 A test listed in doc/known_issues.rst as ``name`` runs and is reported, but
-its failure does not fail the run.
+its failure does not fail the run. With --ci only the unit tests and the
+top-level tests marked ``# ci:`` in the list run.
 """
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import re
+import select
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -41,20 +45,96 @@ def known_issues(coverage=False):
     return issues
 
 
-def parse_tests(selected, listing="dv/tests.txt"):
+def parse_tests(selected, listing="dv/tests.txt", ci=False):
     tests = []
     for number, line in enumerate((ROOT / listing).read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
+        line, _, comment = line.partition("#")
+        line = line.strip()
         if not line:
             continue
         words = line.split()
         if len(words) < 4 or not words[3].isdigit():
             sys.exit(f"{listing}:{number}: expected 'name filelist top seed [args]'")
         name, filelist, top, seed = words[:4]
+        if ci and not (filelist.startswith("dv/unit/") or comment.strip().startswith("ci:")):
+            continue
         if selected and not any(re.fullmatch(pattern, name) for pattern in selected):
             continue
         tests.append((name, filelist, top, int(seed), words[4:]))
     return tests
+
+
+class Slots:
+    """Job slots shared with the make that started this run, so that steps running side by side
+    keep to one budget. A job takes the slot that make gave this process while it is free, or
+    else a token from make's jobserver. Outside make the pool size is the limit."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.fifo = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+
+    def take(self, wait):
+        """The own slot (None) or a token, or False when none is free and wait is not set."""
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            try:
+                return os.read(self.fifo, 1)
+            except BlockingIOError:
+                if not wait:
+                    return False
+                # the own slot frees without a wake-up on the fifo, so look again now and then
+                select.select([self.fifo], [], [], 0.2)
+
+    @contextlib.contextmanager
+    def hold(self, wanted=1):
+        """Hold one slot, and up to wanted if they are free, and give the number held."""
+        if self.fifo is None:
+            yield wanted
+            return
+        slots = [self.take(wait=True)]
+        while len(slots) < wanted:
+            slot = self.take(wait=False)
+            if slot is False:
+                break
+            slots.append(slot)
+        try:
+            yield len(slots)
+        finally:
+            for slot in slots:
+                if slot is None:
+                    with self.lock:
+                        self.own_free = True
+                else:
+                    os.write(self.fifo, slot)
+
+
+SLOTS = Slots()
+
+
+def child_environment():
+    """The environment for a child that keeps within the slots its parent holds for it."""
+    return {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+
+
+def by_duration(tests):
+    """Longest first, by the coverage build's times, so that a run does not end on one long
+    test. A seed variant takes its test's time, and a test the table lacks counts as the longest."""
+    durations = {}
+    table = ROOT / "dv" / "coverage" / "durations.txt"
+    for line in (table.read_text().splitlines() if table.exists() else []):
+        words = line.split("#", 1)[0].split()
+        if len(words) == 2:
+            durations[words[0]] = float(words[1])
+    longest = max(durations.values(), default=0.0) + 1
+    return sorted(tests, key=lambda test: -durations.get(
+        test[0], durations.get(re.sub(r"_s\d+$", "", test[0]), longest)))
 
 
 def build_dpi(outdir):
@@ -90,14 +170,15 @@ def run_one(test, dpi, outdir, timeout):
     cmd = shlex.split(os.environ["SIM_RUN"].format(
         filelist=filelist, top=top, seed=seed, dpi=dpi, plusargs=" ".join(plusargs)))
     log = outdir / f"{name}.log"
-    start = time.time()
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    with SLOTS.hold():
+        start = time.time()
+        try:
+            with open(log, "w") as out:
+                result = subprocess.run(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=timeout, env=child_environment())
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
     if code == 0 and error_in_log(log):
         code = "error in log"
     return name, code, time.time() - start, log
@@ -111,6 +192,7 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     parser.add_argument("--seeds", help="comma-separated seeds, each run in place of the listed seed as NAME_sSEED")
+    parser.add_argument("--ci", action="store_true", help="only the unit tests and the tests marked '# ci:'")
     args = parser.parse_args()
 
     if shutil.which(os.environ.get("SIM_TOOL", "")) is None:
@@ -120,7 +202,7 @@ def main():
     outdir = ROOT / args.out
     outdir.mkdir(parents=True, exist_ok=True)
     dpi = build_dpi(outdir)
-    tests = parse_tests(args.tests, args.list)
+    tests = by_duration(parse_tests(args.tests, args.list, args.ci))
     if args.seeds:
         seeds = [int(seed) for seed in args.seeds.split(",")]
         tests = [(f"{name}_s{seed}", filelist, top, seed, extra)

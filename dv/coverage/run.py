@@ -47,7 +47,7 @@ def flatten(filelist, sources, cfiles):
             sources.append(line)
 
 
-def build(filelist, top, outdir, options):
+def build(filelist, top, outdir, jobs, options):
     name = Path(filelist).stem
     bench = outdir / "bench" / name
     bench.mkdir(parents=True, exist_ok=True)
@@ -62,15 +62,15 @@ def build(filelist, top, outdir, options):
     library = bench / "libdpi.so"
     log = bench / "build.log"
     start = time.time()
-    with open(log, "w") as out:
+    with run_tests.SLOTS.hold(jobs) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
         if code == 0:
             code = subprocess.run(VERILATOR + [
                 "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
-                "-o", str(bench / "sim"), *options,
+                "-o", str(bench / "sim"), "-j", str(held), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
-                stderr=subprocess.STDOUT).returncode
+                stderr=subprocess.STDOUT, env=run_tests.child_environment()).returncode
     return filelist, code, time.time() - start, log
 
 
@@ -83,6 +83,11 @@ def run(test, outdir, cpu_limit, wall_limit):
     for word in extra:
         args.append("+verilator+rand+reset+2" if word.startswith("init=") else word)
     log = outdir / "log" / f"{name}.log"
+    with run_tests.SLOTS.hold():
+        return measure(name, data, args, bench, log, cpu_limit, wall_limit)
+
+
+def measure(name, data, args, bench, log, cpu_limit, wall_limit):
     start = time.time()
     with open(log, "w") as out:
         process = subprocess.Popen([str(bench / "sim")] + args, cwd=ROOT, stdout=out,
@@ -209,6 +214,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
+    parser.add_argument("--ci", action="store_true", help="only the tests that continuous integration runs")
     parser.add_argument("--record", action="store_true",
                         help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
     args = parser.parse_args()
@@ -216,7 +222,7 @@ def main():
     outdir = ROOT / args.out
     for folder in ("bench", "data", "log"):
         (outdir / folder).mkdir(parents=True, exist_ok=True)
-    tests = run_tests.parse_tests(args.tests)
+    tests = run_tests.parse_tests(args.tests, ci=args.ci)
     issues = run_tests.known_issues(coverage=True)
     failed = 0
 
@@ -239,8 +245,8 @@ def main():
     if args.report:
         benches = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        options = [["-j", str(args.build_jobs), "--output-groups", "32"]] + [["-j", "2"]] * len(benches)
-        jobs = [pool.submit(build, filelist, top, outdir, options[index])
+        jobs = [pool.submit(build, filelist, top, outdir, args.build_jobs if index == 0 else 2,
+                            ["--output-groups", "32"] if index == 0 else [])
                 for index, (filelist, top) in enumerate(benches)]
         for job in concurrent.futures.as_completed(jobs):
             filelist, code, seconds, log = job.result()

@@ -22,10 +22,12 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 PROOF_TIMEOUT = 1800
-PROOF_JOBS = os.cpu_count() or 2
 
 
 def test_line(name):
@@ -43,7 +45,14 @@ def known_issues():
     return set(re.findall(r"^\s*[-*]\s+``(M\d+)``:", path.read_text(), re.M))
 
 
-def run_mutant(row):
+def run_mutant(row, jobs):
+    """A proof takes every slot that is free when it starts, and a test run takes one."""
+    proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
+    with run_tests.SLOTS.hold(jobs if proof.exists() else 1) as held:
+        return apply_and_run(row, held)
+
+
+def apply_and_run(row, jobs):
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -61,15 +70,15 @@ def run_mutant(row):
 
     proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
     if proof.exists():
-        return prove_equivalent(work, proof)
+        return prove_equivalent(work, proof, jobs)
 
     words = test_line(row["test"])
     if words is None:
         return "NO TEST", row["test"]
     compile_cmd = shlex.split(os.environ["SIM_COMPILE"].format(filelist=words[1], top=words[2]))
-    if subprocess.run(compile_cmd, cwd=work, capture_output=True).returncode != 0:
+    env = dict(run_tests.child_environment(), RD2D_ROOT=str(work))
+    if subprocess.run(compile_cmd, cwd=work, capture_output=True, env=env).returncode != 0:
         return "NO BUILD", f"{row['file']}:{row['line']}"
-    env = dict(os.environ, RD2D_ROOT=str(work))
     result = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), f"^{re.escape(row['test'])}$",
                              "--out", "build/mutant-test", "--jobs", "1"],
                             cwd=work, env=env, capture_output=True, text=True)
@@ -80,14 +89,14 @@ def run_mutant(row):
     return "SURVIVED", row["test"]
 
 
-def prove_equivalent(work, proof):
+def prove_equivalent(work, proof, jobs):
     (work / "gold").symlink_to(ROOT / "rtl")
     log = work / "eqy.log"
     try:
         with open(log, "w") as out:
-            result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(PROOF_JOBS)],
+            result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(jobs)],
                                     cwd=work, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=PROOF_TIMEOUT)
+                                    timeout=PROOF_TIMEOUT, env=run_tests.child_environment())
     except FileNotFoundError:
         return "NOT PROVED", "eqy not found"
     except subprocess.TimeoutExpired:
@@ -111,7 +120,7 @@ def main():
             if ((row["id"] in args.ids) if args.ids else (args.all or row["unit"] in enabled))]
     killed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_mutant, rows))
+        results = list(pool.map(lambda row: run_mutant(row, args.jobs), rows))
     for row, (verdict, detail) in zip(rows, results):
         if verdict in ("KILLED", "PROVED"):
             killed += 1
