@@ -172,16 +172,25 @@ def run_one(test, dpi, outdir, timeout):
     log = outdir / f"{name}.log"
     with SLOTS.hold():
         start = time.time()
-        try:
-            with open(log, "w") as out:
-                result = subprocess.run(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                        timeout=timeout, env=child_environment())
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        with open(log, "w") as out:
+            process = subprocess.Popen(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                       env=child_environment())
+
+        # waited on here rather than by subprocess, which drops the processor time
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                process.kill()
+                pid, status, usage = os.wait4(process.pid, 0)
+                code = "timeout"
+                break
+            time.sleep(0.2)
     if code == 0 and error_in_log(log):
         code = "error in log"
-    return name, code, time.time() - start, log
+    return name, code, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
 def main():
@@ -217,7 +226,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
-            name, code, seconds, log = job.result()
+            name, code, seconds, cpu, log = job.result()
             if code == 0:
                 passed += 1
                 verdict = "PASS"
@@ -227,7 +236,7 @@ def main():
             else:
                 failed += 1
                 verdict = "FAIL"
-            print(f"{verdict:20} {name:40} {seconds:7.1f} s  {log.relative_to(ROOT)}"
+            print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
                   + ("" if code == 0 else f"  ({code})"), flush=True)
 
     print(f"known issues: {known} listed tests failed, reported above and not counted below")

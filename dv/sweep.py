@@ -42,7 +42,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_tests.run_one, test, dpi, outdir, args.timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
-            name, code, seconds, log = job.result()
+            name, code, seconds, _, log = job.result()
             seed = int(name.split("_")[1])
             text = log.read_text(errors="replace")
             match = RESULT.search(text)
