@@ -121,7 +121,7 @@ proof-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
 	sby -f $< -d $(BUILD)/formal/$*
 
-# the tests of the continuous-integration subset: every unit test and the top-level tests marked ci
+# the continuous-integration subset, marked in dv/tests.txt
 .PHONY: ci-test ci-coverage
 ci-test:
 	python3 dv/run_tests.py --ci $(TESTS)
@@ -142,7 +142,6 @@ regress:
 	bash .ci/run regress
 
 step-%:
-	@mkdir -p $(BUILD)/steps
-	@start=$$SECONDS; \
+	@mkdir -p $(BUILD)/steps; start=$$SECONDS; \
 	if $(MAKE) --no-print-directory $* > $(BUILD)/steps/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	echo "$$verdict $* ($$((SECONDS - start)) s)" | tee $(BUILD)/steps/$*.result

@@ -2,8 +2,8 @@
 """Run the tests listed in dv/tests.txt and print one line per test and a total.
 
 A test listed in doc/known_issues.rst as ``name`` runs and is reported, but
-its failure does not fail the run. With --ci only the unit tests and the
-top-level tests marked ``# ci:`` in the list run.
+its failure does not fail the run. With --ci only the tests of continuous
+integration run.
 """
 import argparse
 import concurrent.futures
@@ -45,7 +45,16 @@ def known_issues(coverage=False):
     return issues
 
 
-def parse_tests(selected, listing="dv/tests.txt", ci=False):
+def in_ci(filelist, comment, step):
+    """Continuous integration simulates every unit test and each test marked '# ci:' or
+    '# ci-cov:', and runs the tests marked '# ci-cov:' in the coverage build too."""
+    marker = comment.strip().split(":", 1)[0]
+    if step == "coverage":
+        return marker == "ci-cov"
+    return filelist.startswith("dv/unit/") or marker in ("ci", "ci-cov")
+
+
+def parse_tests(selected, listing="dv/tests.txt", ci=None):
     tests = []
     for number, line in enumerate((ROOT / listing).read_text().splitlines(), 1):
         line, _, comment = line.partition("#")
@@ -56,7 +65,7 @@ def parse_tests(selected, listing="dv/tests.txt", ci=False):
         if len(words) < 4 or not words[3].isdigit():
             sys.exit(f"{listing}:{number}: expected 'name filelist top seed [args]'")
         name, filelist, top, seed = words[:4]
-        if ci and not (filelist.startswith("dv/unit/") or comment.strip().startswith("ci:")):
+        if ci and not in_ci(filelist, comment, ci):
             continue
         if selected and not any(re.fullmatch(pattern, name) for pattern in selected):
             continue
@@ -201,7 +210,7 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     parser.add_argument("--seeds", help="comma-separated seeds, each run in place of the listed seed as NAME_sSEED")
-    parser.add_argument("--ci", action="store_true", help="only the unit tests and the tests marked '# ci:'")
+    parser.add_argument("--ci", action="store_const", const="test", help="only the tests of continuous integration")
     args = parser.parse_args()
 
     if shutil.which(os.environ.get("SIM_TOOL", "")) is None:
@@ -211,7 +220,7 @@ def main():
     outdir = ROOT / args.out
     outdir.mkdir(parents=True, exist_ok=True)
     dpi = build_dpi(outdir)
-    tests = by_duration(parse_tests(args.tests, args.list, args.ci))
+    tests = by_duration(parse_tests(args.tests, args.list, ci=args.ci))
     if args.seeds:
         seeds = [int(seed) for seed in args.seeds.split(",")]
         tests = [(f"{name}_s{seed}", filelist, top, seed, extra)
