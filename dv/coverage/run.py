@@ -65,13 +65,17 @@ def build(filelist, top, outdir, jobs, options):
     with run_tests.SLOTS.hold(jobs) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+        cpu = 0.0
         if code == 0:
-            code = subprocess.run(VERILATOR + [
+            process = subprocess.Popen(VERILATOR + [
                 "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
                 "-o", str(bench / "sim"), "-j", str(held), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
-                stderr=subprocess.STDOUT, env=run_tests.child_environment()).returncode
-    return filelist, code, time.time() - start, log
+                stderr=subprocess.STDOUT, env=run_tests.child_environment())
+            _, status, usage = os.wait4(process.pid, 0)
+            code = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+    return filelist, code, time.time() - start, cpu, log
 
 
 def run(test, outdir, cpu_limit, wall_limit):
@@ -249,10 +253,10 @@ def main():
                             ["--output-groups", "32"] if index == 0 else [])
                 for index, (filelist, top) in enumerate(benches)]
         for job in concurrent.futures.as_completed(jobs):
-            filelist, code, seconds, log = job.result()
+            filelist, code, seconds, cpu, log = job.result()
             if code != 0:
                 broken.add(filelist)
-            print(f"{'BUILT' if code == 0 else 'BUILD FAIL':20} {filelist:40} {seconds:7.1f} s  "
+            print(f"{'BUILT' if code == 0 else 'BUILD FAIL':20} {filelist:40} {seconds:7.1f} s {cpu:7.1f} s cpu  "
                   f"{log.relative_to(ROOT)}", flush=True)
 
     # Longest tests start first, so the run does not end on one long test. A test without a
