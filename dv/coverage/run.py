@@ -61,17 +61,19 @@ def build(filelist, top, outdir, jobs, options):
     cfiles += [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "c").glob("*.c"))]
     library = bench / "libdpi.so"
     log = bench / "build.log"
+    # Under make the build's own make takes its further slots from the jobserver as they free.
+    under_make = run_tests.SLOTS.fifo is not None
     start = time.time()
-    with run_tests.SLOTS.hold(jobs) as held, open(log, "w") as out:
+    with run_tests.SLOTS.hold(1 if under_make else jobs) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
         cpu = 0.0
         if code == 0:
             process = subprocess.Popen(VERILATOR + [
                 "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
-                "-o", str(bench / "sim"), "-j", str(held), *options,
+                "-o", str(bench / "sim"), *([] if under_make else ["-j", str(held)]), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
-                stderr=subprocess.STDOUT, env=run_tests.child_environment())
+                stderr=subprocess.STDOUT, env=None if under_make else run_tests.child_environment())
             _, status, usage = os.wait4(process.pid, 0)
             code = os.waitstatus_to_exitcode(status)
             cpu = usage.ru_utime + usage.ru_stime
