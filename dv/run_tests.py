@@ -46,12 +46,12 @@ def known_issues(coverage=False):
 
 
 def in_ci(filelist, comment, step):
-    """Continuous integration simulates every unit test and each test marked '# ci:' or
-    '# ci-cov:', and runs the tests marked '# ci-cov:' in the coverage build too."""
-    marker = comment.strip().split(":", 1)[0]
+    """Continuous integration simulates every unit test and the tests marked '# ci:', and runs
+    the tests marked '# cov:' in the coverage build. A test marked '# ci cov:' runs in both."""
+    marks = comment.split(":", 1)[0].split() if ":" in comment else []
     if step == "coverage":
-        return marker == "ci-cov"
-    return filelist.startswith("dv/unit/") or marker in ("ci", "ci-cov")
+        return "cov" in marks
+    return filelist.startswith("dv/unit/") or "ci" in marks
 
 
 def parse_tests(selected, listing="dv/tests.txt", ci=None):

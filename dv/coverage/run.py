@@ -220,7 +220,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
-    parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# ci-cov:'")
+    parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# cov:' or '# ci cov:'")
     parser.add_argument("--record", action="store_true",
                         help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
     args = parser.parse_args()
