@@ -373,3 +373,85 @@ split sequencer. ``make mutants`` applies each to a copy of ``rtl/`` and runs
 its unit test. Three rows are proved equivalent by the eqy scripts beside the
 table, which ``make mutants`` runs, and two are waived with their reasons in
 the known issues.
+
+Continuous integration
+======================
+
+``.ci/run`` installs its packages and runs its steps side by side under one
+make jobserver with as many job slots as the machine has cores (``nproc``).
+Each simulation, coverage build, proof and mutant takes a slot while it runs,
+so a machine of two cores never runs more than two jobs. Each step prints its
+result and its time, the failing tests and the coverage figures follow, and
+the run closes with a line of checks passed and failed, in which every test
+counts once and every other step once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - What it runs
+   * - ``proof-NAME``
+     - each proof of ``formal/`` on its own
+   * - ``lint-verilator``, ``lint-slang``, ``elab``
+     - lint and elaboration as under ``make lint`` and ``make elab``
+   * - ``mutants``
+     - ``make mutants``
+   * - ``ci-test``
+     - the continuous-integration subset of ``dv/tests.txt`` in the simulator
+   * - ``ci-coverage``
+     - the same subset in the coverage build, against the targets of
+       ``make coverage``
+
+The subset holds every unit test (a testbench under ``dv/unit/``) and the
+two-die tests whose line in ``dv/tests.txt`` ends with a ``# ci:`` comment.
+The comment names the feature or the design-review row that the test stands
+for. The subset has at least one two-die test of every feature and of every
+design-review row, and its coverage reaches the targets of the full run:
+90% of the lines and of the branches of ``rtl/``, and every cover point that
+the full run hits. A new two-die test runs only under ``make regress`` until
+its line is marked. ``make ci-test`` and ``make ci-coverage`` run the subset
+alone.
+
+``make regress`` runs every test of ``dv/tests.txt`` in the simulator and
+the coverage run over every test, in the same way and with the same closing
+line. It is run before every submission.
+
+The subset is sized for a machine of two cores, where a run must end within
+100 minutes. The processor time below is estimated from
+``dv/coverage/durations.txt`` and from a coverage run of the subset. A
+simulator run takes about 0.2 times the ``-O0`` processor time of the same
+test in the table (0.14 to 0.21 over the first twenty two-die tests of a run
+on eight jobs), and the coverage build at ``-O2`` about one 8.5th of it. The
+proof and mutant times are taken from earlier runs on a loaded machine.
+
+.. list-table:: Estimated processor time of continuous integration
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Processor time
+   * - simulator, 86 tests of the subset
+     - 3,700 s
+   * - coverage build of the two-die bench
+     - 1,300 s
+   * - coverage runs, 20 tests
+     - 1,600 s
+   * - proofs
+     - 1,300 s
+   * - mutants
+     - 600 s
+   * - lint and elaboration
+     - 100 s
+   * - total
+     - 8,600 s
+
+Two cores therefore need about 72 minutes for the steps and 2 more for the
+packages, which leaves a margin of about 25 minutes to the limit. On eight
+cores the steps hold about 18 minutes of work, and the run is bound by its
+longest chain, the two-die coverage build followed by the longest coverage
+test, or the lane-map proof. The full regression holds about 15,000 s, about
+half an hour on eight cores.
+
+MEASURED TIMES, TO BE FILLED IN: the last run of ``.ci/run`` took ... on two
+cores and ... on eight cores, and ``make regress`` took ... on eight cores.
