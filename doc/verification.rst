@@ -418,40 +418,47 @@ the coverage run over every test, in the same way and with the same closing
 line. It is run before every submission.
 
 The subset is sized for a machine of two cores, where a run must end within
-100 minutes. The processor time below is estimated from
-``dv/coverage/durations.txt`` and from a coverage run of the subset. A
-simulator run takes about 0.2 times the ``-O0`` processor time of the same
-test in the table (0.14 to 0.21 over the first twenty two-die tests of a run
-on eight jobs), and the coverage build at ``-O2`` about one 8.5th of it. The
-proof and mutant times are taken from earlier runs on a loaded machine.
+100 minutes. The simulator time is estimated at 0.2 times the ``-O0``
+processor time of the same test in ``dv/coverage/durations.txt`` (0.14 to
+0.21 over the first twenty two-die tests of a run on eight jobs). The other
+figures were measured on this tree on a loaded machine: the coverage build
+from its make's processor time, the coverage runs from a run of the subset,
+and the proofs, lint and elaboration from a run of those steps on two job
+slots. The mutants are given as the time they had taken on two slots when
+the estimate was made, with their equivalence proofs still running.
 
-.. list-table:: Estimated processor time of continuous integration
+.. list-table:: Processor time of continuous integration
    :header-rows: 1
    :widths: 60 40
 
    * - Item
      - Processor time
-   * - simulator, 86 tests of the subset
+   * - simulator, 86 tests of the subset (estimate)
      - 3,700 s
    * - coverage build of the two-die bench
      - 1,300 s
-   * - coverage runs, 20 tests
-     - 1,600 s
-   * - proofs
-     - 1,300 s
+   * - coverage runs, 13 tests
+     - 1,500 s
+   * - proofs (lane map 367 s, replay 42 s, credits 26 s, training 3 s)
+     - 440 s
    * - mutants
-     - 600 s
+     - 900 s
    * - lint and elaboration
-     - 100 s
+     - 20 s
    * - total
-     - 8,600 s
+     - 7,900 s
 
-Two cores therefore need about 72 minutes for the steps and 2 more for the
-packages, which leaves a margin of about 25 minutes to the limit. On eight
-cores the steps hold about 18 minutes of work, and the run is bound by its
+Two cores therefore need about 66 minutes for the steps and 2 more for the
+packages, which leaves a margin of about 30 minutes to the limit. On eight
+cores the steps hold about 17 minutes of work, and the run is bound by its
 longest chain, the two-die coverage build followed by the longest coverage
-test, or the lane-map proof. The full regression holds about 15,000 s, about
-half an hour on eight cores.
+test (``top_det_latency_17g07``, 370 s). The full regression holds about
+15,000 s, about half an hour on eight cores.
+
+The coverage run of the subset reached 1,512 of 1,592 lines (95.0%, 109
+excluded) and 962 of 1,022 branches (94.1%, 22 excluded), and hit 61 of the
+62 cover points. The one missed is ``c_zero_b``, which the full run misses
+too.
 
 MEASURED TIMES, TO BE FILLED IN: the last run of ``.ci/run`` took ... on two
 cores and ... on eight cores, and ``make regress`` took ... on eight cores.
