@@ -403,15 +403,16 @@ counts once and every other step once.
      - the same subset in the coverage build, against the targets of
        ``make coverage``
 
-The subset holds every unit test (a testbench under ``dv/unit/``) and the
-two-die tests whose line in ``dv/tests.txt`` ends with a ``# ci:`` comment.
-The comment names the feature or the design-review row that the test stands
-for. The subset has at least one two-die test of every feature and of every
-design-review row, and its coverage reaches the targets of the full run:
-90% of the lines and of the branches of ``rtl/``, and every cover point that
-the full run hits. A new two-die test runs only under ``make regress`` until
-its line is marked. ``make ci-test`` and ``make ci-coverage`` run the subset
-alone.
+The simulator subset holds every unit test (a testbench under ``dv/unit/``)
+and the two-die tests whose line in ``dv/tests.txt`` ends with a comment
+``# ci:`` and a short reason, which names the feature or the design-review
+row that the test stands for. It has at least one two-die test of every
+feature and of every design-review row. The coverage subset holds the
+two-die tests marked ``# cov:``, and a test marked ``# ci cov:`` is in both.
+Its coverage must reach the targets of the full run, which are 90% of the
+lines and of the branches of ``rtl/`` and every cover point that the full
+run hits. A new two-die test runs only under ``make regress`` until its line
+is marked. ``make ci-test`` and ``make ci-coverage`` run either subset alone.
 
 ``make regress`` runs every test of ``dv/tests.txt`` in the simulator and
 the coverage run over every test, in the same way and with the same closing
