@@ -398,9 +398,9 @@ counts once and every other step once.
    * - ``mutants``
      - ``make mutants``
    * - ``ci-test``
-     - the continuous-integration subset of ``dv/tests.txt`` in the simulator
+     - the simulator subset of ``dv/tests.txt``
    * - ``ci-coverage``
-     - the same subset in the coverage build, against the targets of
+     - the coverage subset in the coverage build, against the targets of
        ``make coverage``
 
 The simulator subset holds every unit test (a testbench under ``dv/unit/``)
@@ -418,7 +418,7 @@ is marked. ``make ci-test`` and ``make ci-coverage`` run either subset alone.
 the coverage run over every test, in the same way and with the same closing
 line. It is run before every submission.
 
-The subset is sized for a machine of two cores, where a run must end within
+The subsets are sized for a machine of two cores, where a run must end within
 100 minutes. The simulator time is estimated at 0.2 times the ``-O0``
 processor time of the same test in ``dv/coverage/durations.txt`` (0.14 to
 0.21 over the first twenty two-die tests of a run on eight jobs). The other
