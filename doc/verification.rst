@@ -380,7 +380,10 @@ Continuous integration
 ``.ci/run`` installs its packages and runs its steps side by side under one
 make jobserver with as many job slots as the machine has cores (``nproc``).
 Each simulation, coverage build, proof and mutant takes a slot while it runs,
-so a machine of two cores never runs more than two jobs. Each step prints its
+so a machine of two cores runs two jobs. The one exception is a mutant's
+equivalence proof, which runs at least two jobs on one slot, because the
+proof of ``M20`` goes at about 1.7 partitions a second on one job and would
+pass its time-out of 1,800 s. Each step prints its
 result and its time, the failing tests and the coverage figures follow, and
 the run closes with a line of checks passed and failed, in which every test
 counts once and every other step once.
@@ -425,8 +428,8 @@ processor time of the same test in ``dv/coverage/durations.txt`` (0.14 to
 figures were measured on this tree on a loaded machine: the coverage build
 from its make's processor time, the coverage runs from a run of the subset,
 and the proofs, lint and elaboration from a run of those steps on two job
-slots. The mutants are given as the time they had taken on two slots when
-the estimate was made, with their equivalence proofs still running.
+slots. The mutant figure is an estimate, most of it the proof of ``M20``,
+which proved 883 of its 3,839 partitions in 530 s on one job.
 
 .. list-table:: Processor time of continuous integration
    :header-rows: 1
@@ -442,16 +445,16 @@ the estimate was made, with their equivalence proofs still running.
      - 1,500 s
    * - proofs (lane map 367 s, replay 42 s, credits 26 s, training 3 s)
      - 440 s
-   * - mutants
-     - 900 s
+   * - mutants (estimate)
+     - 3,000 s
    * - lint and elaboration
      - 20 s
    * - total
-     - 7,900 s
+     - 10,000 s
 
-Two cores therefore need about 66 minutes for the steps and 2 more for the
-packages, which leaves a margin of about 30 minutes to the limit. On eight
-cores the steps hold about 17 minutes of work, and the run is bound by its
+Two cores therefore need about 83 minutes for the steps and 2 more for the
+packages, which leaves a margin of about 15 minutes to the limit. On eight
+cores the steps hold about 21 minutes of work, and the run is bound by its
 longest chain, the two-die coverage build followed by the longest coverage
 test (``top_det_latency_17g07``, 370 s). The full regression holds about
 15,000 s, about half an hour on eight cores.
