@@ -398,3 +398,96 @@ split sequencer. ``make mutants`` applies each to a copy of ``rtl/`` and runs
 its unit test. Three rows are proved equivalent by the eqy scripts beside the
 table, which ``make mutants`` runs, and two are waived with their reasons in
 the known issues.
+
+Continuous integration
+======================
+
+``.ci/run`` installs its packages and runs its steps side by side under one
+make jobserver with as many job slots as the machine has cores (``nproc``).
+Each simulation, coverage build, proof and mutant takes a slot while it runs,
+so a machine of two cores runs two jobs. The one exception is a mutant's
+equivalence proof, which runs at least two jobs on one slot, because the
+proof of ``M20`` goes at about 1.7 partitions a second on one job and would
+pass its time-out of 1,800 s. Each step prints its
+result and its time, the failing tests and the coverage figures follow, and
+the run closes with a line of checks passed and failed, in which every test
+counts once and every other step once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - What it runs
+   * - ``proof-NAME``
+     - each proof of ``formal/`` on its own
+   * - ``lint-verilator``, ``lint-slang``, ``elab``
+     - lint and elaboration as under ``make lint`` and ``make elab``
+   * - ``mutants``
+     - ``make mutants``
+   * - ``ci-test``
+     - the simulator subset of ``dv/tests.txt``
+   * - ``ci-coverage``
+     - the coverage subset in the coverage build, against the targets of
+       ``make coverage``
+
+The simulator subset holds every unit test (a testbench under ``dv/unit/``)
+and the two-die tests whose line in ``dv/tests.txt`` ends with a comment
+``# ci:`` and a short reason, which names the feature or the design-review
+row that the test stands for. It has at least one two-die test of every
+feature and of every design-review row. The coverage subset holds the
+two-die tests marked ``# cov:``, and a test marked ``# ci cov:`` is in both.
+Its coverage must reach the targets of the full run, which are 90% of the
+lines and of the branches of ``rtl/`` and every cover point that the full
+run hits. A new two-die test runs only under ``make regress`` until its line
+is marked. ``make ci-test`` and ``make ci-coverage`` run either subset alone.
+
+``make regress`` runs every test of ``dv/tests.txt`` in the simulator and
+the coverage run over every test, in the same way and with the same closing
+line. It is run before every submission.
+
+The subsets are sized for a machine of two cores, where a run must end within
+100 minutes. The simulator time is estimated at 0.2 times the ``-O0``
+processor time of the same test in ``dv/coverage/durations.txt`` (0.14 to
+0.21 over the first twenty two-die tests of a run on eight jobs). The other
+figures were measured on this tree on a loaded machine: the coverage build
+from its make's processor time, the coverage runs from a run of the subset,
+and the proofs, lint and elaboration from a run of those steps on two job
+slots. The mutant figure is an estimate, most of it the proof of ``M20``,
+which proved 883 of its 3,839 partitions in 530 s on one job.
+
+.. list-table:: Processor time of continuous integration
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Processor time
+   * - simulator, 86 tests of the subset (estimate)
+     - 3,700 s
+   * - coverage build of the two-die bench
+     - 1,300 s
+   * - coverage runs, 13 tests
+     - 1,500 s
+   * - proofs (lane map 367 s, replay 42 s, credits 26 s, training 3 s)
+     - 440 s
+   * - mutants (estimate)
+     - 3,000 s
+   * - lint and elaboration
+     - 20 s
+   * - total
+     - 10,000 s
+
+Two cores therefore need about 83 minutes for the steps and 2 more for the
+packages, which leaves a margin of about 15 minutes to the limit. On eight
+cores the steps hold about 21 minutes of work, and the run is bound by its
+longest chain, the two-die coverage build followed by the longest coverage
+test (``top_det_latency_17g07``, 370 s). The full regression holds about
+15,000 s, about half an hour on eight cores.
+
+The coverage run of the subset reached 1,512 of 1,592 lines (95.0%, 109
+excluded) and 962 of 1,022 branches (94.1%, 22 excluded), and hit 61 of the
+62 cover points. The one missed is ``c_zero_b``, which the full run misses
+too.
+
+MEASURED TIMES, TO BE FILLED IN: the last run of ``.ci/run`` took ... on two
+cores and ... on eight cores, and ``make regress`` took ... on eight cores.

@@ -47,7 +47,7 @@ def flatten(filelist, sources, cfiles):
             sources.append(line)
 
 
-def build(filelist, top, outdir, options):
+def build(filelist, top, outdir, jobs, options):
     name = Path(filelist).stem
     bench = outdir / "bench" / name
     bench.mkdir(parents=True, exist_ok=True)
@@ -61,17 +61,23 @@ def build(filelist, top, outdir, options):
     cfiles += [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "c").glob("*.c"))]
     library = bench / "libdpi.so"
     log = bench / "build.log"
+    # Under make the build's own make takes its further slots from the jobserver as they free.
+    under_make = run_tests.SLOTS.fifo is not None
     start = time.time()
-    with open(log, "w") as out:
+    with run_tests.SLOTS.hold(1 if under_make else jobs) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+        cpu = 0.0
         if code == 0:
-            code = subprocess.run(VERILATOR + [
+            process = subprocess.Popen(VERILATOR + [
                 "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
-                "-o", str(bench / "sim"), *options,
+                "-o", str(bench / "sim"), *([] if under_make else ["-j", str(held)]), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
-                stderr=subprocess.STDOUT).returncode
-    return filelist, code, time.time() - start, log
+                stderr=subprocess.STDOUT, env=None if under_make else run_tests.child_environment())
+            _, status, usage = os.wait4(process.pid, 0)
+            code = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+    return filelist, code, time.time() - start, cpu, log
 
 
 def run(test, outdir, cpu_limit, wall_limit):
@@ -83,6 +89,11 @@ def run(test, outdir, cpu_limit, wall_limit):
     for word in extra:
         args.append("+verilator+rand+reset+2" if word.startswith("init=") else word)
     log = outdir / "log" / f"{name}.log"
+    with run_tests.SLOTS.hold():
+        return measure(name, data, args, bench, log, cpu_limit, wall_limit)
+
+
+def measure(name, data, args, bench, log, cpu_limit, wall_limit):
     start = time.time()
     with open(log, "w") as out:
         process = subprocess.Popen([str(bench / "sim")] + args, cwd=ROOT, stdout=out,
@@ -209,6 +220,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
+    parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# cov:' or '# ci cov:'")
     parser.add_argument("--record", action="store_true",
                         help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
     args = parser.parse_args()
@@ -216,7 +228,7 @@ def main():
     outdir = ROOT / args.out
     for folder in ("bench", "data", "log"):
         (outdir / folder).mkdir(parents=True, exist_ok=True)
-    tests = run_tests.parse_tests(args.tests)
+    tests = run_tests.parse_tests(args.tests, ci=args.ci)
     issues = run_tests.known_issues(coverage=True)
     failed = 0
 
@@ -239,14 +251,14 @@ def main():
     if args.report:
         benches = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        options = [["-j", str(args.build_jobs), "--output-groups", "32"]] + [["-j", "2"]] * len(benches)
-        jobs = [pool.submit(build, filelist, top, outdir, options[index])
+        jobs = [pool.submit(build, filelist, top, outdir, args.build_jobs if index == 0 else 2,
+                            ["--output-groups", "32"] if index == 0 else [])
                 for index, (filelist, top) in enumerate(benches)]
         for job in concurrent.futures.as_completed(jobs):
-            filelist, code, seconds, log = job.result()
+            filelist, code, seconds, cpu, log = job.result()
             if code != 0:
                 broken.add(filelist)
-            print(f"{'BUILT' if code == 0 else 'BUILD FAIL':20} {filelist:40} {seconds:7.1f} s  "
+            print(f"{'BUILT' if code == 0 else 'BUILD FAIL':20} {filelist:40} {seconds:7.1f} s {cpu:7.1f} s cpu  "
                   f"{log.relative_to(ROOT)}", flush=True)
 
     # Longest tests start first, so the run does not end on one long test. A test without a
