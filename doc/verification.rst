@@ -405,10 +405,7 @@ Continuous integration
 ``.ci/run`` installs its packages and runs its steps side by side under one
 make jobserver with as many job slots as the machine has cores (``nproc``).
 Each simulation, coverage build, proof and mutant takes a slot while it runs,
-so a machine of two cores runs two jobs. The one exception is a mutant's
-equivalence proof, which runs at least two jobs on one slot, because the
-proof of ``M20`` goes at about 1.7 partitions a second on one job and would
-pass its time-out of 1,800 s. Each step prints its
+so a machine of two cores runs two jobs. Each step prints its
 result and its time, the failing tests and the coverage figures follow, and
 the run closes with a line of checks passed and failed, in which every test
 counts once and every other step once.

@@ -28,6 +28,10 @@ gold-match i_*
 gold-match o_*
 gold-match *_r
 
+[strategy simple]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

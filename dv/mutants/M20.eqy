@@ -10,6 +10,10 @@ prep -top rd2d_proto_mgr
 flatten
 opt_clean
 
+[strategy simple]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -49,9 +49,7 @@ def run_mutant(row, jobs):
     """A proof takes every slot that is free when it starts, and a test run takes one."""
     proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
     with run_tests.SLOTS.hold(jobs if proof.exists() else 1) as held:
-        # A proof runs two jobs even on one slot, one job over the budget, because M20 took
-        # about 2,300 s on one job and would pass its time-out.
-        return apply_and_run(row, max(held, 2) if proof.exists() else held)
+        return apply_and_run(row, held)
 
 
 def apply_and_run(row, jobs):
