@@ -48,8 +48,11 @@ Missed targets and weaknesses
   multiframe counter.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
-- Tests not covered: continuous integration runs each error-path test on
-  one seed. The runs on further seeds are given in the verification summary.
+- Tests not covered: continuous integration runs every unit test but only a
+  marked subset of the two-die tests (in the simulator and, a smaller one, in
+  the coverage build), and each error-path test on one seed. Every test runs
+  under ``make regress``. The runs on further seeds are given in the
+  verification summary.
 - The macro build runs in three tests of ``dv/tests.txt``
   (``flit_rx_macros``, ``flit_rx_release_macros`` and
   ``top_traffic_macros``). Every other test runs the RAM wrapper on its flop
