@@ -88,6 +88,10 @@ module rd2d_async_fifo #(
     logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
     logic wr_sel_r;
     logic rd_sel_r;
+    logic [BANKS-1:0][PTR_W-1:0] rd_gray_r;
+    logic [BANKS-1:0][PTR_W-1:0] rd_gray_nxt;
+    logic [PORTS-1:0][BANKS-1:0] rd_pick_r;
+    logic [PORTS-1:0][BANKS-1:0] rd_pick_nxt;
 
     // write side
     always_comb begin
@@ -127,7 +131,7 @@ module rd2d_async_fifo #(
     // read side
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
-        bank_avail[b] = rd_seen_gray[b] != (rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1));
+        bank_avail[b] = rd_seen_gray[b] != rd_gray_r[b];
         bank_pop[b]   = 1'b0;
       end
       for (int k = 0; k < PORTS; k++) begin
@@ -135,26 +139,55 @@ module rd2d_async_fifo #(
         for (int j = 0; j <= k; j++) begin
           o_rd_valid[k] = o_rd_valid[k] && bank_avail[(32'(rd_sel_r)+j)%BANKS];
         end
-        o_rd_data[k] = bank_rdata[(32'(rd_sel_r)+k)%BANKS];
+        o_rd_data[k] = '0;
+        for (int b = 0; b < BANKS; b++) begin
+          o_rd_data[k] = o_rd_data[k] | (bank_rdata[b] & {WIDTH{rd_pick_r[k][b]}});
+        end
         if (32'(i_rd_pop) > k) begin
           bank_pop[(32'(rd_sel_r)+k)%BANKS] = 1'b1;
         end
       end
       for (int b = 0; b < BANKS; b++) begin
         rd_ptr_nxt[b] = rd_ptr_r[b] + PTR_W'(bank_pop[b]);
+        rd_gray_nxt[b] = bank_pop[b] ? rd_after_r[b] ^ (rd_after_r[b] >> 1)
+            : rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1);
+      end
+    end
+
+    // The data select is taken from the parity of the bank pointers rather than from
+    // rd_sel_r, so that synthesis keeps it apart from the select of the valids. Its
+    // fan-out spans every data bit and would otherwise sit in front of the packer.
+    always_comb begin
+      logic parity;
+      parity = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        parity = parity ^ rd_ptr_nxt[b][0];
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          rd_pick_nxt[k][b] = BANKS == 1 || (32'(parity) + k) % BANKS == b;
+        end
       end
     end
 
     // rd_after_r is the pointer one past the head
     always_ff @(posedge i_rd_clk) begin
       if (rd_clear) begin
-        rd_ptr_r <= '0;
+        rd_ptr_r  <= '0;
+        rd_gray_r <= '0;
         for (int b = 0; b < BANKS; b++) begin
           rd_after_r[b] <= PTR_W'(1);
         end
+        for (int k = 0; k < PORTS; k++) begin
+          for (int b = 0; b < BANKS; b++) begin
+            rd_pick_r[k][b] <= k % BANKS == b;
+          end
+        end
         rd_sel_r <= 1'b0;
       end else begin
-        rd_ptr_r <= rd_ptr_nxt;
+        rd_ptr_r  <= rd_ptr_nxt;
+        rd_gray_r <= rd_gray_nxt;
+        rd_pick_r <= rd_pick_nxt;
         for (int b = 0; b < BANKS; b++) begin
           rd_after_r[b] <= rd_after_r[b] + PTR_W'(bank_pop[b]);
         end
@@ -221,9 +254,18 @@ module rd2d_async_fifo #(
       a_rd_after_step :
       assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
         rd_up |-> rd_after_r[b] == rd_ptr_r[b] + PTR_W'(1));
+      a_rd_gray_copy :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
+        rd_up |-> rd_gray_r[b] == (rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1)));
       a_rd_avail_binary :
       assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
         rd_up |-> bank_avail[b] == (rd_seen_wr[b] != rd_ptr_r[b]));
+    end
+
+    for (genvar k = 0; k < PORTS; k++) begin : g_pick_checks
+      a_rd_pick_sel :
+      assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
+        rd_up |-> rd_pick_r[k] == BANKS'(1) << ((32'(rd_sel_r) + k) % BANKS));
     end
 `endif
   end else begin : g_flops
