@@ -83,28 +83,48 @@ module rd2d_flit_tx_bacc
     end
   end
 
-  // Entry selects are decoded for a held batch and for a fresh one, and the take only
-  // chooses between them, because it is one of the last signals of the packer to settle.
-  logic [B_PER_SLOT-1:0] held_first;
-  logic [B_PER_SLOT-1:0] held_second;
-  logic [B_PER_SLOT-1:0] first_at;
-  logic [B_PER_SLOT-1:0] second_at;
+  // The responses sit in a ring that is written at its tail whatever the packer takes.
+  // A take only moves the batch start to the tail, so the late take reaches a few
+  // position flops instead of the enables of every response register.
+  typedef logic [B_PER_SLOT-1:0] ring_pos_t;
 
-  always_comb begin
-    for (int k = 0; k < B_PER_SLOT; k++) begin
-      held_first[k]  = intake != '0 && B_CNT_W'(k) == count_r;
-      held_second[k] = intake == 2'd2 && B_CNT_W'(k) == count_r + B_CNT_W'(1);
-      first_at[k]    = i_take ? k == 0 && intake != '0 : held_first[k];
-      second_at[k]   = i_take ? k == 1 && intake == 2'd2 : held_second[k];
+  function automatic ring_pos_t advance(input ring_pos_t pos, input int unsigned by);
+    ring_pos_t moved;
+    moved = pos;
+    for (int i = 0; i < by; i++) begin
+      moved = {moved[B_PER_SLOT-2:0], moved[B_PER_SLOT-1]};
+    end
+    return moved;
+  endfunction
+
+  ring_pos_t start_r;
+  ring_pos_t tail_r;
+  ring_pos_t tail_second;
+
+  assign tail_second = advance(tail_r, 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      start_r <= ring_pos_t'(1);
+      tail_r  <= ring_pos_t'(1);
+    end else begin
+      if (i_take) begin
+        start_r <= tail_r;
+      end
+      if (intake == 2'd2) begin
+        tail_r <= advance(tail_r, 2);
+      end else if (intake == 2'd1) begin
+        tail_r <= tail_second;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < B_PER_SLOT; k++) begin
-      if (first_at[k]) begin
-        rsp_r[k] <= i_b[0];
-      end else if (second_at[k]) begin
-        rsp_r[k] <= i_b[1];
+    for (int j = 0; j < B_PER_SLOT; j++) begin
+      if (intake != '0 && tail_r[j]) begin
+        rsp_r[j] <= i_b[0];
+      end else if (intake == 2'd2 && tail_second[j]) begin
+        rsp_r[j] <= i_b[1];
       end
     end
   end
@@ -112,10 +132,18 @@ module rd2d_flit_tx_bacc
   assign o_count    = count_r;
   assign o_nonempty = nonempty_r;
 
-  // unused entries go out as zero
+  // batch order from the start, unused entries as zero
   always_comb begin
     for (int k = 0; k < B_PER_SLOT; k++) begin
-      o_rsp[k] = B_CNT_W'(k) < count_r ? rsp_r[k] : '0;
+      o_rsp[k] = '0;
+      for (int j = 0; j < B_PER_SLOT; j++) begin
+        if (start_r[j]) begin
+          o_rsp[k] = o_rsp[k] | rsp_r[(j+k)%B_PER_SLOT];
+        end
+      end
+      if (B_CNT_W'(k) >= count_r) begin
+        o_rsp[k] = '0;
+      end
     end
   end
 
@@ -130,6 +158,12 @@ module rd2d_flit_tx_bacc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) CREDIT_W'(count_r) <= i_credit);
   a_nonempty_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r == (count_r != '0));
+  a_ring_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(start_r) && $onehot(tail_r));
+  a_ring_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == advance(
+      start_r, 32'(count_r)
+  ));
   a_take_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_take |-> count_r != '0);
 `endif

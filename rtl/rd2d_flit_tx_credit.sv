@@ -46,14 +46,33 @@ module rd2d_flit_tx_credit
   end
 
   // available credit, with flags for one and two messages kept in registers for the packer
+  credit_vec_t                                base;
   credit_vec_t                                avail_nxt;
+  logic        [NUM_CH-1:0][MSG_PER_FLIT-1:0] enough_nxt;
   logic        [NUM_CH-1:0][MSG_PER_FLIT-1:0] enough_r;
 
+  // The packer settles its counts last, so every count it can consume gets its own
+  // difference and compare here, and the count only selects among them.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      avail_nxt[ch] = avail_r[ch] + return_r[ch] - CREDIT_W'(i_consume[ch]);
+      int unsigned most;
+      logic use_count;
+      most = chan_e'(ch) == CH_B ? B_PER_SLOT : MSG_PER_FLIT;
+      base[ch] = avail_r[ch] + return_r[ch];
+      avail_nxt[ch] = '0;
+      enough_nxt[ch] = '0;
+      for (int c = 0; c <= B_PER_SLOT; c++) begin
+        use_count = c <= most && i_consume[ch] == B_CNT_W'(c);
+        avail_nxt[ch] = avail_nxt[ch] | (CREDIT_W'(base[ch] - CREDIT_W'(c)) & {CREDIT_W{use_count}});
+        for (int k = 0; k < MSG_PER_FLIT; k++) begin
+          enough_nxt[ch][k] = enough_nxt[ch][k] | (use_count && base[ch] > CREDIT_W'(c + k));
+        end
+      end
       if (i_credit_load) begin
         avail_nxt[ch] = i_credit_init[ch];
+        for (int k = 0; k < MSG_PER_FLIT; k++) begin
+          enough_nxt[ch][k] = i_credit_init[ch] > CREDIT_W'(k);
+        end
       end
     end
   end
@@ -67,12 +86,8 @@ module rd2d_flit_tx_credit
       if (i_credit_load) begin
         init_r <= i_credit_init;
       end
-      avail_r <= avail_nxt;
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        for (int k = 0; k < MSG_PER_FLIT; k++) begin
-          enough_r[ch][k] <= avail_nxt[ch] > CREDIT_W'(k);
-        end
-      end
+      avail_r  <= avail_nxt;
+      enough_r <= enough_nxt;
     end
   end
 
@@ -86,6 +101,9 @@ module rd2d_flit_tx_credit
       CREDIT_W'(i_consume[ch]) <= avail_r[ch]);
     a_within_init :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) avail_r[ch] <= init_r[ch]);
+    a_consume_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_consume[ch] <= B_CNT_W'(chan_e'(ch) == CH_B ? B_PER_SLOT : MSG_PER_FLIT));
     a_return_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_credit_ret_valid && i_credit_ret_ch == chan_e'(ch) |-> increase <= CNT_CREDIT_W'(init_r[ch]));
