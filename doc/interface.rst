@@ -2471,9 +2471,9 @@ Requests that meet
    * - remote read pending while an APB write to the same register completes
      - The remote read returns the value written by the APB access.
    * - APB access during a link-domain reset
-     - Completes with zero wait states. Status registers return their last
-       mirrored values, and settings written meanwhile are mirrored after the
-       reset.
+     - Completes with zero wait states. Mirrored registers read zero from 4
+       sideband clocks after the reset is asserted (see `Registers`_), and
+       settings written meanwhile are mirrored after the reset.
    * - link-domain reset during a remote access
      - No effect on the access, which runs in the sideband domain.
    * - two occurrences of one interrupt cause between two reads

@@ -732,7 +732,7 @@ task automatic test_reset_first_access();
   clear_irqs();
   drain(400000);
 
-  // link domain: status and counters hold their last mirrored values through the reset
+  // link domain: status and counters read zero from 4 sideband clocks into the reset
   traffic(300, 300, 300);
   repeat (3000) @(posedge link_clk[0]);
   env.poll_on = 1'b0;
@@ -746,9 +746,9 @@ task automatic test_reset_first_access();
   die_edges("fab", die, 4);
   guard_what[die] = "while the link domain is in reset";
   guard_on[die] = 1'b1;
-  die_edges("sb", die, 2);
+  die_edges("sb", die, 4);
   read_mirrored(die, "during the link-domain reset", during);
-  die_edges("sb", die, 8);
+  die_edges("sb", die, 6);
   die_edges("link", die);
   link_rst_n[die] <= 1'b1;
   fork
@@ -772,20 +772,20 @@ task automatic test_reset_first_access();
   $display("%s: reads 200 sideband clocks later %s", test_name, mirrored_text(settled));
   foreach (mirrored[i]) begin
     if (i == retx_index) continue;
-    if (during[i] != prior[i])
-      fail($sformatf("%s: die %s %s during the link-domain reset expected its last mirrored value %0h, seen %0h",
-                     test_name, dies[die], mirrored[i].name(), prior[i], during[i]));
-    if (i >= crc_index && first[i] != prior[i] && first[i] != settled[i])
-      fail($sformatf("%s: die %s %s in the first access after the link-domain reset expected %0h from the last mirror or %0h from the new one, seen %0h",
-                     test_name, dies[die], mirrored[i].name(), prior[i], settled[i], first[i]));
+    if (during[i] != 0)
+      fail($sformatf("%s: die %s %s during the link-domain reset expected 0, seen %0h (last mirrored %0h)",
+                     test_name, dies[die], mirrored[i].name(), during[i], prior[i]));
+    if (i >= crc_index && i != drop_index && first[i] != 0)
+      fail($sformatf("%s: die %s %s in the first access after the link-domain reset expected 0, seen %0h (last mirrored %0h)",
+                     test_name, dies[die], mirrored[i].name(), first[i], prior[i]));
   end
   for (int i = crc_index; i <= retrain_index; i++)
     if (settled[i] != 0)
       fail($sformatf("%s: die %s %s expected cleared by the link-domain reset, seen %0d", test_name, dies[die],
                      mirrored[i].name(), settled[i]));
-  if (settled[drop_index] > 2)
-    fail($sformatf("%s: die %s REG_CNT_DROP expected cleared by the link-domain reset, with at most the packets open at each stream port since, seen %0d",
-                   test_name, dies[die], settled[drop_index]));
+  if (first[drop_index] > 2 || settled[drop_index] > 2)
+    fail($sformatf("%s: die %s REG_CNT_DROP expected cleared by the link-domain reset, with at most the packets open at each stream port since, seen %0d and %0d",
+                   test_name, dies[die], first[drop_index], settled[drop_index]));
   if (settled[retx_index] < prior[retx_index])
     fail($sformatf("%s: die %s REG_CNT_SB_RETX expected kept through a link-domain reset, seen %0d to %0d", test_name,
                    dies[die], prior[retx_index], settled[retx_index]));
