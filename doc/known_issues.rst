@@ -18,22 +18,6 @@ protocol model, but the RTL builds only the x64 build and no test runs x128.
 Missed targets and weaknesses
 =============================
 
-- Timing: the full-size top at the ASAP7 slow corner (``make synth``)
-  misses the 1.875 ns link clock by 76 ps on this tree, on 10 endpoints from
-  the stage count of the release queue in ``rd2d_flit_rx_release`` through
-  the head select into the commit register, and by 45 ps on one path of
-  ``rd2d_retry`` (the acknowledged sequence into the replay event). The
-  fabric clock meets with 8 ps and the sideband clock with 2,291 ps. The best
-  figure of the attempts, on the tree before the settings-mirror, calibration
-  and RAM-wrapper changes, was +54 ps on the link clock and +43 ps on the
-  fabric clock, where the path through the send queues and the packer, the
-  message priority of the sequencer and the partner-restart flag had been
-  closed. Figures move by up to 100 ps between small changes of the tree,
-  because synthesis trades slack for area against its own estimate, so
-  closing the link clock with margin needs the release head select
-  registered. On its own unit constraints, whose port budget is tighter than
-  the top's paths, ``rd2d_flit_tx`` misses by 73 ps from ``i_aw_valid`` to
-  the packer's slot register, while its layout meets.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
