@@ -18,6 +18,11 @@ protocol model, but the RTL builds only the x64 build and no test runs x128.
 Missed targets and weaknesses
 =============================
 
+- Timing margin: the full-size top meets the link clock at the slow corner
+  with 65 ps (``make synth``), the fabric clock with 81 ps and the sideband
+  clock with 2,321 ps. Earlier trees moved by up to 100 ps between small
+  changes, because synthesis trades slack for area against its own estimate,
+  so 65 ps does not prove that the next change keeps the link clock met.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
