@@ -655,6 +655,11 @@ task automatic test_reset_first_access();
   logic [31:0] second[];
   logic [31:0] settled[];
   logic [31:0] value;
+  logic [31:0] partner_value;
+  int sb_timeout = field_value(header_value("CFG_SB_RESET"), header_value("CFG_SB_TIMEOUT_SHIFT"), 16);
+  int sb_up_limit = 4 * (sb_timeout + 2 * (SB_FRAME_W * SB_OVERSAMPLE + SB_GAP_CLOCKS));
+  int waited;
+  realtime released;
 
   expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
@@ -696,6 +701,7 @@ task automatic test_reset_first_access();
       die_edges("sb", die);
     end
     sb_rst_n[die] <= 1'b1;
+    released = $realtime;
     read_mirrored(die, "in the first sideband clock after the sideband-domain reset", first, lead);
     read_mirrored(die, "right after the sideband-domain reset", second);
     die_edges("sb", die, 200);
@@ -727,6 +733,20 @@ task automatic test_reset_first_access();
       fail($sformatf("%s: die %s expected in TS_ACTIVE with no retrain across its sideband-domain reset, seen REG_STATUS %08h, REG_CNT_RETRAIN %0d to %0d",
                      test_name, dies[die], settled[0], prior[retrain_index], settled[retrain_index]));
   end
+
+  // Checked only after the last reset, since the resets come closer together than a re-initialization takes.
+  // Each of the four session requests is allowed one retransmission timeout and a frame and gap each way.
+  do begin
+    die_edges("sb", die, 8);
+    apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_STATUS], '0, "while the sideband re-initializes", value);
+    read_reg(partner, RI_STATUS, partner_value);
+    waited = int'(($realtime - released) / SB_PERIOD_PS[die]);
+  end while ((value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1) && waited <= sb_up_limit);
+  $display("%s: REG_STATUS.SB_UP on dies %s and %s %b and %b, %0d sideband clocks after the last sideband-domain reset",
+           test_name, dies[die], dies[partner], value[sb_up_shift], partner_value[sb_up_shift], waited);
+  if (value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1)
+    fail($sformatf("%s: REG_STATUS.SB_UP expected set on both dies within %0d sideband clocks of the last sideband-domain reset of die %s, seen %08h on die %s and %08h on die %s after %0d",
+                   test_name, sb_up_limit, dies[die], value, dies[die], partner_value, dies[partner], waited));
   env.apb[die].busy = 1'b0;
   env.poll_on = 1'b1;
   clear_irqs();
