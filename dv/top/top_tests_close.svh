@@ -791,10 +791,12 @@ task automatic test_reset_first_access();
   $display("%s: first reads after it %s", test_name, mirrored_text(first));
   $display("%s: reads 200 sideband clocks later %s", test_name, mirrored_text(settled));
   foreach (mirrored[i]) begin
+    // SB_UP comes from the sideband domain and is kept through the reset
+    logic [31:0] kept = i == 0 ? 32'(1) << sb_up_shift : '0;
     if (i == retx_index) continue;
-    if (during[i] != 0)
-      fail($sformatf("%s: die %s %s during the link-domain reset expected 0, seen %0h (last mirrored %0h)",
-                     test_name, dies[die], mirrored[i].name(), during[i], prior[i]));
+    if (during[i] != (prior[i] & kept))
+      fail($sformatf("%s: die %s %s during the link-domain reset expected %0h, seen %0h (last mirrored %0h)",
+                     test_name, dies[die], mirrored[i].name(), prior[i] & kept, during[i], prior[i]));
     if (i >= crc_index && i != drop_index && first[i] != 0)
       fail($sformatf("%s: die %s %s in the first access after the link-domain reset expected 0, seen %0h (last mirrored %0h)",
                      test_name, dies[die], mirrored[i].name(), first[i], prior[i]));
