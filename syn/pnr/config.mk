@@ -27,6 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# At 40% the router left end-of-line faults between neighbouring pins on M6 of
+# rd2d_proto's edges, whose ports fill nearly every track, so its die is larger.
+ifeq ($(DESIGN_NAME),rd2d_proto)
+export CORE_UTILIZATION = 34
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
