@@ -67,19 +67,15 @@ Failing in the coverage build
 The tests below pass in the simulator but fail in the Verilator build of
 ``make coverage``, which starts every register from a random value and has its
 own random stream. Their items apply to the coverage run alone, so they never
-excuse a failure under ``make test``. The cases were read from the last full
-coverage run.
+excuse a failure under ``make test``.
 
-Cover points not hit
-====================
-
-Each item names a cover point of the test plan that the coverage run misses.
-``make coverage`` reports it and does not fail on it.
-
-- ``c_zero_b``: no test uses up the 64 B credits of a die. A port has at
-  most 64 writes outstanding, so every one of them would have to be answered
-  and held in the partner's B buffer at once, and no test holds the B
-  channel back long enough.
+- ``top_reset_first_access``: with seed 94 the coverage build resets die B
+  (the simulator picks die A). After die B's first sideband-domain reset
+  (126.72 us) its ``REG_CNT_CRC`` and ``REG_CNT_REPLAY`` still read 0, where
+  the flit corrupted each way during the reset must be counted, and its
+  ``REG_LINKUP_CYCLES`` reads 0 in the test's back-to-back reads although the
+  same register read 63,133 after link-up. Not analysed, so a fault of the
+  design's status path on die B is not ruled out.
 
 Mutants that cannot be caught
 =============================

@@ -289,15 +289,21 @@ its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
 failure actions no passing test reaches, and the two constant functions of
 the CRC unit, which are evaluated at elaboration.
 
-The last complete run, on this tree, ran every test of ``dv/tests.txt``
-under Verilator: 105 passed and 14 failed, each of the 14 listed in the
-known issues as failing in the coverage build. The figures were 1,588 of
-1,592 lines (99.7%, 110 excluded) and 1,008 of 1,022 branches (98.6%, 22
-excluded), and 61 of the 62 cover points were hit. The one missed,
-``c_zero_b``, is listed in the known issues. The points were written as
-covergroups before, whose bins the coverage build was seen to miscount, and
-a generate loop of cover properties merges its points there, so the earlier
-figure of 55 of 58 is not comparable.
+The last complete run is the coverage half of ``make regress``, whose
+figures are given under Continuous integration below. The fourteen tests
+that failed only in the coverage build before were each traced to a cause
+and fixed: a test that compared a counter with a never-assigned link-up
+count (``top_regs``, ``top_remote``), reads of the drop count before it had
+crossed to the register file (``top_failed_lanes``,
+``top_failed_sideband``), a commit-bound check read at a clock where the
+receive buffers no longer take commits (the nine fabric-domain reset runs),
+and a remote-access test that failed a timeout the sideband allows under
+loss (``sideband_x_init``). Reads of status and counters after a link-domain
+reset alone returned values from before the reset, and the mirror crossings
+could hand over a word in mid-change during their own reset. Both were design
+faults and are fixed. The points were written as covergroups before, whose
+bins the coverage build was seen to miscount, and a generate loop of cover
+properties merges its points there.
 
 The cover points are in ``dv/coverage/rd2d_cov.sv``, bound into every
 ``rd2d_top`` and ``rd2d_flit_tx_credit`` of the two-die testbench. A bin
@@ -444,47 +450,60 @@ the coverage run over every test, in the same way and with the same closing
 line. It is run before every submission.
 
 The subsets are sized for a machine of two cores, where a run must end within
-100 minutes. The simulator time is estimated at 0.2 times the ``-O0``
-processor time of the same test in ``dv/coverage/durations.txt`` (0.14 to
-0.21 over the first twenty two-die tests of a run on eight jobs). The other
-figures were measured on this tree on a loaded machine: the coverage build
-from its make's processor time, the coverage runs from a run of the subset,
-and the proofs, lint and elaboration from a run of those steps on two job
-slots. The mutant figure is an estimate, most of it the proof of ``M20``,
-which proved 883 of its 3,839 partitions in 530 s on one job.
+100 minutes. The figures below were measured by ``.ci/run`` on clean clones,
+as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
+two cores of this machine (``nproc`` gives 2 there) while other work used the
+remaining six, so it is not a run on an idle machine.
 
-.. list-table:: Processor time of continuous integration
+.. list-table:: Continuous-integration run time
    :header-rows: 1
-   :widths: 60 40
+   :widths: 40 30 30
 
-   * - Item
-     - Processor time
-   * - simulator, 86 tests of the subset (estimate)
-     - 3,700 s
-   * - coverage build of the two-die bench
-     - 1,300 s
-   * - coverage runs, 13 tests
-     - 1,500 s
-   * - proofs (lane map 367 s, replay 42 s, credits 26 s, training 3 s)
-     - 440 s
-   * - mutants (estimate)
-     - 3,000 s
+   * - Step
+     - Two cores
+     - Eight cores
+   * - ``ci-test`` (97 tests)
+     - 1,587 s
+     - 700 s
+   * - ``ci-coverage`` (14 tests and the two-die build)
+     - 3,327 s
+     - 1,781 s
+   * - ``mutants`` (30 rows)
+     - 557 s
+     - 839 s
+   * - proofs (lane map, replay, training, credits)
+     - 300, 52, 47 and 30 s
+     - 578, 104, 62 and 473 s
    * - lint and elaboration
-     - 20 s
-   * - total
-     - 10,000 s
+     - 22 s
+     - 30 s
+   * - whole run, steps side by side
+     - 3,345 s (56 minutes)
+     - 1,781 s (30 minutes)
 
-Two cores therefore need about 83 minutes for the steps and 2 more for the
-packages, which leaves a margin of about 15 minutes to the limit. On eight
-cores the steps hold about 21 minutes of work, and the run is bound by its
-longest chain, the two-die coverage build followed by the longest coverage
-test (``top_det_latency_17g07``, 370 s). The full regression holds about
-15,000 s, about half an hour on eight cores.
+The coverage subset reached 1,556 of 1,635 lines (95.2%, 101 excluded) and
+993 of 1,056 branches (94.0%, 16 excluded), and hit all 62 cover points.
+In the two-core run ``ci-test`` failed one test, ``top_reset_first_access``,
+whose check of the registers during a link-domain reset still expected the
+last mirrored values. The test was corrected to the register section's rule
+after that run, and passes in the simulator on seeds 94, 2 and 3. The
+eight-core run, on the final tree, passed every step but ``ci-coverage``,
+where ``top_reset_first_access`` failed in the coverage build (listed in the
+known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
+excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
+cover points.
 
-The coverage run of the subset reached 1,512 of 1,592 lines (95.0%, 109
-excluded) and 962 of 1,022 branches (94.1%, 22 excluded), and hit 61 of the
-62 cover points. The one missed is ``c_zero_b``, which the full run misses
-too.
-
-MEASURED TIMES, TO BE FILLED IN: the last run of ``.ci/run`` took ... on two
-cores and ... on eight cores, and ``make regress`` took ... on eight cores.
+``make regress`` was run on a clean clone of the tree before the last
+send-queue and packer timing changes, pinned to six cores while a layout and
+the two-core run above used the rest, and took 64 minutes. In the simulator
+130 of the 131 tests passed, and in the coverage build 129 of 130 (the macro
+build of ``top_traffic`` is left out, as ``dv/coverage/skipped_tests.txt``
+says). The failing test was ``top_reset_first_access`` in both, for the
+reason given above, and in the coverage build also for the die B counts
+listed in the known issues. The full coverage run reached 1,634 of 1,638 lines
+(99.8%, 102 excluded) and 1,048 of 1,062 branches (98.7%, 16 excluded), and
+hit all 62 cover points. After the timing changes, the final run of
+``.ci/run`` above covers the unit tests and the marked two-die tests, and the
+two-die tests outside the subset were run again in the simulator on the
+final tree, where all 34 passed. Every test of ``dv/tests.txt`` therefore
+passes in the simulator on the final tree.
