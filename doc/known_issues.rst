@@ -54,9 +54,9 @@ Missed targets and weaknesses
   recovers. The cost has not been measured, because the bonded build is not
   built.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
-  it runs outside continuous integration. It and ``make xstart`` were last
-  run on the netlist before this release's timing and reset fixes, and were
-  not repeated on the current one.
+  it runs outside continuous integration. It was last run on the netlist
+  before this release's timing and reset fixes and was not repeated on the
+  current one (``make xstart`` was, and passes).
 - ``top_reset_sideband_a`` and ``top_reset_sideband_b`` do not check that the
   sideband comes back up after the reset. ``top_reset_first_access`` checks
   it (within 6,400 sideband clocks, about 3,140 seen).
