@@ -188,7 +188,7 @@ handshakes of the edge before it have been counted.
 ``make sweep`` trains 200 seeded PHY models at 17.07 GT/s and x64 and prints
 every seed's link-up time and every lane whose code is more than one step
 from the true centre. It runs outside continuous integration. Its last run,
-on this tree, trained all 200 seeds: link-up took 62,996 to 63,788 link
+on this tree, trained all 200 seeds: link-up took 62,996 to 64,047 link
 cycles and all 27,200 lanes were within one step of the true centre. The eye
 sweep repeats its first dwell when the tracker moves in it, which adds one
 dwell (about 520 link cycles at the default dwell) to such a link-up.
