@@ -1,5 +1,6 @@
 module rd2d_train_seq_sva
   import rd2d_pkg::*;
+  import rd2d_train_seq_wait_pkg::*;
 (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -15,7 +16,6 @@ module rd2d_train_seq_sva
 
   // the step timer counts its timeout in units of 64 clocks
   localparam int unsigned STEP_SHIFT = 6;
-  localparam int unsigned ATTEMPT_WAITS = 20;
   localparam int unsigned COUNT_W = 32;
 
   // no training step outlives its timeout, the same property as the sequencer proof
@@ -31,20 +31,6 @@ module rd2d_train_seq_sva
   ) + 1'b1 || timer_r == '0);
 
   // progress, the same properties as the proof of training's end
-  function automatic logic [4:0] wait_stage(input train_state_e state, input logic [2:0] phase);
-    unique case (state)
-      TS_PHY_RATE: wait_stage = 5'd1 + ((phase > 3'd3) ? 5'd3 : 5'(phase));
-      TS_CLK_CAL: wait_stage = 5'd5;
-      TS_EYE: wait_stage = 5'd6 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
-      TS_DESKEW: wait_stage = 5'd8 + ((phase > 3'd1) ? 5'd1 : 5'(phase));
-      TS_REPAIR: wait_stage = 5'd10 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
-      TS_AGREE: wait_stage = 5'd13 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
-      TS_LL_INIT: wait_stage = 5'd16;
-      TS_MARKER: wait_stage = 5'd17 + ((phase > 3'd2) ? 5'd2 : 5'(phase));
-      default: wait_stage = 5'd0;
-    endcase
-  endfunction
-
   logic [COUNT_W-1:0] since_start_r;
   logic [COUNT_W-1:0] since_start;
   logic [COUNT_W-1:0] step_clocks;

@@ -10,4 +10,5 @@ rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq.sv
 dv/unit/train_seq/tb_train_seq.sv
+formal/rd2d_train_seq_wait_pkg.sv
 formal/rd2d_train_seq_sva.sv
