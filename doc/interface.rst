@@ -2489,8 +2489,8 @@ Requests that meet
 Bonded build
 ============
 
-The bonded build (x128) is specified in this section, and the x64 build is
-the one that the RTL currently builds.
+The RTL builds both the x64 build and the bonded build (x128), which this
+section specifies.
 
 The bonded build joins two PHY modules into one link, which doubles the raw
 bandwidth to 272 GB/s each way at 17.07 GT/s. It is the same ``rd2d_top``
@@ -2663,8 +2663,13 @@ counted modulo 32 from the start of the deskew pattern (as in `Lane
 mapping`_) and ``k`` is the flit length in words (1 at x64, 2 at x32). The
 receiver knows the same count from deskew. Each stack's flit enable is
 therefore asserted in every second link clock at x64 and in every fourth at
-x32. A stack with nothing to send sends an IDLE flit in its own slot, which
-carries its ack, NAK and credit report.
+x32, and every stage of the stack's send pipeline advances only on it. An
+entry popped from a send queue then reaches the lanes with the first word
+of its flit 9 link clocks later at x64 and 16 at x32. A replay of the full
+buffer takes 2 x 64 link clocks at x64 and 4 x 64 at x32, and
+``REPLAY_TIMER`` should be longer than that plus the round trip. A stack
+with nothing to send sends an IDLE flit in its own slot, which carries its
+ack, NAK and credit report.
 
 Because a stack does not depend on the module that carries it, a retrain may
 change the placement and still keep the link-layer state of both stacks. A
@@ -2730,12 +2735,16 @@ receive buffers with the depths of `Credits`_. A stack's credits cover only
 its own receive buffers. The outstanding limits of `Subordinate port`_ and
 the 15 open write bursts of `Manager port`_ apply to the link as a whole.
 
-At a link reset the deal turn of each channel restarts at stack 0 in the
-reset handshake that empties that channel's send queues, and the merge turn
-restarts at stack 0 in the reset handshake that empties its receive buffers.
-A request accepted after that handshake is dealt from stack 0 and waits in
-its send queue until the link is active. A retrain keeps both turns of every
-channel, because neither stack loses or repeats an entry.
+At a link reset both turns of every channel return to stack 0 when the
+fabric side of the reset handshake starts, and are held there until it ends.
+This is the handshake that empties the channel's send queues and receive
+buffers. From its second fabric clock to its end no entry enters a send queue
+or leaves a receive buffer. A request accepted after that handshake is
+therefore dealt from stack 0 and waits in its send queue until the link is
+active, and the first entry of each channel that arrives from the partner
+after the reset is read from stack 0. A fabric-domain reset also returns both
+turns to stack 0. A retrain keeps both turns of every channel, because
+neither stack loses or repeats an entry.
 
 Training of both modules
 ------------------------
@@ -2743,7 +2752,8 @@ Training of both modules
 One sequencer trains both modules with one sideband dialogue, through the
 states of `Training`_. Every step runs on both modules at once, and every
 barrier waits for both. Both modules run at the same rate, and
-``TS_PHY_RATE`` waits for the calibrate handshake and PHY ready of both.
+``TS_PHY_RATE`` waits for the calibrate handshake and PHY ready of both. The
+calibrate request of each module falls when its own calibrate done rises.
 Clock calibration, the eye sweep and the drift tracker run on each module
 separately. ``FORCE_X32`` applies to both modules.
 
@@ -2752,63 +2762,120 @@ data edge and its lane map has a width (repair onto its own spares, or x32
 on a clean half, as in `Lane mapping`_). Otherwise its map is sent with width
 ``WIDTH_NONE`` and no failed lanes, and its lanes are left out of the deskew.
 A clock calibration that finds no edge on one module does not fail the
-attempt. The attempt fails with reason 3 when neither module trains in the
-receiver's direction. The receiver then chooses the placement of its
-direction by the table of `Placement of the stacks`_.
+attempt, and the drift tracker of that module stays off until the next
+attempt. When neither module trains in the receiver's direction, the attempt
+fails with reason 3. This is decided at the end of ``TS_CLK_CAL`` when
+neither module finds the edge, and otherwise in ``TS_REPAIR``. The receiver
+chooses the placement of its direction by the table of `Placement of the
+stacks`_.
 
-Cross-module deskew. The partner launches the deskew pattern on both
-modules from the same multiframe boundary. Each lane's arrival is found as
-on one link. The latest lane and the guard word are then taken over the
-lanes of both modules together (136 at most), from the largest circular gap,
-so every lane of both modules is delayed to one common word. The skew
-``S_l`` of `Receive`_ may reach 287 bits (8 words plus 31 bits) across all
-136 lanes, counted from the earliest lane of either module.
+Cross-module deskew. The partner launches the deskew pattern on both modules
+from the same multiframe boundary. Lane ``l`` of either module carries the
+sequence of ``LANE_SEED[l]``, so both modules send the same patterns, and
+each lane is correlated with ``LANE_HEAD[l]`` of its own lane number. Each
+lane's arrival is found as on one link. The latest lane and the guard word
+are then taken over the lanes of both modules together (136 at most), from
+the largest circular gap, so every lane of both modules is delayed to one
+common word. The skew ``S_l`` of `Receive`_ may reach 287 bits (8 words plus
+31 bits) across all 136 lanes, counted from the earliest lane of either
+module.
 
-D check. In ``TS_MARKER`` a MARKER is launched on every module that carries
-a stack, in the same link clock. The receiver measures D on each module that
-carries a stack in its direction. When two modules carry a stack and their D
-values differ, the attempt fails with reason 5. Otherwise the common D is
-reported in ``REG_LATENCY``.
+D check. In ``TS_MARKER`` both stacks are asked to launch a MARKER at once,
+in every placement. A stack that shares its module launches in its own slot,
+and its receiver measures D as a stack alone on a module of equal delay
+would. The barrier waits until both stacks have launched their MARKER and
+both have received the partner's. An x32 flit reaches the receive check
+pipeline with its second half, a link clock after an x64 flit launched
+beside it. When the two modules carry one stack each at different widths,
+the check therefore takes one from the D of the stack on the x32 module
+before it compares the two. When the values differ, the attempt fails with
+reason 5. Otherwise the link goes on, and each stack commits by its own D.
 
 Both dies agree on both maps and the placement of each direction before the
 link becomes active, through the messages of `Bonded sideband messages`_.
-In ``TS_AGREE`` a die waits for the partner's ``SBM_MAP`` and ``SBM_MAP1``,
-applies and echoes each, and goes on only when both echoes equal its own
-maps.
+In ``TS_REPAIR`` a die sends ``SBM_STEP`` 4, ``SBM_MAP`` and ``SBM_MAP1`` in
+that order. In ``TS_AGREE`` it waits for the partner's ``SBM_MAP`` and
+``SBM_MAP1``, checks their placement, applies both maps and the placement
+to its transmitter, and sends ``SBM_MAP_ECHO`` and then ``SBM_MAP1_ECHO``.
+It goes on only when both echoes equal its own maps. The second map and the
+second echo are sent within the wait of the first, so an attempt keeps the
+20 waits and the bound of `Attempts and failure`_.
 
 Retrains and link resets are bond-wide. A retrain cause of either stack or
 either module (replay timer expiries, drift headroom) retrains both modules,
-keeping both stacks' link-layer state and every turn. A link reset discards
-the link-layer state of both stacks and restarts the turns as given in `Deal
-and merge turns`_.
+keeping both stacks' link-layer state and every turn. Every retrain decides
+the placement again, so a retrain can move both stacks onto one module and
+a later one can move them back. A link reset discards the link-layer state
+of both stacks and restarts the turns as given in `Deal and merge turns`_.
 
 Bonded latency modes
 --------------------
 
 Both stacks commit at the same ``OFFSET`` after launch on the common
-multiframe, and each stack has its own release queue.
+multiframe, and each stack has its own release queue. Each stack measures D
+from its own MARKER. On a module that carries both stacks, stack 0 launches
+its MARKER with the first word at multiframe count 0, as on one link, and
+stack 1 in its own first slot after that, at count 1 at x64 and 2 at x32.
+The receiver of stack 1 subtracts that count from its counter value at
+arrival, so both stacks report the D of the module. These counts follow from
+the slot rule of `Placement of the stacks`_ because the deskew pattern starts
+at a multiframe boundary, where the transmit word count and the multiframe
+counter agree.
 
-In deterministic mode the two stacks drop flits in lockstep. A flit that
-either stack's receiver drops by its own rules (a bad CRC, an unexpected
-sequence number, or a drop behind a dropped flit that was unpacked) makes
-the other stack's receiver drop its flit of the same arrival clock as if it
-had a bad CRC. On a module that carries both stacks, that is the other
-stack's next flit. The forced drop follows `Sequence numbers and replay`_,
-so it sends the NAK only when none is outstanding and drops the flits behind
-it as any bad CRC does, and both stacks replay together. It is not counted
-in ``REG_CNT_CRC``, records no ``CRC_ERR`` cause and never forces the first
-stack in turn. A duplicate dropped without a NAK forces nothing. Cross-module
-deskew makes the arrival clocks of both modules equal, so a beat that the
-merge holds behind a replayed beat is itself on a replayed flit, late and
-counted. The rules of `Deterministic mode`_ hold for every on-time flit of
-either stack. When the two modules carry one stack each at different
+In deterministic mode the two stacks drop flits in lockstep. A stack falls
+behind when its receiver drops a flit, whether by its own rules (a bad CRC,
+an unexpected sequence number, or a drop behind a dropped flit that was
+unpacked) or by force as below. It stays behind until its receiver next
+checks a flit with a good CRC, of kind DATA or REPLAY, with the expected
+sequence number and not dropped behind an earlier flit. In that check clock
+it holds nothing off. While one stack is behind, and in the check clock of
+its own drop, the other stack's receiver drops every DATA flit that it would
+otherwise accept as if it had a bad CRC. On a module that carries both
+stacks, the first flit dropped this way is the other stack's next flit. A
+link reset, a disabled receiver and low-latency mode clear the state.
+
+The hold lasts through IDLE flits. A stack that has lost a flit may have
+nothing more to send while it waits for its replay, or for its replay timer
+when the replay itself was lost, and the other stack's DATA flits that
+arrive meanwhile carry entries that the merge would hold behind the lost
+ones.
+
+The forced drop follows `Sequence numbers and replay`_, so it sends the NAK
+only when none is outstanding and drops the flits behind it as any bad CRC
+does, and both stacks replay together. Its ack, NAK and credit report are
+still taken, because its CRC is good. It is not counted in ``REG_CNT_CRC``
+and records no ``CRC_ERR`` cause. It puts its own stack behind from the next
+clock, so the first stack is held off in turn once it takes its replay, until
+the forced stack takes its own. A duplicate dropped without a NAK starts
+nothing. The forced drop is decided in the check clock of the flit and adds
+no link clock to the receive path.
+
+A flit of the other stack that is not such a DATA flit is taken or dropped
+by its own rules. An IDLE or MARKER flit carries no entry, and a REPLAY
+flit is late in any case. A REPLAY flit is never forced, because two stacks
+whose replays arrive a link clock apart would otherwise drop each other's
+replays until the replay timer expires.
+
+Cross-module deskew makes the arrival clocks of both modules equal, so until
+a stack's replay begins to arrive, a beat that the merge holds behind one of
+its lost beats is itself on a dropped flit, replayed, late and counted. The
+rest of the replay arrives after the hold has ended. When a flit of it
+arrives more than ``OFFSET`` - D - 3 link clocks after an on-time DATA flit
+of the other stack, the merge can hold that flit's entries behind replayed
+ones that commit later. The hold does not cover this case, because it would have to
+last as long as the longer of two replays, and two stacks with replays of
+different length would then keep forcing each other's new flits for as long
+as traffic lasts. The rules of `Deterministic mode`_ hold for every on-time
+flit of either stack. When the two modules carry one stack each at different
 widths, the merge can also hold an on-time entry behind an entry of the
-slower stack, and this wait is one of those that `End to end`_ says the
-block cannot hold constant.
+slower stack. Both waits are among those that `End to end`_ says the block
+cannot hold constant.
 
-In low-latency mode the stacks replay independently. The bound of 16 link
-clocks each way of `Low-latency mode`_ holds, and the merge adds no link
-clock to it.
+In low-latency mode the stacks replay independently. When each module
+carries one stack at x64, the bound of 16 link clocks each way of
+`Low-latency mode`_ holds, and the merge adds no link clock to it. A stack
+that shares its module sends at half rate (see `Placement of the stacks`_),
+and the bound does not hold for it.
 
 Bonded sideband messages
 ------------------------
@@ -2850,10 +2917,19 @@ x64 build. Unlisted payload bits are zero as in `Message codes`_.
 ``SBM_MAP1`` and ``SBM_MAP1_ECHO`` follow the rules of ``SBM_MAP`` and
 ``SBM_MAP_ECHO``. They are taken only with the partner's current epoch, and
 a second copy within one attempt is ignored. A die sends ``SBM_MAP`` before
-``SBM_MAP1``. A die whose partner's ``SBM_CAPS`` bit 47 differs from its own
-build fails the attempt with reason 6. A die that receives maps whose
-placement field differs between ``SBM_MAP`` and ``SBM_MAP1``, or does not
-follow from their widths, fails the attempt with reason 3.
+``SBM_MAP1``. The x64 build sends placement 0 in ``SBM_MAP``, reads no
+placement and ignores ``SBM_MAP1`` and ``SBM_MAP1_ECHO``.
+
+Both builds compare bit 47 of the partner's ``SBM_CAPS`` with their own
+build when the capabilities exchange completes. A die whose partner is of
+the other build fails the attempt there with reason 6, so such a pair never
+leaves ``TS_CAPS`` and ends each series of attempts in ``TS_FAILED``.
+
+A die that receives maps whose placement field differs between ``SBM_MAP``
+and ``SBM_MAP1``, or does not follow from their widths, fails the attempt
+with reason 3. Two maps of width ``WIDTH_NONE`` give no placement. The check
+is made in ``TS_AGREE`` once both maps have arrived, before either is
+applied or echoed.
 
 Bonded registers
 ----------------
@@ -2868,8 +2944,9 @@ copies are given below:
 * stack 0: ``REG_CNT_CRC``, ``REG_CNT_REPLAY``, ``REG_CNT_TIMER`` and
   ``REG_CNT_LATE``.
 
-Every other register is bond-wide. ``REG_LATENCY`` holds the common D, and
-``CRC_ERR`` is recorded for a bad CRC on either stack. A flit with a bad CRC
+Every other register is bond-wide. ``REG_LATENCY`` holds the D of stack 0,
+``REG_STATUS.OFFSET_SMALL`` is set when ``OFFSET`` is below D + 3 of either
+stack, and ``CRC_ERR`` is recorded for a bad CRC on either stack. A flit with a bad CRC
 counts on the stack that owns its slot. The new addresses below are not in
 the map of the x64 build.
 
@@ -2941,8 +3018,16 @@ the map of the x64 build.
      - width of module 1's transmit map (``width_e``)
 
 The module 1 and stack 1 registers are mirrored, cleared and saturated as
-their module 0 and stack 0 copies are. The placement and widths are updated
-when the link enters ``TS_ACTIVE``.
+their module 0 and stack 0 copies are. ``REG_BOND_STATUS`` is a mirrored
+register as well, so it reads zero after a reset of either domain until the
+first mirror arrives, as `Status`_ gives for the other mirrored registers.
+
+The placement and widths are updated when the link enters ``TS_ACTIVE``.
+They keep the values of the last active link while a retrain or a failed
+attempt runs, and a link-domain reset clears them, so ``REG_BOND_STATUS``
+reads 0 from that reset until the link next enters ``TS_ACTIVE``. The failed
+lanes in ``REG_M1_RX_FAIL0`` to ``2`` and ``REG_M1_TX_FAIL0`` to ``2`` follow
+module 1's maps at once, as those of module 0 do.
 
 Bonded errors
 -------------
