@@ -300,6 +300,8 @@ package rd2d_pkg;
   localparam logic [SB_CODE_W-1:0] SBM_MAP_ECHO = 6'h13;
   localparam logic [SB_CODE_W-1:0] SBM_RETRAIN = 6'h14;
   localparam logic [SB_CODE_W-1:0] SBM_FAIL = 6'h15;
+  localparam logic [SB_CODE_W-1:0] SBM_MAP1 = 6'h16;
+  localparam logic [SB_CODE_W-1:0] SBM_MAP1_ECHO = 6'h17;
   localparam logic [SB_CODE_W-1:0] SBM_REG_READ = 6'h20;
   localparam logic [SB_CODE_W-1:0] SBM_REG_WRITE = 6'h21;
   localparam logic [SB_CODE_W-1:0] SBM_REG_RDATA = 6'h22;
@@ -318,11 +320,20 @@ package rd2d_pkg;
     FAIL_TIMEOUT  = 3'd1,
     FAIL_CLK_CAL  = 3'd2,
     FAIL_LANE_MAP = 3'd3,
-    FAIL_ECHO     = 3'd4
+    FAIL_ECHO     = 3'd4,
+    FAIL_D_UNEQUAL = 3'd5,
+    FAIL_BUILD    = 3'd6
   } fail_reason_e;
 
+  // bonded build: which module carries which link stack in one direction
+  typedef enum logic [1:0] {
+    PLACE_SPLIT = 2'd0,
+    PLACE_M0    = 2'd1,
+    PLACE_M1    = 2'd2
+  } place_e;
+
   typedef struct packed {
-    logic [SB_PAYLOAD_W-11-NUM_CH*CAPS_DEPTH_W-1:0] unused;
+    logic bonded;
     logic [NUM_CH-1:0][CAPS_DEPTH_W-1:0] depth;
     logic seen_valid;
     logic [TRAIN_EPOCH_W-1:0] seen_epoch;
@@ -339,7 +350,8 @@ package rd2d_pkg;
   } step_payload_t;
 
   typedef struct packed {
-    logic [TRAIN_BODY_W-MAP_MAX_FAILED*LANE_IDX_W-MAP_COUNT_W-2-1:0] unused;
+    logic [TRAIN_BODY_W-MAP_MAX_FAILED*LANE_IDX_W-MAP_COUNT_W-4-1:0] unused;
+    place_e place;
     logic [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] index;
     logic [MAP_COUNT_W-1:0] count;
     width_e width;
@@ -432,6 +444,21 @@ package rd2d_pkg;
     train_state_e state;
   } link_status_t;
 
+  // bonded build: module 1 and stack 1 copies and the placement, mirrored beside link_status_t
+  typedef struct packed {
+    lane_stat_t [LANES-1:0] lane;
+    logic [31:0] late;
+    logic [31:0] timer_expiry;
+    logic [31:0] replays;
+    logic [31:0] crc_errors;
+    lane_map_t tx_map;
+    lane_map_t rx_map;
+    width_e tx_width;
+    width_e rx_width;
+    place_e tx_place;
+    place_e rx_place;
+  } bond_status_t;
+
   // apb register map, byte addresses
   localparam int unsigned APB_ADDR_W = 12;
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -469,6 +496,20 @@ package rd2d_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RMT_STATUS = 12'h09C;
   localparam logic [APB_ADDR_W-1:0] REG_RMT_RDATA = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_LANE_BASE = 12'h100;
+
+  // bonded build only: module 1 and stack 1 copies, and the placement
+  localparam logic [APB_ADDR_W-1:0] REG_BOND_STATUS = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_RX_FAIL0 = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_RX_FAIL1 = 12'h0AC;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_RX_FAIL2 = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_TX_FAIL0 = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_TX_FAIL1 = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_TX_FAIL2 = 12'h0BC;
+  localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_CRC = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_REPLAY = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_TIMER = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_LATE = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_M1_LANE_BASE = 12'h300;
 
   localparam logic [31:0] RD2D_ID_VALUE = 32'h5244_3244;
 
@@ -511,11 +552,9 @@ package rd2d_pkg;
     logic tx_mode_set;
     tx_mode_e tx_mode;
     logic rx_map_set;
-    lane_map_t rx_map;
     logic link_reset_set;
     logic link_reset;
     logic tx_map_set;
-    lane_map_t tx_map;
     logic rx_enable;
     logic marker_req_set;
     logic marker_req_clear;
@@ -538,6 +577,8 @@ package rd2d_pkg;
     logic [2:0] step_index;
     logic map;
     logic echo;
+    logic map1;
+    logic echo1;
   } train_msg_t;
 
   // the partner's capabilities
@@ -545,6 +586,7 @@ package rd2d_pkg;
     rate_e rate;
     logic x32;
     logic fresh;
+    logic bonded;
     credit_vec_t credit;
   } peer_caps_t;
 

@@ -44,6 +44,21 @@
 #define RD2D_LANES              68u
 #define RD2D_REG_LANE(lane)     (RD2D_REG_LANE_BASE + 4u * (uint32_t)(lane))
 
+/* bonded build only, unmapped in the x64 build */
+#define RD2D_REG_BOND_STATUS     0x0A4u
+#define RD2D_REG_M1_RX_FAIL0     0x0A8u
+#define RD2D_REG_M1_RX_FAIL1     0x0ACu
+#define RD2D_REG_M1_RX_FAIL2     0x0B0u
+#define RD2D_REG_M1_TX_FAIL0     0x0B4u
+#define RD2D_REG_M1_TX_FAIL1     0x0B8u
+#define RD2D_REG_M1_TX_FAIL2     0x0BCu
+#define RD2D_REG_S1_CNT_CRC      0x0C0u
+#define RD2D_REG_S1_CNT_REPLAY   0x0C4u
+#define RD2D_REG_S1_CNT_TIMER    0x0C8u
+#define RD2D_REG_S1_CNT_LATE     0x0CCu
+#define RD2D_REG_M1_LANE_BASE    0x300u
+#define RD2D_REG_M1_LANE(lane)   (RD2D_REG_M1_LANE_BASE + 4u * (uint32_t)(lane))
+
 /* field access */
 #define RD2D_FIELD_GET(value, field) \
   (((uint32_t)(value) >> field##_SHIFT) & field##_MASK)
@@ -161,11 +176,26 @@
 #define RD2D_WIDTH_X32_HI  2u
 #define RD2D_WIDTH_NONE    3u
 
+/* REG_BOND_STATUS */
+#define RD2D_BOND_STATUS_RX_PLACE_SHIFT     0u
+#define RD2D_BOND_STATUS_RX_PLACE_MASK      0x3u
+#define RD2D_BOND_STATUS_TX_PLACE_SHIFT     2u
+#define RD2D_BOND_STATUS_TX_PLACE_MASK      0x3u
+#define RD2D_BOND_STATUS_M1_RX_WIDTH_SHIFT  4u
+#define RD2D_BOND_STATUS_M1_RX_WIDTH_MASK   0x3u
+#define RD2D_BOND_STATUS_M1_TX_WIDTH_SHIFT  6u
+#define RD2D_BOND_STATUS_M1_TX_WIDTH_MASK   0x3u
+
+/* stack placements */
+#define RD2D_PLACE_SPLIT  0u
+#define RD2D_PLACE_M0     1u
+#define RD2D_PLACE_M1     2u
+
 /* REG_LATENCY */
 #define RD2D_LATENCY_D_SHIFT  0u
 #define RD2D_LATENCY_D_MASK   0xFFu
 
-/* REG_RX_FAIL2 and REG_TX_FAIL2 */
+/* REG_RX_FAIL2, REG_TX_FAIL2 and their module 1 copies */
 #define RD2D_FAIL2_SHIFT  0u
 #define RD2D_FAIL2_MASK   0xFu
 
@@ -198,7 +228,7 @@
 #define RD2D_RMT_STATUS_ERROR_SHIFT    3u
 #define RD2D_RMT_STATUS_ERROR_MASK     0x1u
 
-/* REG_LANE */
+/* REG_LANE and REG_M1_LANE */
 #define RD2D_LANE_CODE_SHIFT        0u
 #define RD2D_LANE_CODE_MASK         0x3Fu
 #define RD2D_LANE_WINDOW_SHIFT      8u
