@@ -1,142 +1,144 @@
 module rd2d_proto
   import rd2d_pkg::*;
-(
-    input  logic                                       i_fab_clk,
-    input  logic                                       i_fab_rst_n,
-    input  logic                                       i_link_clk,
-    input  logic                                       i_link_rst_n,
-    input  ll_ctrl_t                                   i_ll_ctrl,
-    input  logic                                       i_s_axi_awvalid,
-    output logic                                       o_s_axi_awready,
-    input  logic     [        ID_W-1:0]                i_s_axi_awid,
-    input  logic     [      ADDR_W-1:0]                i_s_axi_awaddr,
-    input  logic     [       LEN_W-1:0]                i_s_axi_awlen,
-    input  logic     [             2:0]                i_s_axi_awsize,
-    input  logic     [             1:0]                i_s_axi_awburst,
-    input  logic                                       i_s_axi_awlock,
-    input  logic     [             3:0]                i_s_axi_awcache,
-    input  logic     [             2:0]                i_s_axi_awprot,
-    input  logic     [             3:0]                i_s_axi_awqos,
-    input  logic     [             3:0]                i_s_axi_awregion,
-    input  logic                                       i_s_axi_wvalid,
-    output logic                                       o_s_axi_wready,
-    input  logic     [      DATA_W-1:0]                i_s_axi_wdata,
-    input  logic     [      STRB_W-1:0]                i_s_axi_wstrb,
-    input  logic                                       i_s_axi_wlast,
-    output logic                                       o_s_axi_bvalid,
-    input  logic                                       i_s_axi_bready,
-    output logic     [        ID_W-1:0]                o_s_axi_bid,
-    output logic     [             1:0]                o_s_axi_bresp,
-    input  logic                                       i_s_axi_arvalid,
-    output logic                                       o_s_axi_arready,
-    input  logic     [        ID_W-1:0]                i_s_axi_arid,
-    input  logic     [      ADDR_W-1:0]                i_s_axi_araddr,
-    input  logic     [       LEN_W-1:0]                i_s_axi_arlen,
-    input  logic     [             2:0]                i_s_axi_arsize,
-    input  logic     [             1:0]                i_s_axi_arburst,
-    input  logic                                       i_s_axi_arlock,
-    input  logic     [             3:0]                i_s_axi_arcache,
-    input  logic     [             2:0]                i_s_axi_arprot,
-    input  logic     [             3:0]                i_s_axi_arqos,
-    input  logic     [             3:0]                i_s_axi_arregion,
-    output logic                                       o_s_axi_rvalid,
-    input  logic                                       i_s_axi_rready,
-    output logic     [        ID_W-1:0]                o_s_axi_rid,
-    output logic     [      DATA_W-1:0]                o_s_axi_rdata,
-    output logic     [             1:0]                o_s_axi_rresp,
-    output logic                                       o_s_axi_rlast,
-    output logic                                       o_m_axi_awvalid,
-    input  logic                                       i_m_axi_awready,
-    output logic     [        ID_W-1:0]                o_m_axi_awid,
-    output logic     [      ADDR_W-1:0]                o_m_axi_awaddr,
-    output logic     [       LEN_W-1:0]                o_m_axi_awlen,
-    output logic     [             2:0]                o_m_axi_awsize,
-    output logic     [             1:0]                o_m_axi_awburst,
-    output logic                                       o_m_axi_awlock,
-    output logic     [             3:0]                o_m_axi_awcache,
-    output logic     [             2:0]                o_m_axi_awprot,
-    output logic     [             3:0]                o_m_axi_awqos,
-    output logic     [             3:0]                o_m_axi_awregion,
-    output logic                                       o_m_axi_wvalid,
-    input  logic                                       i_m_axi_wready,
-    output logic     [      DATA_W-1:0]                o_m_axi_wdata,
-    output logic     [      STRB_W-1:0]                o_m_axi_wstrb,
-    output logic                                       o_m_axi_wlast,
-    input  logic                                       i_m_axi_bvalid,
-    output logic                                       o_m_axi_bready,
-    input  logic     [        ID_W-1:0]                i_m_axi_bid,
-    input  logic     [             1:0]                i_m_axi_bresp,
-    output logic                                       o_m_axi_arvalid,
-    input  logic                                       i_m_axi_arready,
-    output logic     [        ID_W-1:0]                o_m_axi_arid,
-    output logic     [      ADDR_W-1:0]                o_m_axi_araddr,
-    output logic     [       LEN_W-1:0]                o_m_axi_arlen,
-    output logic     [             2:0]                o_m_axi_arsize,
-    output logic     [             1:0]                o_m_axi_arburst,
-    output logic                                       o_m_axi_arlock,
-    output logic     [             3:0]                o_m_axi_arcache,
-    output logic     [             2:0]                o_m_axi_arprot,
-    output logic     [             3:0]                o_m_axi_arqos,
-    output logic     [             3:0]                o_m_axi_arregion,
-    input  logic                                       i_m_axi_rvalid,
-    output logic                                       o_m_axi_rready,
-    input  logic     [        ID_W-1:0]                i_m_axi_rid,
-    input  logic     [      DATA_W-1:0]                i_m_axi_rdata,
-    input  logic     [             1:0]                i_m_axi_rresp,
-    input  logic                                       i_m_axi_rlast,
-    input  logic                                       i_s_axis_tvalid,
-    output logic                                       o_s_axis_tready,
-    input  logic     [      DATA_W-1:0]                i_s_axis_tdata,
-    input  logic                                       i_s_axis_tlast,
-    input  logic     [     TDEST_W-1:0]                i_s_axis_tdest,
-    input  logic     [     TUSER_W-1:0]                i_s_axis_tuser,
-    output logic                                       o_m_axis_tvalid,
-    input  logic                                       i_m_axis_tready,
-    output logic     [      DATA_W-1:0]                o_m_axis_tdata,
-    output logic                                       o_m_axis_tlast,
-    output logic     [     TDEST_W-1:0]                o_m_axis_tdest,
-    output logic     [     TUSER_W-1:0]                o_m_axis_tuser,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_aw_valid,
-    output ax_req_t  [MSG_PER_FLIT-1:0]                o_txq_aw,
-    input  logic     [             1:0]                i_txq_aw_pop,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_w_valid,
-    output w_beat_t  [MSG_PER_FLIT-1:0]                o_txq_w,
-    input  logic     [             1:0]                i_txq_w_pop,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_b_valid,
-    output b_rsp_t   [MSG_PER_FLIT-1:0]                o_txq_b,
-    input  logic     [             1:0]                i_txq_b_pop,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_ar_valid,
-    output ax_req_t  [MSG_PER_FLIT-1:0]                o_txq_ar,
-    input  logic     [             1:0]                i_txq_ar_pop,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_r_valid,
-    output r_beat_t  [MSG_PER_FLIT-1:0]                o_txq_r,
-    input  logic     [             1:0]                i_txq_r_pop,
-    output logic     [MSG_PER_FLIT-1:0]                o_txq_s_valid,
-    output s_beat_t  [MSG_PER_FLIT-1:0]                o_txq_s,
-    input  logic     [             1:0]                i_txq_s_pop,
-    input  logic     [MSG_PER_FLIT-1:0]                i_rxb_aw_we,
-    input  logic     [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_aw_addr,
-    input  ax_req_t  [MSG_PER_FLIT-1:0]                i_rxb_aw_data,
-    input  logic     [MSG_PER_FLIT-1:0]                i_rxb_w_we,
-    input  logic     [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_w_addr,
-    input  w_beat_t  [MSG_PER_FLIT-1:0]                i_rxb_w_data,
-    input  logic     [  B_PER_SLOT-1:0]                i_rxb_b_we,
-    input  logic     [  B_PER_SLOT-1:0][RXB_PTR_W-2:0] i_rxb_b_addr,
-    input  b_rsp_t   [  B_PER_SLOT-1:0]                i_rxb_b_data,
-    input  logic     [MSG_PER_FLIT-1:0]                i_rxb_ar_we,
-    input  logic     [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_ar_addr,
-    input  ax_req_t  [MSG_PER_FLIT-1:0]                i_rxb_ar_data,
-    input  logic     [MSG_PER_FLIT-1:0]                i_rxb_r_we,
-    input  logic     [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_r_addr,
-    input  r_beat_t  [MSG_PER_FLIT-1:0]                i_rxb_r_data,
-    input  logic     [MSG_PER_FLIT-1:0]                i_rxb_s_we,
-    input  logic     [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_s_addr,
-    input  s_beat_t  [MSG_PER_FLIT-1:0]                i_rxb_s_data,
-    input  logic     [      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
-    output logic     [      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
-    output logic     [      NUM_CH-1:0]                o_rxb_open,
-    output logic     [            31:0]                o_cnt_stream_drop,
-    output logic                                       o_fab_down
+#(
+    parameter int unsigned STACKS = 1
+) (
+    input  logic                                                    i_fab_clk,
+    input  logic                                                    i_fab_rst_n,
+    input  logic                                                    i_link_clk,
+    input  logic                                                    i_link_rst_n,
+    input  ll_ctrl_t                                                i_ll_ctrl,
+    input  logic                                                    i_s_axi_awvalid,
+    output logic                                                    o_s_axi_awready,
+    input  logic     [   ID_W-1:0]                                  i_s_axi_awid,
+    input  logic     [ ADDR_W-1:0]                                  i_s_axi_awaddr,
+    input  logic     [  LEN_W-1:0]                                  i_s_axi_awlen,
+    input  logic     [        2:0]                                  i_s_axi_awsize,
+    input  logic     [        1:0]                                  i_s_axi_awburst,
+    input  logic                                                    i_s_axi_awlock,
+    input  logic     [        3:0]                                  i_s_axi_awcache,
+    input  logic     [        2:0]                                  i_s_axi_awprot,
+    input  logic     [        3:0]                                  i_s_axi_awqos,
+    input  logic     [        3:0]                                  i_s_axi_awregion,
+    input  logic                                                    i_s_axi_wvalid,
+    output logic                                                    o_s_axi_wready,
+    input  logic     [ DATA_W-1:0]                                  i_s_axi_wdata,
+    input  logic     [ STRB_W-1:0]                                  i_s_axi_wstrb,
+    input  logic                                                    i_s_axi_wlast,
+    output logic                                                    o_s_axi_bvalid,
+    input  logic                                                    i_s_axi_bready,
+    output logic     [   ID_W-1:0]                                  o_s_axi_bid,
+    output logic     [        1:0]                                  o_s_axi_bresp,
+    input  logic                                                    i_s_axi_arvalid,
+    output logic                                                    o_s_axi_arready,
+    input  logic     [   ID_W-1:0]                                  i_s_axi_arid,
+    input  logic     [ ADDR_W-1:0]                                  i_s_axi_araddr,
+    input  logic     [  LEN_W-1:0]                                  i_s_axi_arlen,
+    input  logic     [        2:0]                                  i_s_axi_arsize,
+    input  logic     [        1:0]                                  i_s_axi_arburst,
+    input  logic                                                    i_s_axi_arlock,
+    input  logic     [        3:0]                                  i_s_axi_arcache,
+    input  logic     [        2:0]                                  i_s_axi_arprot,
+    input  logic     [        3:0]                                  i_s_axi_arqos,
+    input  logic     [        3:0]                                  i_s_axi_arregion,
+    output logic                                                    o_s_axi_rvalid,
+    input  logic                                                    i_s_axi_rready,
+    output logic     [   ID_W-1:0]                                  o_s_axi_rid,
+    output logic     [ DATA_W-1:0]                                  o_s_axi_rdata,
+    output logic     [        1:0]                                  o_s_axi_rresp,
+    output logic                                                    o_s_axi_rlast,
+    output logic                                                    o_m_axi_awvalid,
+    input  logic                                                    i_m_axi_awready,
+    output logic     [   ID_W-1:0]                                  o_m_axi_awid,
+    output logic     [ ADDR_W-1:0]                                  o_m_axi_awaddr,
+    output logic     [  LEN_W-1:0]                                  o_m_axi_awlen,
+    output logic     [        2:0]                                  o_m_axi_awsize,
+    output logic     [        1:0]                                  o_m_axi_awburst,
+    output logic                                                    o_m_axi_awlock,
+    output logic     [        3:0]                                  o_m_axi_awcache,
+    output logic     [        2:0]                                  o_m_axi_awprot,
+    output logic     [        3:0]                                  o_m_axi_awqos,
+    output logic     [        3:0]                                  o_m_axi_awregion,
+    output logic                                                    o_m_axi_wvalid,
+    input  logic                                                    i_m_axi_wready,
+    output logic     [ DATA_W-1:0]                                  o_m_axi_wdata,
+    output logic     [ STRB_W-1:0]                                  o_m_axi_wstrb,
+    output logic                                                    o_m_axi_wlast,
+    input  logic                                                    i_m_axi_bvalid,
+    output logic                                                    o_m_axi_bready,
+    input  logic     [   ID_W-1:0]                                  i_m_axi_bid,
+    input  logic     [        1:0]                                  i_m_axi_bresp,
+    output logic                                                    o_m_axi_arvalid,
+    input  logic                                                    i_m_axi_arready,
+    output logic     [   ID_W-1:0]                                  o_m_axi_arid,
+    output logic     [ ADDR_W-1:0]                                  o_m_axi_araddr,
+    output logic     [  LEN_W-1:0]                                  o_m_axi_arlen,
+    output logic     [        2:0]                                  o_m_axi_arsize,
+    output logic     [        1:0]                                  o_m_axi_arburst,
+    output logic                                                    o_m_axi_arlock,
+    output logic     [        3:0]                                  o_m_axi_arcache,
+    output logic     [        2:0]                                  o_m_axi_arprot,
+    output logic     [        3:0]                                  o_m_axi_arqos,
+    output logic     [        3:0]                                  o_m_axi_arregion,
+    input  logic                                                    i_m_axi_rvalid,
+    output logic                                                    o_m_axi_rready,
+    input  logic     [   ID_W-1:0]                                  i_m_axi_rid,
+    input  logic     [ DATA_W-1:0]                                  i_m_axi_rdata,
+    input  logic     [        1:0]                                  i_m_axi_rresp,
+    input  logic                                                    i_m_axi_rlast,
+    input  logic                                                    i_s_axis_tvalid,
+    output logic                                                    o_s_axis_tready,
+    input  logic     [ DATA_W-1:0]                                  i_s_axis_tdata,
+    input  logic                                                    i_s_axis_tlast,
+    input  logic     [TDEST_W-1:0]                                  i_s_axis_tdest,
+    input  logic     [TUSER_W-1:0]                                  i_s_axis_tuser,
+    output logic                                                    o_m_axis_tvalid,
+    input  logic                                                    i_m_axis_tready,
+    output logic     [ DATA_W-1:0]                                  o_m_axis_tdata,
+    output logic                                                    o_m_axis_tlast,
+    output logic     [TDEST_W-1:0]                                  o_m_axis_tdest,
+    output logic     [TUSER_W-1:0]                                  o_m_axis_tuser,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw_valid,
+    output ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_aw_pop,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w_valid,
+    output w_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_w_pop,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b_valid,
+    output b_rsp_t   [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_b_pop,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar_valid,
+    output ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_ar_pop,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r_valid,
+    output r_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_r_pop,
+    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s_valid,
+    output s_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s,
+    input  logic     [ STACKS-1:0][             1:0]                i_txq_s_pop,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_we,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_aw_addr,
+    input  ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_data,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_we,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_w_addr,
+    input  w_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_data,
+    input  logic     [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_we,
+    input  logic     [ STACKS-1:0][  B_PER_SLOT-1:0][RXB_PTR_W-2:0] i_rxb_b_addr,
+    input  b_rsp_t   [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_data,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_we,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_ar_addr,
+    input  ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_data,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_we,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_r_addr,
+    input  r_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_data,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_we,
+    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_s_addr,
+    input  s_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_data,
+    input  logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
+    output logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
+    output logic     [ STACKS-1:0][      NUM_CH-1:0]                o_rxb_open,
+    output logic     [       31:0]                                  o_cnt_stream_drop,
+    output logic                                                    o_fab_down
 );
 
   localparam int unsigned DROP_W = 8;
@@ -440,30 +442,58 @@ module rd2d_proto
       .o_drops        (st_drops)
   );
 
-  // send queues, fabric to link
-  rd2d_proto_txq u_txq (
+  // The turns of every channel are held at stack 0 while the fabric side of the
+  // link-reset handshake runs. The send queues and receive buffers of every stack are
+  // emptied in this handshake, and no entry is pushed or popped until it ends.
+  logic turn_restart;
+
+  assign turn_restart = !fab_up;
+
+  // send queues and receive buffers of the stacks, with the deal and merge turns
+  rd2d_proto_bond #(
+      .STACKS(STACKS)
+  ) u_bond (
       .i_fab_clk     (i_fab_clk),
       .i_fab_rst_n   (i_fab_rst_n),
       .i_link_clk    (i_link_clk),
       .i_link_rst_n  (link_side_rst_n),
-      .i_aw_push     (s_aw_push),
-      .i_aw_req      (s_aw_req),
-      .o_aw_ready    (s_aw_ready),
-      .i_w_push      (s_w_push),
-      .i_w_beat      (s_w_beat),
-      .o_w_ready     (s_w_ready),
-      .i_b_push      (m_b_push),
-      .i_b_rsp       (m_b_rsp),
-      .o_b_ready     (m_b_ready),
-      .i_ar_push     (s_ar_push),
-      .i_ar_req      (s_ar_req),
-      .o_ar_ready    (s_ar_ready),
-      .i_r_push      (m_r_push),
-      .i_r_beat      (m_r_beat),
-      .o_r_ready     (m_r_ready),
-      .i_s_push      (st_tx_push),
-      .i_s_beat      (st_tx_beat),
-      .o_s_ready     (st_tx_ready),
+      .i_restart     (turn_restart),
+      .i_tx_aw_push  (s_aw_push),
+      .i_tx_aw       (s_aw_req),
+      .o_tx_aw_ready (s_aw_ready),
+      .i_tx_w_push   (s_w_push),
+      .i_tx_w        (s_w_beat),
+      .o_tx_w_ready  (s_w_ready),
+      .i_tx_b_push   (m_b_push),
+      .i_tx_b        (m_b_rsp),
+      .o_tx_b_ready  (m_b_ready),
+      .i_tx_ar_push  (s_ar_push),
+      .i_tx_ar       (s_ar_req),
+      .o_tx_ar_ready (s_ar_ready),
+      .i_tx_r_push   (m_r_push),
+      .i_tx_r        (m_r_beat),
+      .o_tx_r_ready  (m_r_ready),
+      .i_tx_s_push   (st_tx_push),
+      .i_tx_s        (st_tx_beat),
+      .o_tx_s_ready  (st_tx_ready),
+      .o_rx_aw_valid (m_aw_valid),
+      .o_rx_aw       (m_aw_req),
+      .i_rx_aw_pop   (m_aw_pop),
+      .o_rx_w_valid  (m_w_valid),
+      .o_rx_w        (m_w_beat),
+      .i_rx_w_pop    (m_w_pop),
+      .o_rx_b_valid  (s_b_valid),
+      .o_rx_b        (s_b_rsp),
+      .i_rx_b_pop    (s_b_pop),
+      .o_rx_ar_valid (m_ar_valid),
+      .o_rx_ar       (m_ar_req),
+      .i_rx_ar_pop   (m_ar_pop),
+      .o_rx_r_valid  (s_r_valid),
+      .o_rx_r        (s_r_beat),
+      .i_rx_r_pop    (s_r_pop),
+      .o_rx_s_valid  (st_rx_valid),
+      .o_rx_s        (st_rx_beat),
+      .i_rx_s_pop    (st_rx_pop),
       .o_txq_aw_valid(o_txq_aw_valid),
       .o_txq_aw      (o_txq_aw),
       .i_txq_aw_pop  (i_txq_aw_pop),
@@ -481,135 +511,28 @@ module rd2d_proto
       .i_txq_r_pop   (i_txq_r_pop),
       .o_txq_s_valid (o_txq_s_valid),
       .o_txq_s       (o_txq_s),
-      .i_txq_s_pop   (i_txq_s_pop)
-  );
-
-
-  // receive buffers, link to fabric
-  rd2d_proto_rxb #(
-      .WIDTH(AX_REQ_W),
-      .DEPTH(RXB_DEPTH_AW),
-      .BANKS(1),
-      .WRITE_PORTS(MSG_PER_FLIT)
-  ) u_rxb_aw (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_aw_we),
-      .i_addr      (i_rxb_aw_addr),
-      .i_data      (i_rxb_aw_data),
-      .i_commit    (i_rxb_commit[CH_AW]),
-      .o_rdptr     (o_rxb_rdptr[CH_AW]),
-      .o_link_open (o_rxb_open[CH_AW]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (m_aw_valid),
-      .o_data      (m_aw_req),
-      .i_ready     (m_aw_pop)
-  );
-
-  rd2d_proto_rxb #(
-      .WIDTH($bits(w_beat_t)),
-      .DEPTH(RXB_DEPTH_W),
-      .BANKS(2),
-      .WRITE_PORTS(MSG_PER_FLIT)
-  ) u_rxb_w (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_w_we),
-      .i_addr      (i_rxb_w_addr),
-      .i_data      (i_rxb_w_data),
-      .i_commit    (i_rxb_commit[CH_W]),
-      .o_rdptr     (o_rxb_rdptr[CH_W]),
-      .o_link_open (o_rxb_open[CH_W]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (m_w_valid),
-      .o_data      (m_w_beat),
-      .i_ready     (m_w_pop)
-  );
-
-  rd2d_proto_rxb #(
-      .WIDTH($bits(b_rsp_t)),
-      .DEPTH(RXB_DEPTH_B),
-      .BANKS(1),
-      .WRITE_PORTS(B_PER_SLOT)
-  ) u_rxb_b (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_b_we),
-      .i_addr      (i_rxb_b_addr),
-      .i_data      (i_rxb_b_data),
-      .i_commit    (i_rxb_commit[CH_B]),
-      .o_rdptr     (o_rxb_rdptr[CH_B]),
-      .o_link_open (o_rxb_open[CH_B]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (s_b_valid),
-      .o_data      (s_b_rsp),
-      .i_ready     (s_b_pop)
-  );
-
-  rd2d_proto_rxb #(
-      .WIDTH(AX_REQ_W),
-      .DEPTH(RXB_DEPTH_AR),
-      .BANKS(1),
-      .WRITE_PORTS(MSG_PER_FLIT)
-  ) u_rxb_ar (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_ar_we),
-      .i_addr      (i_rxb_ar_addr),
-      .i_data      (i_rxb_ar_data),
-      .i_commit    (i_rxb_commit[CH_AR]),
-      .o_rdptr     (o_rxb_rdptr[CH_AR]),
-      .o_link_open (o_rxb_open[CH_AR]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (m_ar_valid),
-      .o_data      (m_ar_req),
-      .i_ready     (m_ar_pop)
-  );
-
-  rd2d_proto_rxb #(
-      .WIDTH($bits(r_beat_t)),
-      .DEPTH(RXB_DEPTH_R),
-      .BANKS(2),
-      .WRITE_PORTS(MSG_PER_FLIT)
-  ) u_rxb_r (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_r_we),
-      .i_addr      (i_rxb_r_addr),
-      .i_data      (i_rxb_r_data),
-      .i_commit    (i_rxb_commit[CH_R]),
-      .o_rdptr     (o_rxb_rdptr[CH_R]),
-      .o_link_open (o_rxb_open[CH_R]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (s_r_valid),
-      .o_data      (s_r_beat),
-      .i_ready     (s_r_pop)
-  );
-
-  rd2d_proto_rxb #(
-      .WIDTH($bits(s_beat_t)),
-      .DEPTH(RXB_DEPTH_S),
-      .BANKS(2),
-      .WRITE_PORTS(MSG_PER_FLIT)
-  ) u_rxb_s (
-      .i_link_clk  (i_link_clk),
-      .i_link_rst_n(link_side_rst_n),
-      .i_we        (i_rxb_s_we),
-      .i_addr      (i_rxb_s_addr),
-      .i_data      (i_rxb_s_data),
-      .i_commit    (i_rxb_commit[CH_S]),
-      .o_rdptr     (o_rxb_rdptr[CH_S]),
-      .o_link_open (o_rxb_open[CH_S]),
-      .i_fab_clk   (i_fab_clk),
-      .i_fab_rst_n (i_fab_rst_n),
-      .o_valid     (st_rx_valid),
-      .o_data      (st_rx_beat),
-      .i_ready     (st_rx_pop)
+      .i_txq_s_pop   (i_txq_s_pop),
+      .i_rxb_aw_we   (i_rxb_aw_we),
+      .i_rxb_aw_addr (i_rxb_aw_addr),
+      .i_rxb_aw_data (i_rxb_aw_data),
+      .i_rxb_w_we    (i_rxb_w_we),
+      .i_rxb_w_addr  (i_rxb_w_addr),
+      .i_rxb_w_data  (i_rxb_w_data),
+      .i_rxb_b_we    (i_rxb_b_we),
+      .i_rxb_b_addr  (i_rxb_b_addr),
+      .i_rxb_b_data  (i_rxb_b_data),
+      .i_rxb_ar_we   (i_rxb_ar_we),
+      .i_rxb_ar_addr (i_rxb_ar_addr),
+      .i_rxb_ar_data (i_rxb_ar_data),
+      .i_rxb_r_we    (i_rxb_r_we),
+      .i_rxb_r_addr  (i_rxb_r_addr),
+      .i_rxb_r_data  (i_rxb_r_data),
+      .i_rxb_s_we    (i_rxb_s_we),
+      .i_rxb_s_addr  (i_rxb_s_addr),
+      .i_rxb_s_data  (i_rxb_s_data),
+      .i_rxb_commit  (i_rxb_commit),
+      .o_rxb_rdptr   (o_rxb_rdptr),
+      .o_rxb_open    (o_rxb_open)
   );
 
   // stream drop count, carried to the link clock as increments
@@ -619,14 +542,33 @@ module rd2d_proto
   logic drop_arrived;
   logic [DROP_W-1:0] drop_inc;
   logic [31:0] drop_count_r;
+  logic [1:0] drops;
 
   assign drop_sent = (drop_pend_r != '0) && drop_send_ready;
+
+  // The merge select sits in front of the stream's drop flags in the bonded build,
+  // which leaves no time for the count, so the flags are registered first there.
+  if (STACKS > 1) begin : g_drops_r
+    logic [1:0] drops_r;
+
+    always_ff @(posedge i_fab_clk) begin
+      if (!i_fab_rst_n) begin
+        drops_r <= '0;
+      end else begin
+        drops_r <= st_drops;
+      end
+    end
+
+    assign drops = drops_r;
+  end else begin : g_drops
+    assign drops = st_drops;
+  end
 
   always_ff @(posedge i_fab_clk) begin
     if (!i_fab_rst_n) begin
       drop_pend_r <= '0;
     end else begin
-      drop_pend_r <= (drop_sent ? '0 : drop_pend_r) + DROP_W'(st_drops[0]) + DROP_W'(st_drops[1]);
+      drop_pend_r <= (drop_sent ? '0 : drop_pend_r) + DROP_W'(drops[0]) + DROP_W'(drops[1]);
     end
   end
 
@@ -656,17 +598,6 @@ module rd2d_proto
 
   // assertions
 `ifndef SYNTHESIS
-  // At 4.27 GT/s the fabric clock runs four times the link clock, so the
-  // synchronized read pointer can advance by up to five entries per link clock.
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_rdptr_checks
-    a_rdptr_step :
-    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_side_rst_n) $past(
-        link_side_rst_n
-    ) |-> RXB_PTR_W'(o_rxb_rdptr[ch] - $past(
-        o_rxb_rdptr[ch]
-    )) <= RXB_PTR_W'(5));
-  end
-
   a_s_aw_hold :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
     i_s_axi_awvalid && !o_s_axi_awready |=> i_s_axi_awvalid && $stable(
@@ -702,10 +633,6 @@ module rd2d_proto
     o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(
       o_m_axis_tdata
   ));
-  a_txq_valid_in_reset :
-  assert property (@(posedge i_link_clk) !link_side_rst_n |-> o_txq_aw_valid == '0 &&
-    o_txq_w_valid == '0 && o_txq_b_valid == '0 && o_txq_ar_valid == '0 &&
-    o_txq_r_valid == '0 && o_txq_s_valid == '0);
   a_txq_no_pop_in_reset :
   assert property (@(posedge i_link_clk) !i_link_rst_n |-> i_txq_aw_pop == '0 &&
     i_txq_w_pop == '0 && i_txq_b_pop == '0 && i_txq_ar_pop == '0 &&

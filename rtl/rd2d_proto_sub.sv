@@ -287,12 +287,14 @@ module rd2d_proto_sub
   // it retires, or from the request when that entry is written in the same cycle.
   // This takes the table read off the per-id counter path. Both next ids are
   // formed ahead of the head step, which settles last, behind the per-id lookup.
+  // The id is read only while the table is busy, so the request loads it on its
+  // valid alone, which keeps the late ready of the send queue off this register.
   logic [ID_W-1:0] wr_id_if_step;
   logic [ID_W-1:0] wr_id_if_stay;
 
-  assign wr_id_if_step = aw_take && wr_tail_r == wr_head_next ? i_s_axi_awid
+  assign wr_id_if_step = i_s_axi_awvalid && wr_tail_r == wr_head_next ? i_s_axi_awid
       : wr_id_r[TAB_W'(wr_head_next)];
-  assign wr_id_if_stay = aw_take && wr_tail_r == wr_head_r ? i_s_axi_awid : wr_head_id_r;
+  assign wr_id_if_stay = i_s_axi_awvalid && wr_tail_r == wr_head_r ? i_s_axi_awid : wr_head_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,13 +339,19 @@ module rd2d_proto_sub
     end
   end
 
+  // read head id, formed as on the write side
+  logic [ID_W-1:0] rd_id_if_step;
+  logic [ID_W-1:0] rd_id_if_stay;
+
+  assign rd_id_if_step = i_s_axi_arvalid && rd_tail_r == rd_head_next ? i_s_axi_arid
+      : rd_id_r[TAB_W'(rd_head_next)];
+  assign rd_id_if_stay = i_s_axi_arvalid && rd_tail_r == rd_head_r ? i_s_axi_arid : rd_head_id_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_head_id_r <= '0;
-    end else if (ar_take && (rd_head_step ? rd_tail_r == rd_head_next : rd_tail_r == rd_head_r)) begin
-      rd_head_id_r <= i_s_axi_arid;
-    end else if (rd_head_step) begin
-      rd_head_id_r <= rd_id_r[TAB_W'(rd_head_next)];
+    end else begin
+      rd_head_id_r <= rd_head_step ? rd_id_if_step : rd_id_if_stay;
     end
   end
 

@@ -30,6 +30,12 @@ module tb_proto;
 
   localparam int unsigned IDS_USED = 4;
 
+`ifdef RD2D_PROTO_STACKS2
+  localparam int unsigned STACKS = 2;
+`else
+  localparam int unsigned STACKS = 1;
+`endif
+
   // clocks and resets
   realtime fab_period = 1.875ns;
   realtime link_period = 2.0ns;
@@ -63,30 +69,32 @@ module tb_proto;
   logic [DATA_W-1:0] ti_data, to_data;
   logic [TDEST_W-1:0] ti_dest, to_dest;
   logic [TUSER_W-1:0] ti_user, to_user;
-  logic [MSG_PER_FLIT-1:0]
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0]
       txq_aw_valid, txq_w_valid, txq_b_valid, txq_ar_valid, txq_r_valid, txq_s_valid;
-  ax_req_t [MSG_PER_FLIT-1:0] txq_aw, txq_ar;
-  w_beat_t [MSG_PER_FLIT-1:0] txq_w;
-  b_rsp_t [MSG_PER_FLIT-1:0] txq_b;
-  r_beat_t [MSG_PER_FLIT-1:0] txq_r;
-  s_beat_t [MSG_PER_FLIT-1:0] txq_s;
-  logic [NUM_CH-1:0][1:0] txq_pop;
-  logic [MSG_PER_FLIT-1:0] rxb_aw_we, rxb_w_we, rxb_ar_we, rxb_r_we, rxb_s_we;
-  logic [B_PER_SLOT-1:0] rxb_b_we;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]
+  ax_req_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_aw, txq_ar;
+  w_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_w;
+  b_rsp_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_b;
+  r_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_r;
+  s_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_s;
+  logic [NUM_CH-1:0][STACKS-1:0][1:0] txq_pop;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_aw_we, rxb_w_we, rxb_ar_we, rxb_r_we, rxb_s_we;
+  logic [STACKS-1:0][B_PER_SLOT-1:0] rxb_b_we;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0]
       rxb_aw_addr, rxb_w_addr, rxb_ar_addr, rxb_r_addr, rxb_s_addr;
-  logic [B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
-  ax_req_t [MSG_PER_FLIT-1:0] rxb_aw_data, rxb_ar_data;
-  w_beat_t [MSG_PER_FLIT-1:0] rxb_w_data;
-  b_rsp_t [B_PER_SLOT-1:0] rxb_b_data;
-  r_beat_t [MSG_PER_FLIT-1:0] rxb_r_data;
-  s_beat_t [MSG_PER_FLIT-1:0] rxb_s_data;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
+  logic [STACKS-1:0][B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
+  ax_req_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_aw_data, rxb_ar_data;
+  w_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_w_data;
+  b_rsp_t [STACKS-1:0][B_PER_SLOT-1:0] rxb_b_data;
+  r_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_r_data;
+  s_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_s_data;
+  logic [STACKS-1:0][NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
+  logic [STACKS-1:0][NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
   logic [31:0] cnt_stream_drop;
   logic fab_down;
 
-  rd2d_proto u_dut (
+  rd2d_proto #(
+      .STACKS(STACKS)
+  ) u_dut (
       .i_fab_clk        (fab_clk),
       .i_fab_rst_n      (fab_rst_n),
       .i_link_clk       (link_clk),
@@ -733,7 +741,7 @@ module tb_proto;
     s_beats_rx++;
   endtask
 
-  // link model in loopback
+  // link model in loopback, one in-order link per stack
   typedef logic [$bits(w_beat_t)-1:0] entry_t;
 
   int unsigned depth[NUM_CH] = '{
@@ -744,43 +752,47 @@ module tb_proto;
       RXB_DEPTH_R,
       RXB_DEPTH_S
   };
-  entry_t flight[NUM_CH][$];
-  int unsigned flight_due[NUM_CH][$];
-  int unsigned commit_due[NUM_CH][$];
-  logic [RXB_PTR_W-1:0] wpos[NUM_CH];
+  entry_t flight[STACKS][NUM_CH][$];
+  int unsigned flight_due[STACKS][NUM_CH][$];
+  int unsigned commit_due[STACKS][NUM_CH][$];
+  logic [RXB_PTR_W-1:0] wpos[STACKS][NUM_CH];
   int unsigned link_cycles = 0;
   int unsigned link_quiet = 0;
   int unsigned link_fast = 0;
-  logic [NUM_CH-1:0][1:0] write_count;
+  logic [STACKS-1:0][NUM_CH-1:0][1:0] write_count;
+
+  // extra flight time and pauses of each stack's link
+  int unsigned stack_delay[STACKS] = '{default: 0};
+  bit stack_paused[STACKS] = '{default: 1'b0};
 
   function automatic bit link_running();
     return link_rst_n && !ll_ctrl.link_reset && !ll_ctrl.failed && ll_ctrl.active &&
         link_quiet == 0;
   endfunction
 
-  function automatic int unsigned credit(int ch);
-    return depth[ch] - 32'(RXB_PTR_W'(wpos[ch] - rxb_rdptr[ch])) - flight[ch].size();
+  function automatic int unsigned credit(int s, int ch);
+    return depth[ch] - 32'(RXB_PTR_W'(wpos[s][ch] - rxb_rdptr[s][ch])) - flight[s][ch].size();
   endfunction
 
-  function automatic logic [MSG_PER_FLIT-1:0] txq_valid(int ch);
+  function automatic logic [MSG_PER_FLIT-1:0] txq_valid(int s, int ch);
     case (ch)
-      CH_AW: return txq_aw_valid;
-      CH_W: return txq_w_valid;
-      CH_B: return txq_b_valid;
-      CH_AR: return txq_ar_valid;
-      CH_R: return txq_r_valid;
-      default: return txq_s_valid;
+      CH_AW: return txq_aw_valid[s];
+      CH_W: return txq_w_valid[s];
+      CH_B: return txq_b_valid[s];
+      CH_AR: return txq_ar_valid[s];
+      CH_R: return txq_r_valid[s];
+      default: return txq_s_valid[s];
     endcase
   endfunction
 
-  function automatic entry_t txq_entry(int ch, int k);
+  function automatic entry_t txq_entry(int s, int ch, int k);
     case (ch)
-      CH_AW: return entry_t'({txq_aw[k]});
-      CH_W: return entry_t'({txq_w[k]});
-      CH_B: return entry_t'({txq_b[k]});
-      CH_AR: return entry_t'({txq_ar[k]});
-      CH_R: return entry_t'({txq_r[k]});
-      default: return entry_t'({txq_s[k]});
+      CH_AW: return entry_t'({txq_aw[s][k]});
+      CH_W: return entry_t'({txq_w[s][k]});
+      CH_B: return entry_t'({txq_b[s][k]});
+      CH_AR: return entry_t'({txq_ar[s][k]});
+      CH_R: return entry_t'({txq_r[s][k]});
+      default: return entry_t'({txq_s[s][k]});
     endcase
   endfunction
 
@@ -794,65 +806,68 @@ module tb_proto;
     rxb_r_we = '0;
     rxb_s_we = '0;
     write_count = '0;
-    if (link_running()) begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        int unsigned want;
-        logic [MSG_PER_FLIT-1:0] valid;
-        valid = txq_valid(ch);
-        want  = chance(link_fast ? 100 : 60) ? 2 : $urandom_range(0, 1);
-        if (want > 32'(valid[0]) + 32'(valid[1])) want = 32'(valid[0]) + 32'(valid[1]);
-        if (want > credit(ch)) want = credit(ch);
-        txq_pop[ch] = 2'(want);
-        for (int k = 0; k < 2; k++) begin
-          if (32'(write_count[ch]) == k && flight[ch].size() > k && flight_due[ch][k] <= link_cycles) begin
-            write_count[ch] = 2'(k + 1);
+    for (int s = 0; s < STACKS; s++) begin
+      if (link_running() && !stack_paused[s]) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          int unsigned want;
+          logic [MSG_PER_FLIT-1:0] valid;
+          valid = txq_valid(s, ch);
+          want  = chance(link_fast ? 100 : 60) ? 2 : $urandom_range(0, 1);
+          if (want > 32'(valid[0]) + 32'(valid[1])) want = 32'(valid[0]) + 32'(valid[1]);
+          if (want > credit(s, ch)) want = credit(s, ch);
+          txq_pop[ch][s] = 2'(want);
+          for (int k = 0; k < 2; k++) begin
+            if (32'(write_count[s][ch]) == k && flight[s][ch].size() > k &&
+                flight_due[s][ch][k] <= link_cycles) begin
+              write_count[s][ch] = 2'(k + 1);
+            end
           end
-        end
-        for (int k = 0; k < 32'(write_count[ch]); k++) drive_write(ch, k, flight[ch][k]);
-        // a speculative write that a later flit overwrites before it is committed
-        if (write_count[ch] < 2 && chance(
-                10
-            ) && 32'(RXB_PTR_W'(wpos[ch] + RXB_PTR_W'(write_count[ch]) - rxb_rdptr[ch])) <
-                depth[ch]) begin
-          drive_write(ch, 32'(write_count[ch]), {$urandom, $urandom, $urandom});
+          for (int k = 0; k < 32'(write_count[s][ch]); k++) drive_write(s, ch, k, flight[s][ch][k]);
+          // a speculative write that a later flit overwrites before it is committed
+          if (write_count[s][ch] < 2 && chance(
+                  10
+              ) && 32'(RXB_PTR_W'(wpos[s][ch] + RXB_PTR_W'(write_count[s][ch]) - rxb_rdptr[s][ch]))
+                  < depth[ch]) begin
+            drive_write(s, ch, 32'(write_count[s][ch]), {$urandom, $urandom, $urandom});
+          end
         end
       end
     end
   end
 
-  task automatic drive_write(int ch, int k, entry_t value);
+  task automatic drive_write(int s, int ch, int k, entry_t value);
     logic [RXB_PTR_W-2:0] entry;
-    entry = (RXB_PTR_W - 1)'(32'(RXB_PTR_W'(wpos[ch] + RXB_PTR_W'(k))) % depth[ch]);
+    entry = (RXB_PTR_W - 1)'(32'(RXB_PTR_W'(wpos[s][ch] + RXB_PTR_W'(k))) % depth[ch]);
     case (ch)
       CH_AW: begin
-        rxb_aw_we[k]   = 1'b1;
-        rxb_aw_addr[k] = entry;
-        rxb_aw_data[k] = value[AX_REQ_W-1:0];
+        rxb_aw_we[s][k]   = 1'b1;
+        rxb_aw_addr[s][k] = entry;
+        rxb_aw_data[s][k] = value[AX_REQ_W-1:0];
       end
       CH_W: begin
-        rxb_w_we[k]   = 1'b1;
-        rxb_w_addr[k] = entry;
-        rxb_w_data[k] = value[$bits(w_beat_t)-1:0];
+        rxb_w_we[s][k]   = 1'b1;
+        rxb_w_addr[s][k] = entry;
+        rxb_w_data[s][k] = value[$bits(w_beat_t)-1:0];
       end
       CH_B: begin
-        rxb_b_we[k]   = 1'b1;
-        rxb_b_addr[k] = entry;
-        rxb_b_data[k] = value[$bits(b_rsp_t)-1:0];
+        rxb_b_we[s][k]   = 1'b1;
+        rxb_b_addr[s][k] = entry;
+        rxb_b_data[s][k] = value[$bits(b_rsp_t)-1:0];
       end
       CH_AR: begin
-        rxb_ar_we[k]   = 1'b1;
-        rxb_ar_addr[k] = entry;
-        rxb_ar_data[k] = value[AX_REQ_W-1:0];
+        rxb_ar_we[s][k]   = 1'b1;
+        rxb_ar_addr[s][k] = entry;
+        rxb_ar_data[s][k] = value[AX_REQ_W-1:0];
       end
       CH_R: begin
-        rxb_r_we[k]   = 1'b1;
-        rxb_r_addr[k] = entry;
-        rxb_r_data[k] = value[$bits(r_beat_t)-1:0];
+        rxb_r_we[s][k]   = 1'b1;
+        rxb_r_addr[s][k] = entry;
+        rxb_r_data[s][k] = value[$bits(r_beat_t)-1:0];
       end
       default: begin
-        rxb_s_we[k]   = 1'b1;
-        rxb_s_addr[k] = entry;
-        rxb_s_data[k] = value[$bits(s_beat_t)-1:0];
+        rxb_s_we[s][k]   = 1'b1;
+        rxb_s_addr[s][k] = entry;
+        rxb_s_data[s][k] = value[$bits(s_beat_t)-1:0];
       end
     endcase
   endtask
@@ -866,41 +881,152 @@ module tb_proto;
                                                 txq_ar_valid || txq_r_valid || txq_s_valid))
       fail("a send queue is valid in the first cycle after the link reset");
     if (first_after_link != 0 && link_rst_n) first_after_link--;
-    if (!link_rst_n || ll_ctrl.link_reset) begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        flight[ch].delete();
-        flight_due[ch].delete();
-        commit_due[ch].delete();
-        wpos[ch] = '0;
-        rxb_commit[ch] <= '0;
+    for (int s = 0; s < STACKS; s++) begin
+      if (!link_rst_n || ll_ctrl.link_reset) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          flight[s][ch].delete();
+          flight_due[s][ch].delete();
+          commit_due[s][ch].delete();
+          wpos[s][ch] = '0;
+          rxb_commit[s][ch] <= '0;
+        end
+      end else begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          for (int k = 0; k < 32'(write_count[s][ch]); k++) begin
+            void'(flight[s][ch].pop_front());
+            void'(flight_due[s][ch].pop_front());
+            // now and then a commit is held back, so that several entries commit at once
+            due = link_cycles + (link_fast ? 0 : (chance(3) ? 16 : $urandom_range(0, 3)));
+            if (commit_due[s][ch].size() != 0 &&
+                commit_due[s][ch][commit_due[s][ch].size()-1] > due)
+              due = commit_due[s][ch][commit_due[s][ch].size()-1];
+            commit_due[s][ch].push_back(due);
+          end
+          wpos[s][ch] = wpos[s][ch] + RXB_PTR_W'(write_count[s][ch]);
+          for (int k = 0; k < 32'(txq_pop[ch][s]); k++) begin
+            flight[s][ch].push_back(txq_entry(s, ch, k));
+            check_dealt(s, ch, txq_entry(s, ch, k));
+            due = link_cycles + (link_fast ? 1 : $urandom_range(1, 8)) + stack_delay[s];
+            if (flight_due[s][ch].size() != 0 &&
+                flight_due[s][ch][flight_due[s][ch].size()-1] > due)
+              due = flight_due[s][ch][flight_due[s][ch].size()-1];
+            flight_due[s][ch].push_back(due);
+          end
+          commits = 0;
+          while (commit_due[s][ch].size() != 0 && commit_due[s][ch][0] <= link_cycles) begin
+            void'(commit_due[s][ch].pop_front());
+            commits++;
+          end
+          rxb_commit[s][ch] <= rxb_commit[s][ch] + RXB_PTR_W'(commits);
+          if (commits > max_commit_step) max_commit_step = commits;
+        end
+      end
+    end
+  end
+
+  // Every entry that the fabric side pushes is recorded on the stack whose turn it is,
+  // and the stack's link must pop exactly those entries in order. The turns restart
+  // while the fabric view of the link is down, and the records of entries that the
+  // link-reset handshake discards are dropped while the link side is held in reset.
+  entry_t dealt[STACKS][NUM_CH][$];
+  int unsigned deal_turn[NUM_CH] = '{default: 0};
+  bit deal_second[NUM_CH] = '{default: 1'b0};
+  int unsigned dealt_checked[STACKS][NUM_CH];
+
+  function automatic void deal_record(int ch, bit push, entry_t value, bit beats, bit last);
+    if (!push) return;
+    dealt[deal_turn[ch]][ch].push_back(value);
+    if (!beats || last || deal_second[ch]) begin
+      deal_turn[ch]   = (deal_turn[ch] + 1) % STACKS;
+      deal_second[ch] = 1'b0;
+    end else begin
+      deal_second[ch] = 1'b1;
+    end
+  endfunction
+
+  function automatic string channel_name(int ch);
+    chan_e channel = chan_e'(ch);
+    return channel.name();
+  endfunction
+
+  function automatic void check_dealt(int s, int ch, entry_t value);
+    string name = channel_name(ch);
+    if (dealt[s][ch].size() == 0) begin
+      fail($sformatf("stack %0d %s queue gave an entry that was not dealt to it", s, name));
+    end else begin
+      if (dealt[s][ch][0] != value)
+        fail($sformatf("stack %0d %s queue gave an entry out of the deal turn", s, name));
+      void'(dealt[s][ch].pop_front());
+      dealt_checked[s][ch]++;
+    end
+  endfunction
+
+  always @(posedge fab_clk) begin
+    deal_record(CH_AW, u_dut.s_aw_push, entry_t'(u_dut.s_aw_req), 1'b0, 1'b1);
+    deal_record(CH_W, u_dut.s_w_push, entry_t'(u_dut.s_w_beat), 1'b1, u_dut.s_w_beat.last);
+    deal_record(CH_B, u_dut.m_b_push, entry_t'(u_dut.m_b_rsp), 1'b0, 1'b1);
+    deal_record(CH_AR, u_dut.s_ar_push, entry_t'(u_dut.s_ar_req), 1'b0, 1'b1);
+    deal_record(CH_R, u_dut.m_r_push, entry_t'(u_dut.m_r_beat), 1'b1, u_dut.m_r_beat.last);
+    deal_record(CH_S, u_dut.st_tx_push, entry_t'(u_dut.st_tx_beat), 1'b1, u_dut.st_tx_beat.last);
+    if (!u_dut.fab_up) begin
+      deal_turn   = '{default: 0};
+      deal_second = '{default: 1'b0};
+    end
+  end
+
+  always @(posedge link_clk) begin
+    if (!u_dut.link_side_rst_n)
+      for (int s = 0; s < STACKS; s++) for (int ch = 0; ch < NUM_CH; ch++) dealt[s][ch].delete();
+  end
+
+  // each stack's link runs at its own speed, which changes, and pauses now and then
+  bit stack_skew = 1'b0;
+  int unsigned stack_pauses = 0;
+
+  always @(posedge link_clk) begin
+    if (STACKS > 1 && stack_skew) begin
+      if (link_cycles % 500 == 0)
+        for (int s = 0; s < STACKS; s++) stack_delay[s] = $urandom_range(0, s == 0 ? 4 : 24);
+      for (int s = 0; s < STACKS; s++) begin
+        if (stack_paused[s]) begin
+          stack_paused[s] = !chance(2);
+        end else if ($urandom_range(0, 999) < 2) begin
+          stack_paused[s] = 1'b1;
+          stack_pauses++;
+        end
       end
     end else begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        for (int k = 0; k < 32'(write_count[ch]); k++) begin
-          void'(flight[ch].pop_front());
-          void'(flight_due[ch].pop_front());
-          // now and then a commit is held back, so that several entries commit at once
-          due = link_cycles + (link_fast ? 0 : (chance(3) ? 16 : $urandom_range(0, 3)));
-          if (commit_due[ch].size() != 0 && commit_due[ch][commit_due[ch].size()-1] > due)
-            due = commit_due[ch][commit_due[ch].size()-1];
-          commit_due[ch].push_back(due);
-        end
-        wpos[ch] = wpos[ch] + RXB_PTR_W'(write_count[ch]);
-        for (int k = 0; k < 32'(txq_pop[ch]); k++) begin
-          flight[ch].push_back(txq_entry(ch, k));
-          due = link_cycles + (link_fast ? 1 : $urandom_range(1, 8));
-          if (flight_due[ch].size() != 0 && flight_due[ch][flight_due[ch].size()-1] > due)
-            due = flight_due[ch][flight_due[ch].size()-1];
-          flight_due[ch].push_back(due);
-        end
-        commits = 0;
-        while (commit_due[ch].size() != 0 && commit_due[ch][0] <= link_cycles) begin
-          void'(commit_due[ch].pop_front());
-          commits++;
-        end
-        rxb_commit[ch] <= rxb_commit[ch] + RXB_PTR_W'(commits);
-        if (commits > max_commit_step) max_commit_step = commits;
-      end
+      stack_paused = '{default: 1'b0};
+    end
+  end
+
+  // A channel is held when the turn's send queue is full or the turn's receive buffer
+  // is empty, even while the other stack could take or give an entry.
+  int unsigned deal_holds = 0;
+  int unsigned merge_holds = 0;
+  int unsigned down_accepts = 0;
+  logic [NUM_CH-1:0] deal_hold;
+  logic [NUM_CH-1:0] merge_hold;
+
+  assign deal_hold[CH_AW]  = |u_dut.u_bond.u_deal_aw.i_stack_ready && !u_dut.s_aw_ready;
+  assign deal_hold[CH_W]   = |u_dut.u_bond.u_deal_w.i_stack_ready && !u_dut.s_w_ready;
+  assign deal_hold[CH_B]   = |u_dut.u_bond.u_deal_b.i_stack_ready && !u_dut.m_b_ready;
+  assign deal_hold[CH_AR]  = |u_dut.u_bond.u_deal_ar.i_stack_ready && !u_dut.s_ar_ready;
+  assign deal_hold[CH_R]   = |u_dut.u_bond.u_deal_r.i_stack_ready && !u_dut.m_r_ready;
+  assign deal_hold[CH_S]   = |u_dut.u_bond.u_deal_s.i_stack_ready && !u_dut.st_tx_ready;
+  assign merge_hold[CH_AW] = |u_dut.u_bond.u_merge_aw.i_stack_valid && !u_dut.m_aw_valid;
+  assign merge_hold[CH_W]  = |u_dut.u_bond.u_merge_w.i_stack_valid && !u_dut.m_w_valid;
+  assign merge_hold[CH_B]  = |u_dut.u_bond.u_merge_b.i_stack_valid && !u_dut.s_b_valid;
+  assign merge_hold[CH_AR] = |u_dut.u_bond.u_merge_ar.i_stack_valid && !u_dut.m_ar_valid;
+  assign merge_hold[CH_R]  = |u_dut.u_bond.u_merge_r.i_stack_valid && !u_dut.s_r_valid;
+  assign merge_hold[CH_S]  = |u_dut.u_bond.u_merge_s.i_stack_valid && !u_dut.st_rx_valid;
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n) begin
+      if (deal_hold != '0) deal_holds++;
+      if (merge_hold != '0) merge_holds++;
+      if (ti_valid && ti_ready && u_dut.fab_up && !ll_ctrl.active && !ll_ctrl.failed)
+        down_accepts++;
     end
   end
 
@@ -956,6 +1082,8 @@ module tb_proto;
     long_bursts = 1'b1;
     ready_pct = 100;
     link_fast = 1;
+    stack_skew = 1'b0;
+    stack_delay[STACKS-1] = 12;
     run_fab(400);
     w0   = mgr_w_beats;
     r0   = sub_r_beats;
@@ -1018,8 +1146,9 @@ module tb_proto;
     ll_ctrl = '{link_reset: 1'b1, failed: 1'b0, active: 1'b0, resume: 1'b0};
     txq_pop = '0;
     rxb_commit = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) wpos[ch] = '0;
+    for (int s = 0; s < STACKS; s++) for (int ch = 0; ch < NUM_CH; ch++) wpos[s][ch] = '0;
     if ($test$plusargs("slow_link")) link_period = 3.75ns;
+    stack_skew = 1'b1;
     repeat (4) @(posedge fab_clk);
     fab_rst_n = 1'b1;
     repeat (3) @(posedge link_clk);
@@ -1123,6 +1252,27 @@ module tb_proto;
     if (sub_waits == 0 || mgr_waits == 0)
       fail("no request was held back after a link loss at one of the ports");
     if (max_commit_step < 4) fail("commits never jumped by several entries");
+    $display("tb_proto: %0d stream beats taken while the link was down after a reset",
+             down_accepts);
+    if (down_accepts == 0) fail("no stream beat was taken while the link was down");
+    if (STACKS > 1) begin
+      $display(
+          "tb_proto: %0d stack pauses, channels held %0d cycles at a deal turn and %0d at a merge turn",
+          stack_pauses, deal_holds, merge_holds);
+      for (int s = 0; s < STACKS; s++) begin
+        $display("tb_proto: stack %0d carried AW %0d W %0d B %0d AR %0d R %0d S %0d", s,
+                 dealt_checked[s][CH_AW], dealt_checked[s][CH_W], dealt_checked[s][CH_B],
+                 dealt_checked[s][CH_AR], dealt_checked[s][CH_R], dealt_checked[s][CH_S]);
+      end
+      if (stack_pauses == 0 || deal_holds == 0 || merge_holds == 0)
+        fail("no stack pause, or no channel held at a deal or merge turn");
+      for (int s = 0; s < STACKS; s++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (dealt_checked[s][ch] == 0)
+            fail($sformatf("stack %0d never carried %s", s, channel_name(ch)));
+        end
+      end
+    end
     $display(
         "tb_proto: %s, %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d stream beats, %0d fills, %0d closures, %0d drops counted",
         errors == 0 ? "PASS" : "FAIL", wr_done, wr_err, rd_done, rd_err, s_beats_rx, fills,

@@ -8,6 +8,12 @@ module tb_proto_cases;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RESET_CYCLES = 80;
 
+`ifdef RD2D_PROTO_STACKS2
+  localparam int STACKS = 2;
+`else
+  localparam int STACKS = 1;
+`endif
+
   typedef struct {
     logic [ID_W-1:0]  id;
     logic [LEN_W-1:0] len;
@@ -101,34 +107,37 @@ module tb_proto_cases;
   logic [TUSER_W-1:0] o_m_axis_tuser;
 
   // link side
-  logic [MSG_PER_FLIT-1:0] txq_aw_valid, txq_w_valid, txq_b_valid, txq_ar_valid, txq_r_valid;
-  logic [MSG_PER_FLIT-1:0] txq_s_valid;
-  ax_req_t [MSG_PER_FLIT-1:0] txq_aw, txq_ar;
-  w_beat_t [MSG_PER_FLIT-1:0] txq_w;
-  b_rsp_t [MSG_PER_FLIT-1:0] txq_b;
-  r_beat_t [MSG_PER_FLIT-1:0] txq_r;
-  s_beat_t [MSG_PER_FLIT-1:0] txq_s;
-  logic [NUM_CH-1:0] pop_en = '0;
-  logic [1:0] txq_aw_pop, txq_w_pop, txq_b_pop, txq_ar_pop, txq_r_pop, txq_s_pop;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0] txq_aw_valid, txq_w_valid, txq_b_valid, txq_ar_valid;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0] txq_r_valid, txq_s_valid;
+  ax_req_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_aw, txq_ar;
+  w_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_w;
+  b_rsp_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_b;
+  r_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_r;
+  s_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] txq_s;
+  logic [STACKS-1:0][NUM_CH-1:0] pop_en = '0;
+  logic [STACKS-1:0][1:0] txq_aw_pop, txq_w_pop, txq_b_pop, txq_ar_pop, txq_r_pop, txq_s_pop;
 
-  logic [MSG_PER_FLIT-1:0] rxb_aw_we = '0, rxb_w_we = '0, rxb_ar_we = '0;
-  logic [MSG_PER_FLIT-1:0] rxb_r_we = '0, rxb_s_we = '0;
-  logic [B_PER_SLOT-1:0] rxb_b_we = '0;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_aw_addr = '0, rxb_w_addr = '0, rxb_ar_addr = '0;
-  logic [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_r_addr = '0, rxb_s_addr = '0;
-  logic [B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr = '0;
-  ax_req_t [MSG_PER_FLIT-1:0] rxb_aw_data = '0, rxb_ar_data = '0;
-  w_beat_t [MSG_PER_FLIT-1:0] rxb_w_data = '0;
-  b_rsp_t [B_PER_SLOT-1:0] rxb_b_data = '0;
-  r_beat_t [MSG_PER_FLIT-1:0] rxb_r_data = '0;
-  s_beat_t [MSG_PER_FLIT-1:0] rxb_s_data = '0;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit = '0;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit_next = '0;
-  logic [NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_aw_we = '0, rxb_w_we = '0, rxb_ar_we = '0;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_r_we = '0, rxb_s_we = '0;
+  logic [STACKS-1:0][B_PER_SLOT-1:0] rxb_b_we = '0;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_aw_addr = '0, rxb_w_addr = '0;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_ar_addr = '0, rxb_r_addr = '0;
+  logic [STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_s_addr = '0;
+  logic [STACKS-1:0][  B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr = '0;
+  ax_req_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_aw_data = '0, rxb_ar_data = '0;
+  w_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_w_data = '0;
+  b_rsp_t [STACKS-1:0][B_PER_SLOT-1:0] rxb_b_data = '0;
+  r_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_r_data = '0;
+  s_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0] rxb_s_data = '0;
+  logic [STACKS-1:0][NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit = '0;
+  logic [STACKS-1:0][NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit_next = '0;
+  logic [STACKS-1:0][NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
   logic [31:0] cnt_stream_drop;
   logic fab_down;
 
-  rd2d_proto dut (
+  rd2d_proto #(
+      .STACKS(STACKS)
+  ) dut (
       .i_fab_clk        (fab_clk),
       .i_fab_rst_n      (fab_rst_n),
       .i_link_clk       (link_clk),
@@ -309,13 +318,12 @@ module tb_proto_cases;
   bit rready_hold = 1'b0;
   int ready_pct = 70;
 
-  ax_req_t rxq_aw[$];
-  ax_req_t rxq_ar[$];
-  w_beat_t rxq_w[$];
-  b_rsp_t rxq_b[$];
-  r_beat_t rxq_r[$];
-  s_beat_t rxq_s[$];
-  int rx_wpos[NUM_CH];
+  // Entries of every channel are carried in one width. W, R and stream beats keep
+  // their LAST flag in the top bit.
+  typedef logic [$bits(w_beat_t)-1:0] entry_t;
+
+  entry_t rxq[STACKS][NUM_CH][$];
+  int rx_wpos[STACKS][NUM_CH];
   bit rx_stop = 1'b0;
   bit pop_stop = 1'b0;
   bit link_auto = 1'b1;
@@ -727,34 +735,67 @@ module tb_proto_cases;
     m_r_todo.delete();
   endfunction
 
+  // The partner deals what it sends to the stacks in turn, and restarts its turns at
+  // a link reset together with the entries it has not yet written.
+  int rx_turn  [NUM_CH];
+  bit rx_second[NUM_CH];
+
+  function automatic bit beats_channel(int ch);
+    return ch == CH_W || ch == CH_R || ch == CH_S;
+  endfunction
+
+  function automatic bit entry_last(int ch, entry_t value);
+    case (ch)
+      CH_W: return value[$bits(w_beat_t)-1];
+      CH_R: return value[$bits(r_beat_t)-1];
+      CH_S: return value[$bits(s_beat_t)-1];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void step_turn(int ch, entry_t value, ref int turn[NUM_CH],
+                                    ref bit second[NUM_CH]);
+    if (!beats_channel(ch) || entry_last(ch, value) || second[ch]) begin
+      turn[ch]   = (turn[ch] + 1) % STACKS;
+      second[ch] = 1'b0;
+    end else begin
+      second[ch] = 1'b1;
+    end
+  endfunction
+
+  function automatic void link_deal(int ch, entry_t value);
+    rxq[rx_turn[ch]][ch].push_back(value);
+    step_turn(ch, value, rx_turn, rx_second);
+  endfunction
+
   // link-side pushes into the receive buffers
   function automatic void link_send_aw(ax_req_t req);
-    rxq_aw.push_back(req);
+    link_deal(CH_AW, entry_t'(req));
     exp_m_aw.push_back(req);
   endfunction
 
   function automatic void link_send_w(w_beat_t beat);
-    rxq_w.push_back(beat);
+    link_deal(CH_W, entry_t'(beat));
     exp_m_w.push_back(beat);
   endfunction
 
   function automatic void link_send_ar(ax_req_t req);
-    rxq_ar.push_back(req);
+    link_deal(CH_AR, entry_t'(req));
     exp_m_ar.push_back(req);
   endfunction
 
   function automatic void link_send_b(b_rsp_t rsp);
-    rxq_b.push_back(rsp);
+    link_deal(CH_B, entry_t'(rsp));
     exp_b.push_back(rsp);
   endfunction
 
   function automatic void link_send_r(r_beat_t beat);
-    rxq_r.push_back(beat);
+    link_deal(CH_R, entry_t'(beat));
     exp_r.push_back(beat);
   endfunction
 
   function automatic void link_send_s(s_beat_t beat);
-    rxq_s.push_back(beat);
+    link_deal(CH_S, entry_t'(beat));
     exp_m_s.push_back(beat);
   endfunction
 
@@ -934,12 +975,14 @@ module tb_proto_cases;
   // send queue pops
   wire link_up = ll_ctrl.active && !ll_ctrl.link_reset && !ll_ctrl.failed && link_rst_n;
 
-  assign txq_aw_pop = {1'b0, pop_en[CH_AW] & txq_aw_valid[0]};
-  assign txq_w_pop  = {1'b0, pop_en[CH_W] & txq_w_valid[0]};
-  assign txq_b_pop  = {1'b0, pop_en[CH_B] & txq_b_valid[0]};
-  assign txq_ar_pop = {1'b0, pop_en[CH_AR] & txq_ar_valid[0]};
-  assign txq_r_pop  = {1'b0, pop_en[CH_R] & txq_r_valid[0]};
-  assign txq_s_pop  = {1'b0, pop_en[CH_S] & txq_s_valid[0]};
+  for (genvar s = 0; s < STACKS; s++) begin : g_pops
+    assign txq_aw_pop[s] = {1'b0, pop_en[s][CH_AW] & txq_aw_valid[s][0]};
+    assign txq_w_pop[s]  = {1'b0, pop_en[s][CH_W] & txq_w_valid[s][0]};
+    assign txq_b_pop[s]  = {1'b0, pop_en[s][CH_B] & txq_b_valid[s][0]};
+    assign txq_ar_pop[s] = {1'b0, pop_en[s][CH_AR] & txq_ar_valid[s][0]};
+    assign txq_r_pop[s]  = {1'b0, pop_en[s][CH_R] & txq_r_valid[s][0]};
+    assign txq_s_pop[s]  = {1'b0, pop_en[s][CH_S] & txq_s_valid[s][0]};
+  end
 
   function automatic void link_popped_aw(ax_req_t req);
     checks++;
@@ -1028,24 +1071,105 @@ module tb_proto_cases;
     void'(exp_txq_s.pop_front());
   endfunction
 
-  always @(posedge link_clk) begin
-    if (txq_aw_pop[0]) link_popped_aw(txq_aw[0]);
-    if (txq_w_pop[0]) link_popped_w(txq_w[0]);
-    if (txq_b_pop[0]) link_popped_b(txq_b[0]);
-    if (txq_ar_pop[0]) link_popped_ar(txq_ar[0]);
-    if (txq_r_pop[0]) link_popped_r(txq_r[0]);
-    if (txq_s_pop[0]) link_popped_s(txq_s[0]);
-    for (int ch = 0; ch < NUM_CH; ch++)
-    pop_en[ch] <= link_up && !pop_stop && $urandom_range(3) != 0;
-  end
+  // The partner merges the stacks in turn, as the delivering port does, and restarts
+  // its turns at a link reset together with the entries it holds.
+  entry_t popped[STACKS][NUM_CH][$];
+  int merge_turn[NUM_CH];
+  bit merge_second[NUM_CH];
+  int merged_from[NUM_CH][$];
 
-  // receive buffer writes, committed two link clocks later
-  function automatic bit rxb_room(int ch, int depth);
-    return ((rx_wpos[ch] - int'(rxb_rdptr[ch])) & 127) < depth;
+  function automatic void link_popped(int ch, entry_t value);
+    case (ch)
+      CH_AW: link_popped_aw(value[AX_REQ_W-1:0]);
+      CH_W: link_popped_w(value[$bits(w_beat_t)-1:0]);
+      CH_B: link_popped_b(value[$bits(b_rsp_t)-1:0]);
+      CH_AR: link_popped_ar(value[AX_REQ_W-1:0]);
+      CH_R: link_popped_r(value[$bits(r_beat_t)-1:0]);
+      default: link_popped_s(value[$bits(s_beat_t)-1:0]);
+    endcase
   endfunction
 
   always @(posedge link_clk) begin
-    int port;
+    entry_t value;
+    for (int s = 0; s < STACKS; s++) begin
+      if (txq_aw_pop[s][0]) popped[s][CH_AW].push_back(entry_t'(txq_aw[s][0]));
+      if (txq_w_pop[s][0]) popped[s][CH_W].push_back(entry_t'(txq_w[s][0]));
+      if (txq_b_pop[s][0]) popped[s][CH_B].push_back(entry_t'(txq_b[s][0]));
+      if (txq_ar_pop[s][0]) popped[s][CH_AR].push_back(entry_t'(txq_ar[s][0]));
+      if (txq_r_pop[s][0]) popped[s][CH_R].push_back(entry_t'(txq_r[s][0]));
+      if (txq_s_pop[s][0]) popped[s][CH_S].push_back(entry_t'(txq_s[s][0]));
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      while (popped[merge_turn[ch]][ch].size() > 0) begin
+        value = popped[merge_turn[ch]][ch].pop_front();
+        merged_from[ch].push_back(merge_turn[ch]);
+        link_popped(ch, value);
+        step_turn(ch, value, merge_turn, merge_second);
+      end
+    end
+    if (ll_ctrl.link_reset || !link_rst_n) begin
+      for (int s = 0; s < STACKS; s++) for (int ch = 0; ch < NUM_CH; ch++) popped[s][ch].delete();
+      merge_turn   = '{default: 0};
+      merge_second = '{default: 1'b0};
+    end
+    for (int s = 0; s < STACKS; s++)
+    for (int ch = 0; ch < NUM_CH; ch++)
+    pop_en[s][ch] <= link_up && !pop_stop && $urandom_range(3) != 0;
+  end
+
+  // receive buffer writes, committed two link clocks later
+  function automatic bit rxb_room(int s, int ch, int depth);
+    return ((rx_wpos[s][ch] - int'(rxb_rdptr[s][ch])) & 127) < depth;
+  endfunction
+
+  int rx_depth[NUM_CH] = '{
+      RXB_DEPTH_AW,
+      RXB_DEPTH_W,
+      RXB_DEPTH_B,
+      RXB_DEPTH_AR,
+      RXB_DEPTH_R,
+      RXB_DEPTH_S
+  };
+
+  task automatic rx_write(int s, int ch, entry_t value);
+    int port = ch == CH_B ? 0 : rx_wpos[s][ch] % 2;
+    logic [RXB_PTR_W-2:0] addr = (RXB_PTR_W - 1)'(rx_wpos[s][ch] % rx_depth[ch]);
+    case (ch)
+      CH_AW: begin
+        rxb_aw_we[s][port]   <= 1'b1;
+        rxb_aw_addr[s][port] <= addr;
+        rxb_aw_data[s][port] <= value[AX_REQ_W-1:0];
+      end
+      CH_W: begin
+        rxb_w_we[s][port]   <= 1'b1;
+        rxb_w_addr[s][port] <= addr;
+        rxb_w_data[s][port] <= value[$bits(w_beat_t)-1:0];
+      end
+      CH_B: begin
+        rxb_b_we[s][port]   <= 1'b1;
+        rxb_b_addr[s][port] <= addr;
+        rxb_b_data[s][port] <= value[$bits(b_rsp_t)-1:0];
+      end
+      CH_AR: begin
+        rxb_ar_we[s][port]   <= 1'b1;
+        rxb_ar_addr[s][port] <= addr;
+        rxb_ar_data[s][port] <= value[AX_REQ_W-1:0];
+      end
+      CH_R: begin
+        rxb_r_we[s][port]   <= 1'b1;
+        rxb_r_addr[s][port] <= addr;
+        rxb_r_data[s][port] <= value[$bits(r_beat_t)-1:0];
+      end
+      default: begin
+        rxb_s_we[s][port]   <= 1'b1;
+        rxb_s_addr[s][port] <= addr;
+        rxb_s_data[s][port] <= value[$bits(s_beat_t)-1:0];
+      end
+    endcase
+    rx_wpos[s][ch] = (rx_wpos[s][ch] + 1) % 128;
+  endtask
+
+  always @(posedge link_clk) begin
     rxb_aw_we <= '0;
     rxb_w_we  <= '0;
     rxb_b_we  <= '0;
@@ -1053,68 +1177,27 @@ module tb_proto_cases;
     rxb_r_we  <= '0;
     rxb_s_we  <= '0;
     if (ll_ctrl.link_reset || !link_rst_n) begin
-      for (int ch = 0; ch < NUM_CH; ch++) rx_wpos[ch] = 0;
-      rxq_aw.delete();
-      rxq_w.delete();
-      rxq_b.delete();
-      rxq_ar.delete();
-      rxq_r.delete();
-      rxq_s.delete();
+      for (int s = 0; s < STACKS; s++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          rx_wpos[s][ch] = 0;
+          rxq[s][ch].delete();
+        end
+      end
+      rx_turn   = '{default: 0};
+      rx_second = '{default: 1'b0};
       rxb_commit_next <= '0;
       rxb_commit <= '0;
     end else begin
       if (link_up && !rx_stop) begin
-        if (rxq_aw.size() > 0 && rxb_room(
-                int'(CH_AW), RXB_DEPTH_AW
-            ) && $urandom_range(
-                3
-            ) != 0) begin
-          port = rx_wpos[CH_AW] % 2;
-          rxb_aw_we[port]   <= 1'b1;
-          rxb_aw_addr[port] <= 6'(rx_wpos[CH_AW] % RXB_DEPTH_AW);
-          rxb_aw_data[port] <= rxq_aw.pop_front();
-          rx_wpos[CH_AW] = (rx_wpos[CH_AW] + 1) % 128;
-        end
-        if (rxq_w.size() > 0 && rxb_room(int'(CH_W), RXB_DEPTH_W) && $urandom_range(3) != 0) begin
-          port = rx_wpos[CH_W] % 2;
-          rxb_w_we[port]   <= 1'b1;
-          rxb_w_addr[port] <= 6'(rx_wpos[CH_W] % RXB_DEPTH_W);
-          rxb_w_data[port] <= rxq_w.pop_front();
-          rx_wpos[CH_W] = (rx_wpos[CH_W] + 1) % 128;
-        end
-        if (rxq_b.size() > 0 && rxb_room(int'(CH_B), RXB_DEPTH_B) && $urandom_range(3) != 0) begin
-          rxb_b_we[0]   <= 1'b1;
-          rxb_b_addr[0] <= 6'(rx_wpos[CH_B] % RXB_DEPTH_B);
-          rxb_b_data[0] <= rxq_b.pop_front();
-          rx_wpos[CH_B] = (rx_wpos[CH_B] + 1) % 128;
-        end
-        if (rxq_ar.size() > 0 && rxb_room(
-                int'(CH_AR), RXB_DEPTH_AR
-            ) && $urandom_range(
-                3
-            ) != 0) begin
-          port = rx_wpos[CH_AR] % 2;
-          rxb_ar_we[port]   <= 1'b1;
-          rxb_ar_addr[port] <= 6'(rx_wpos[CH_AR] % RXB_DEPTH_AR);
-          rxb_ar_data[port] <= rxq_ar.pop_front();
-          rx_wpos[CH_AR] = (rx_wpos[CH_AR] + 1) % 128;
-        end
-        if (rxq_r.size() > 0 && rxb_room(int'(CH_R), RXB_DEPTH_R) && $urandom_range(3) != 0) begin
-          port = rx_wpos[CH_R] % 2;
-          rxb_r_we[port]   <= 1'b1;
-          rxb_r_addr[port] <= 6'(rx_wpos[CH_R] % RXB_DEPTH_R);
-          rxb_r_data[port] <= rxq_r.pop_front();
-          rx_wpos[CH_R] = (rx_wpos[CH_R] + 1) % 128;
-        end
-        if (rxq_s.size() > 0 && rxb_room(int'(CH_S), RXB_DEPTH_S) && $urandom_range(3) != 0) begin
-          port = rx_wpos[CH_S] % 2;
-          rxb_s_we[port]   <= 1'b1;
-          rxb_s_addr[port] <= 6'(rx_wpos[CH_S] % RXB_DEPTH_S);
-          rxb_s_data[port] <= rxq_s.pop_front();
-          rx_wpos[CH_S] = (rx_wpos[CH_S] + 1) % 128;
+        for (int s = 0; s < STACKS; s++) begin
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            if (rxq[s][ch].size() > 0 && rxb_room(s, ch, rx_depth[ch]) && $urandom_range(3) != 0)
+              rx_write(s, ch, rxq[s][ch].pop_front());
+          end
         end
       end
-      for (int ch = 0; ch < NUM_CH; ch++) rxb_commit_next[ch] <= RXB_PTR_W'(rx_wpos[ch]);
+      for (int s = 0; s < STACKS; s++)
+      for (int ch = 0; ch < NUM_CH; ch++) rxb_commit_next[s][ch] <= RXB_PTR_W'(rx_wpos[s][ch]);
       rxb_commit <= rxb_commit_next;
     end
   end
@@ -1444,6 +1527,134 @@ module tb_proto_cases;
     check_drop_count();
   endtask
 
+  // every turn of the unit, deal turns first, all at stack 0 with one stack
+  wire [2*NUM_CH-1:0] turn_state;
+
+  if (STACKS > 1) begin : g_turn_state
+    assign turn_state = {
+      dut.u_bond.u_deal_aw.g_turn.turn,
+      dut.u_bond.u_deal_w.g_turn.turn,
+      dut.u_bond.u_deal_b.g_turn.turn,
+      dut.u_bond.u_deal_ar.g_turn.turn,
+      dut.u_bond.u_deal_r.g_turn.turn,
+      dut.u_bond.u_deal_s.g_turn.turn,
+      dut.u_bond.u_merge_aw.g_turn.turn,
+      dut.u_bond.u_merge_w.g_turn.turn,
+      dut.u_bond.u_merge_b.g_turn.turn,
+      dut.u_bond.u_merge_ar.g_turn.turn,
+      dut.u_bond.u_merge_r.g_turn.turn,
+      dut.u_bond.u_merge_s.g_turn.turn
+    };
+  end else begin : g_single_turn
+    assign turn_state = '0;
+  end
+
+  // stack of every entry that the unit's merge gives to the fabric
+  int dut_merged_from[NUM_CH][$];
+
+  function automatic int stack_of(logic [STACKS-1:0] pops);
+    for (int s = 0; s < STACKS; s++) if (pops[s]) return s;
+    return -1;
+  endfunction
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n) begin
+      if (dut.u_bond.u_merge_aw.o_stack_pop != '0)
+        dut_merged_from[CH_AW].push_back(stack_of(dut.u_bond.u_merge_aw.o_stack_pop));
+      if (dut.u_bond.u_merge_w.o_stack_pop != '0)
+        dut_merged_from[CH_W].push_back(stack_of(dut.u_bond.u_merge_w.o_stack_pop));
+      if (dut.u_bond.u_merge_s.o_stack_pop != '0)
+        dut_merged_from[CH_S].push_back(stack_of(dut.u_bond.u_merge_s.o_stack_pop));
+    end
+  end
+
+  function automatic string stacks_text(int stacks[$]);
+    string text = "";
+    foreach (stacks[i]) text = {text, $sformatf("%0d", stacks[i])};
+    return text;
+  endfunction
+
+  // Every turn is left at stack 1 before a link reset. Stream packets X and Y are taken
+  // while the link is down, and writes X and Y of one ID wait at the subordinate port
+  // until the link is active. Both must be dealt from stack 0, and the partner's writes
+  // and packets sent after the reset must be merged from stack 0, or Y passes X.
+  task automatic test_dealt_after_reset();
+    ax_req_t write_x;
+    ax_req_t write_y;
+    bring_up();
+    drv_aw.push_back(make_req(8'h11, 8'd0));
+    drv_w.push_back(make_w(1'b1, 1'b0));
+    drv_ar.push_back(make_req(8'h12, 8'd0));
+    drv_s.push_back(make_s(8'd1, 32'h10, 1'b1));
+    link_send_aw(make_req(8'h13, 8'd0));
+    link_send_w(make_w(1'b1, 1'b1));
+    link_send_ar(make_req(8'h14, 8'd0));
+    link_send_s(make_s(8'd2, 32'h20, 1'b1));
+    drain(4000, "one entry of every channel each way");
+    if (STACKS > 1)
+      `CHECK(turn_state == '1, $sformatf(
+             "turns %b before the link reset, expected every turn at stack 1", turn_state))
+
+    // X and Y are offered as soon as the fabric view of the link is back
+    write_x = make_req(8'h15, 8'd2);
+    write_y = make_req(8'h15, 8'd1);
+    fork
+      link_reset_pulse(300);
+      begin
+        `WAIT_FAB(!dut.fab_up, 200, "the fabric view of the link to go down")
+        `WAIT_FAB(dut.fab_up, 400, "the fabric view of the link to come back")
+        if (STACKS > 1)
+          `CHECK(turn_state == '0, $sformatf("turns %b after the link-reset handshake", turn_state))
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          merged_from[ch].delete();
+          dut_merged_from[ch].delete();
+        end
+        drv_s.push_back(make_s(8'd3, 32'h30, 1'b0));
+        drv_s.push_back(make_s(8'd3, 32'h31, 1'b1));
+        drv_s.push_back(make_s(8'd4, 32'h40, 1'b1));
+        drv_aw.push_back(write_x);
+        for (int beat = 0; beat < 3; beat++) drv_w.push_back(make_w(beat == 2, beat == 1));
+        drv_aw.push_back(write_y);
+        for (int beat = 0; beat < 2; beat++) drv_w.push_back(make_w(beat == 1, 1'b0));
+        `WAIT_FAB(drv_s.size() == 0 && !si_valid, 200, "stream packets X and Y to be taken")
+        `CHECK(!ll_ctrl.active, "stream packets X and Y were not taken while the link was down")
+        `CHECK(sub_wr.size() == 0, "a write was taken while the link was down")
+      end
+    join
+
+    // the partner's writes and packets X and Y, sent after the reset
+    link_send_aw(make_req(8'h16, 8'd2));
+    for (int beat = 0; beat < 3; beat++) link_send_w(make_w(beat == 2, 1'b1));
+    link_send_aw(make_req(8'h16, 8'd1));
+    for (int beat = 0; beat < 2; beat++) link_send_w(make_w(beat == 1, 1'b0));
+    link_send_s(make_s(8'd5, 32'h50, 1'b0));
+    link_send_s(make_s(8'd5, 32'h51, 1'b1));
+    link_send_s(make_s(8'd6, 32'h60, 1'b1));
+    drain(6000, "writes and packets X and Y both ways");
+    if (STACKS > 1) begin
+      `CHECK(stacks_text(merged_from[CH_S]) == "001",
+                 $sformatf("stream X and Y dealt to stacks %s, expected 001", stacks_text(
+                           merged_from[CH_S])))
+      `CHECK(stacks_text(merged_from[CH_AW]) == "01",
+                 $sformatf("AW X and Y dealt to stacks %s, expected 01", stacks_text(
+                           merged_from[CH_AW])))
+      `CHECK(stacks_text(merged_from[CH_W]) == "00100",
+                 $sformatf("W of X and Y dealt to stacks %s, expected 00100", stacks_text(
+                           merged_from[CH_W])))
+      `CHECK(stacks_text(dut_merged_from[CH_S]) == "001",
+                 $sformatf("stream X and Y merged from stacks %s, expected 001", stacks_text(
+                           dut_merged_from[CH_S])))
+      `CHECK(stacks_text(dut_merged_from[CH_AW]) == "01",
+                 $sformatf("AW X and Y merged from stacks %s, expected 01", stacks_text(
+                           dut_merged_from[CH_AW])))
+      `CHECK(stacks_text(dut_merged_from[CH_W]) == "00100",
+                 $sformatf("W of X and Y merged from stacks %s, expected 00100", stacks_text(
+                           dut_merged_from[CH_W])))
+    end
+    fresh_traffic(8'h60);
+    check_drop_count();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "copy_deadlock";
     verbose = $test$plusargs("verbose");
@@ -1453,6 +1664,7 @@ module tb_proto_cases;
       "open_write_burst": test_open_write_burst();
       "failed_mode": test_failed_mode();
       "fabric_reset": test_fabric_reset();
+      "dealt_after_reset": test_dealt_after_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("tb_proto_cases %s: PASS, %0d checks", test_name, checks);
