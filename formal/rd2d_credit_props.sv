@@ -74,6 +74,7 @@ module rd2d_credit_props
       .i_credit_ret_ch   (i_report_ch),
       .i_credit_ret_count(report_count),
       .i_consume         (i_consume),
+      .i_b_count         (i_consume[CH_B]),
       .o_b_credit        (b_credit),
       .o_enough          (enough)
   );

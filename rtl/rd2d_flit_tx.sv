@@ -4,6 +4,7 @@ module rd2d_flit_tx
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_flit_en,
+    input  logic                                          i_half_rate = 1'b0,
     input  logic        [             7:0]                i_weight_axi,
     input  logic        [             7:0]                i_weight_stream,
     input  logic        [             7:0]                i_b_age,
@@ -64,6 +65,7 @@ module rd2d_flit_tx
   logic [CREDIT_W-1:0]                   b_credit;
   logic [  NUM_CH-1:0][MSG_PER_FLIT-1:0] enough;
   logic [  NUM_CH-1:0][     B_CNT_W-1:0] consume;
+  logic [ B_CNT_W-1:0]                   b_count;
 
   rd2d_flit_tx_credit u_credit (
       .i_clk             (i_clk),
@@ -75,17 +77,16 @@ module rd2d_flit_tx
       .i_credit_ret_ch   (i_credit_ret_ch),
       .i_credit_ret_count(i_credit_ret_count),
       .i_consume         (consume),
+      .i_b_count         (b_count),
       .o_b_credit        (b_credit),
       .o_enough          (enough)
   );
 
   // b responses
   logic                    b_take;
-  logic   [   B_CNT_W-1:0] b_count;
   logic                    b_nonempty;
   b_rsp_t [B_PER_SLOT-1:0] b_rsp;
   logic                    b_due;
-
   rd2d_flit_tx_bacc u_bacc (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -167,25 +168,42 @@ module rd2d_flit_tx
   // marker launch
   localparam logic [MF_W-1:0] MARKER_MF_X64 = MF_W'(-3);
   localparam logic [MF_W-1:0] MARKER_MF_X32 = MF_W'(-4);
+  localparam logic [MF_W-1:0] MARKER_MF_HALF_X64 = MF_W'(-5);
+  localparam logic [MF_W-1:0] MARKER_MF_HALF_X32 = MF_W'(-8);
 
-  logic            marker_req_r;
-  logic            marker_pending_r;
-  logic            flit_en_r;
-  logic            marker_now;
-  logic [MF_W-1:0] marker_mf;
+  logic marker_req_r;
+  logic marker_pending_r;
+  logic flit_en_r;
+  logic flit_en_rr;
+  logic marker_now;
+  logic marker_slot;
 
-  // a flit merged here reaches the lanes three link cycles later at x64 and four at x32
-  assign marker_mf = flit_en_r ? MARKER_MF_X64 : MARKER_MF_X32;
-  assign marker_now = i_flit_en && marker_pending_r && i_body_kind == KIND_IDLE && i_mf_cnt == marker_mf;
+  // A flit merged here reaches the lanes three link cycles later at x64 and four at x32.
+  // On a shared module the pipeline steps only in this stack's own slots, which makes it
+  // five and eight. The MARKER then takes the first own slot whose first word falls on
+  // count 0 or later: count 0 or 1 at x64, 0 or 2 at x32.
+  always_comb begin
+    if (!i_half_rate) begin
+      marker_slot = i_mf_cnt == (flit_en_r ? MARKER_MF_X64 : MARKER_MF_X32);
+    end else if (flit_en_rr) begin
+      marker_slot = i_mf_cnt == MARKER_MF_HALF_X64 || i_mf_cnt == MARKER_MF_HALF_X64 + 1'b1;
+    end else begin
+      marker_slot = i_mf_cnt[MF_W-1:2] == MARKER_MF_HALF_X32[MF_W-1:2];
+    end
+  end
+
+  assign marker_now = i_flit_en && marker_pending_r && i_body_kind == KIND_IDLE && marker_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       marker_req_r     <= 1'b0;
       marker_pending_r <= 1'b0;
       flit_en_r        <= 1'b0;
+      flit_en_rr       <= 1'b0;
     end else begin
       marker_req_r <= i_marker_req;
       flit_en_r    <= i_flit_en;
+      flit_en_rr   <= flit_en_r;
       if (marker_now) begin
         marker_pending_r <= 1'b0;
       end else if (i_marker_req && !marker_req_r) begin

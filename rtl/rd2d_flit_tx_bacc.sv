@@ -23,7 +23,6 @@ module rd2d_flit_tx_bacc
   logic   [     AGE_W-1:0] age_r;
   logic   [   B_CNT_W-1:0] room;
   logic   [           1:0] intake;
-  logic   [   B_CNT_W-1:0] base;
 
   // intake from the send queue, never past the slot size or the credit, which a packed slot then always holds
   always_comb begin
@@ -48,25 +47,28 @@ module rd2d_flit_tx_bacc
 
   assign o_b_pop = intake;
 
-  // a packed slot takes every response held, so new ones start a fresh slot
-  assign base = i_take ? '0 : count_r;
-
-  logic [B_CNT_W-1:0] count_nxt;
-  logic [  AGE_W-1:0] age_nxt;
-  logic               due_r;
+  // A packed slot takes every response held, so new ones start a fresh slot. The
+  // take comes late from the packer, so the next state is formed for both outcomes
+  // and the take only selects. A fresh slot holds at most two responses and has no
+  // age, so it is never due.
+  logic [B_CNT_W-1:0] kept_count;
+  logic [  AGE_W-1:0] kept_age;
+  logic               kept_due;
 
   always_comb begin
-    count_nxt = base + B_CNT_W'(intake);
-    if (base == '0) begin
-      age_nxt = '0;
+    kept_count = count_r + B_CNT_W'(intake);
+    if (count_r == '0) begin
+      kept_age = '0;
     end else if (age_r != '1) begin
-      age_nxt = age_r + AGE_W'(1);
+      kept_age = age_r + AGE_W'(1);
     end else begin
-      age_nxt = age_r;
+      kept_age = age_r;
     end
+    kept_due = kept_count == B_CNT_W'(B_PER_SLOT) || kept_age > AGE_W'(i_b_age);
   end
 
   // the due and non-empty flags are kept in registers because they feed the slot positions
+  logic due_r;
   logic nonempty_r;
 
   always_ff @(posedge i_clk) begin
@@ -75,11 +77,16 @@ module rd2d_flit_tx_bacc
       age_r      <= '0;
       due_r      <= 1'b0;
       nonempty_r <= 1'b0;
+    end else if (i_take) begin
+      count_r    <= B_CNT_W'(intake);
+      age_r      <= '0;
+      due_r      <= 1'b0;
+      nonempty_r <= intake != '0;
     end else begin
-      count_r    <= count_nxt;
-      age_r      <= age_nxt;
-      due_r      <= count_nxt == B_CNT_W'(B_PER_SLOT) || age_nxt > AGE_W'(i_b_age);
-      nonempty_r <= count_nxt != '0;
+      count_r    <= kept_count;
+      age_r      <= kept_age;
+      due_r      <= kept_due;
+      nonempty_r <= kept_count != '0;
     end
   end
 

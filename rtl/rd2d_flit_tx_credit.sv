@@ -10,6 +10,7 @@ module rd2d_flit_tx_credit
     input  chan_e                                            i_credit_ret_ch,
     input  logic        [CNT_CREDIT_W-1:0]                   i_credit_ret_count,
     input  logic        [      NUM_CH-1:0][     B_CNT_W-1:0] i_consume,
+    input  logic        [     B_CNT_W-1:0]                   i_b_count,
     output logic        [    CREDIT_W-1:0]                   o_b_credit,
     output logic        [      NUM_CH-1:0][MSG_PER_FLIT-1:0] o_enough
 );
@@ -52,20 +53,32 @@ module rd2d_flit_tx_credit
   logic        [NUM_CH-1:0][MSG_PER_FLIT-1:0] enough_r;
 
   // The packer settles its counts last, so every count it can consume gets its own
-  // difference and compare here, and the count only selects among them.
+  // difference and compare here, and the count only selects among them. A B slot
+  // takes the whole held count or nothing, so B selects by the held count, which is
+  // early, and its late consume only picks between that and no use.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       int unsigned most;
       logic use_count;
+      logic [B_CNT_W-1:0] count;
+      logic taken;
       most = chan_e'(ch) == CH_B ? B_PER_SLOT : MSG_PER_FLIT;
+      count = chan_e'(ch) == CH_B ? i_b_count : i_consume[ch];
+      taken = chan_e'(ch) != CH_B || i_consume[ch] != '0;
       base[ch] = avail_r[ch] + return_r[ch];
       avail_nxt[ch] = '0;
       enough_nxt[ch] = '0;
       for (int c = 0; c <= B_PER_SLOT; c++) begin
-        use_count = c <= most && i_consume[ch] == B_CNT_W'(c);
+        use_count = c <= most && count == B_CNT_W'(c);
         avail_nxt[ch] = avail_nxt[ch] | (CREDIT_W'(base[ch] - CREDIT_W'(c)) & {CREDIT_W{use_count}});
         for (int k = 0; k < MSG_PER_FLIT; k++) begin
           enough_nxt[ch][k] = enough_nxt[ch][k] | (use_count && base[ch] > CREDIT_W'(c + k));
+        end
+      end
+      if (!taken) begin
+        avail_nxt[ch] = base[ch];
+        for (int k = 0; k < MSG_PER_FLIT; k++) begin
+          enough_nxt[ch][k] = base[ch] > CREDIT_W'(k);
         end
       end
       if (i_credit_load) begin
@@ -104,6 +117,9 @@ module rd2d_flit_tx_credit
     a_consume_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_consume[ch] <= B_CNT_W'(chan_e'(ch) == CH_B ? B_PER_SLOT : MSG_PER_FLIT));
+    a_b_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_consume[CH_B] == '0 || i_consume[CH_B] == i_b_count);
     a_return_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_credit_ret_valid && i_credit_ret_ch == chan_e'(ch) |-> increase <= CNT_CREDIT_W'(init_r[ch]));

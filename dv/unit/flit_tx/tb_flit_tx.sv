@@ -62,6 +62,7 @@ module tb_flit_tx;
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_flit_en         (flit_en),
+      .i_half_rate       (half),
       .i_weight_axi      (weight_axi),
       .i_weight_stream   (weight_stream),
       .i_b_age           (b_age),
@@ -108,6 +109,8 @@ module tb_flit_tx;
 
   // phase settings, written by the sequence at the bottom
   bit    x32;
+  bit    half;
+  int    slot;
   bit    saturate;
   bit    produce;
   bit    allow_replay;
@@ -473,7 +476,7 @@ module tb_flit_tx;
     end
     if (b_pos < 0 && b_count > 0 && credit_lag[CH_B] >= int'(b_count)) begin
       if (b_count == B_PER_SLOT) fail("twelve b responses waited but no b slot was packed");
-      if (load_cycle > b_due_cycle + 1) fail("aged b responses were not packed");
+      if (load_cycle > b_due_cycle + flit_gap()) fail("aged b responses were not packed");
     end
   endtask
 
@@ -511,6 +514,27 @@ module tb_flit_tx;
   int unsigned                                marker_since;
   logic                                       marker_req_q;
 
+  // link clocks from one flit enable to the next, and where the marker's first word goes
+  function automatic int unsigned flit_period();
+    return (x32 ? 2 : 1) * (half ? 2 : 1);
+  endfunction
+
+  function automatic int unsigned flit_gap();
+    return flit_period() > 2 ? flit_period() - 1 : 1;
+  endfunction
+
+  function automatic int unsigned marker_launch();
+    return half ? slot * (x32 ? 2 : 1) : 0;
+  endfunction
+
+  // Flit enable from the counter of the clock before. On a shared module stack s takes
+  // the flits whose first word falls on a count with (count / k) mod 2 equal to s.
+  function automatic logic flit_en_after(input logic [MF_W-1:0] count);
+    if (half && x32) return count[1:0] == (slot != 0 ? 2'd1 : 2'd3);
+    if (half) return count[0] == 1'(slot);
+    return x32 ? count[0] : 1'b1;
+  endfunction
+
   function automatic bit in_window(input logic [7:0] value, input logic [7:0] lo,
                                    input logic [7:0] hi);
     return 8'(value - lo) <= 8'(hi - lo);
@@ -525,8 +549,9 @@ module tb_flit_tx;
       markers_seen++;
       if (m.kind != KIND_IDLE) fail("marker replaced a flit that was not idle");
       if (!marker_pending) fail("marker without a request");
-      // first word on the lanes in the cycle after the flit is first shown
-      if (mf_cnt != (x32 ? MF_W'(0) : MF_W'(255)))
+      // The first word is on the lanes in the clock after the flit is first shown, at x32 in
+      // that clock. A stack that shares its module starts in its own first slot from count 0.
+      if (mf_cnt != MF_W'(marker_launch() - (x32 ? 0 : 1)))
         fail($sformatf("marker launched with mf counter off (%0d)", mf_cnt));
       marker_pending = 0;
     end else if (kind != m.kind) begin
@@ -583,7 +608,7 @@ module tb_flit_tx;
       b_valid <= '0;
       marker_req_q <= 1'b0;
       mf_cnt <= mf_cnt + MF_W'(1);
-      flit_en <= x32 ? mf_cnt[0] : 1'b1;
+      flit_en <= flit_en_after(mf_cnt);
     end else begin
       bit advance;
       bit eligible;
@@ -782,7 +807,7 @@ module tb_flit_tx;
       if (marker_sent) markers_sent++;
 
       mf_cnt  <= mf_cnt + MF_W'(1);
-      flit_en <= x32 ? mf_cnt[0] : 1'b1;
+      flit_en <= flit_en_after(mf_cnt);
     end
   end
 
@@ -893,6 +918,7 @@ module tb_flit_tx;
     int unsigned phase_cycles;
     if (!$value$plusargs("cycles=%d", phase_cycles)) phase_cycles = 3000;
     x32              = $test$plusargs("x32");
+    half             = $test$plusargs("half");
     errors           = 0;
     i_rst_n          = 1'b0;
     saturate         = 0;
@@ -938,6 +964,7 @@ module tb_flit_tx;
     b_valid          = '0;
     load_pending     = 0;
     load_expected    = 0;
+    if (!$value$plusargs("slot=%d", slot)) slot = 0;
     clear_model();
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -1043,9 +1070,10 @@ module tb_flit_tx;
       fail("a packing case was not reached");
     if (errors != 0) $fatal(1, "tb_flit_tx failed: %0d errors", errors);
     $display(
-        "tb_flit_tx passed (%s): %0d flits packed, %0d full, %0d of %0d full at saturation, %0d straddles, %0d b slots (%0d early), %0d flits out, %0d markers, %0d messages",
-        x32 ? "x32" : "x64", flits_packed, flits_full, flits_saturated_full, flits_saturated,
-        straddles, b_slots, b_early_slots, flits_out, markers_seen, msgs_done);
+        "tb_flit_tx passed (%s%s): %0d flits packed, %0d full, %0d of %0d full at saturation, %0d straddles, %0d b slots (%0d early), %0d flits out, %0d markers, %0d messages",
+        x32 ? "x32" : "x64", half ? $sformatf(", shared, slot %0d", slot) : "", flits_packed,
+        flits_full, flits_saturated_full, flits_saturated, straddles, b_slots, b_early_slots,
+        flits_out, markers_seen, msgs_done);
     $finish;
   end
 
