@@ -1,9 +1,12 @@
 module rd2d_flit_rx
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned STACK = 0
+) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic                                         i_rx_enable,
+    input  logic                                         i_half_rate = 1'b0,
     /* verilator lint_off UNUSEDSIGNAL */
     // only link_reset concerns the receiver
     input  ll_ctrl_t                                     i_ll_ctrl,
@@ -20,8 +23,12 @@ module rd2d_flit_rx
     output logic       [       SEQ_W-1:0]                o_chk_ack,
     output logic                                         o_chk_nak,
     output logic                                         o_chk_drop,
+    output logic                                         o_chk_force,
     input  logic                                         i_chk_accept,
     input  logic       [       SEQ_W-1:0]                i_exp_seq,
+    input  logic                                         i_lock_en = 1'b0,
+    input  logic                                         i_lock_drop = 1'b0,
+    output logic                                         o_lock_drop,
     output logic                                         o_credit_ret_valid,
     output chan_e                                        o_credit_ret_ch,
     output logic       [CNT_CREDIT_W-1:0]                o_credit_ret_count,
@@ -82,6 +89,28 @@ module rd2d_flit_rx
 
   assign clear  = i_ll_ctrl.link_reset;
   assign arrive = i_rx_flit_valid && i_rx_enable && !clear;
+
+  // On a shared module stack 1 launches its MARKER in its first own slot after count 0,
+  // one link clock later at x64 and two at x32. Its arrival count is taken back by as
+  // much, so that both stacks report the D of the module.
+  localparam logic [MF_W-1:0] LAUNCH_X64 = MF_W'(STACK);
+  localparam logic [MF_W-1:0] LAUNCH_X32 = MF_W'(2 * STACK);
+
+  logic            flit_valid_r;
+  logic            flit_valid_rr;
+  logic [MF_W-1:0] launch_mf;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flit_valid_r  <= 1'b0;
+      flit_valid_rr <= 1'b0;
+    end else begin
+      flit_valid_r  <= i_rx_flit_valid;
+      flit_valid_rr <= flit_valid_r;
+    end
+  end
+
+  assign launch_mf = !i_half_rate ? '0 : flit_valid_rr ? LAUNCH_X64 : LAUNCH_X32;
 
   // pipeline registers
   logic b_valid_r;
@@ -213,6 +242,48 @@ module rd2d_flit_rx
   assign o_chk_nak = c_nak_r;
   assign o_chk_drop = c_drop_r;
 
+  // lockstep drop
+  localparam logic [SEQ_W-1:0] DUP_FIRST = SEQ_W'((2 ** SEQ_W) - REPLAY_DEPTH);
+
+  logic             lock_on;
+  logic [SEQ_W-1:0] chk_ahead;
+  logic             chk_unexpected;
+  logic             chk_in_order;
+  logic             own_drop;
+  logic             behind_r;
+  logic             force_drop;
+
+  assign lock_on = i_lock_en && i_lat_det;
+  assign chk_ahead = c_seq_r - i_exp_seq;
+  assign chk_unexpected = (c_kind_r == KIND_DATA || c_kind_r == KIND_REPLAY) && chk_ahead != '0 &&
+      chk_ahead < DUP_FIRST;
+  assign chk_in_order = c_live && crc_ok && !c_drop_r &&
+      (c_kind_r == KIND_DATA || c_kind_r == KIND_REPLAY) && chk_ahead == '0;
+  assign own_drop = c_live && (c_drop_r || !crc_ok || chk_unexpected);
+
+  // Only a DATA flit that would be accepted is forced. A REPLAY is late in any case, and
+  // forcing it would let two stacks whose replays arrive a clock apart drop each other's
+  // replays until the replay timer expires.
+  assign force_drop = lock_on && i_lock_drop && c_live && crc_ok && c_unpacked_r &&
+      c_kind_r == KIND_DATA;
+
+  // A stack that dropped a flit stays behind until it accepts one, even through IDLE flits,
+  // because the merge holds every later entry of the other stack until its replay. The
+  // in-order term stands in for the accept, which depends on the other stack's lock drop and
+  // would close a combinational loop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || !i_rx_enable || !lock_on) begin
+      behind_r <= 1'b0;
+    end else if (own_drop || force_drop) begin
+      behind_r <= 1'b1;
+    end else if (accept) begin
+      behind_r <= 1'b0;
+    end
+  end
+
+  assign o_lock_drop = lock_on && (own_drop || (behind_r && !chk_in_order));
+  assign o_chk_force = force_drop;
+
   assign accept = c_live && i_chk_accept;
   assign drop_event = c_live && c_unpacked_r && !i_chk_accept;
 
@@ -246,7 +317,7 @@ module rd2d_flit_rx
     b_tags_r <= i_rx_flit.hdr.tags;
     b_slots_r <= i_rx_flit.slots;
     b_crc_r <= i_rx_flit.crc;
-    b_mf_r <= i_mf_cnt;
+    b_mf_r <= i_mf_cnt - launch_mf;
     b_added_r <= added;
     b_r_ctx_r <= spec_r.r_ctx;
     b_s_ctx_r <= spec_r.s_ctx;
@@ -441,7 +512,29 @@ module rd2d_flit_rx
 
   a_accept_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_accept |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && (o_chk_kind == KIND_DATA || o_chk_kind == KIND_REPLAY) && o_chk_seq == i_exp_seq);
+    i_chk_accept |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && !o_chk_force && (o_chk_kind == KIND_DATA || o_chk_kind == KIND_REPLAY) && o_chk_seq == i_exp_seq);
+
+  // a forced flit is one that would have been accepted, and it forces nothing back
+  a_force_acceptable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chk_force |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && o_chk_kind == KIND_DATA && o_chk_seq == i_exp_seq && !o_lock_drop);
+
+  a_force_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_force |-> !i_chk_accept);
+
+  // the two stacks of a shared module take alternate flits
+  a_half_rate_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rx_enable)
+    i_half_rate && i_rx_flit_valid |=> !i_rx_flit_valid);
+
+  // no DATA flit is taken on time while the other stack is behind
+  a_lock_holds_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lock_on && i_lock_drop && i_chk_accept |-> c_kind_r == KIND_REPLAY);
+
+  a_behind_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear || !i_rx_enable)
+    lock_on && (own_drop || force_drop) |=> behind_r || !lock_on);
 
   a_dropped_not_unpacked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_drop_r |-> !c_unpacked_r);

@@ -219,10 +219,39 @@ module rd2d_flit_rx_release
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < STAGE; i++) begin
-      stage_r[i] <= pop ? cand[i+1] : cand[i];
+  // The stage loads cand[i + pop] through one select per source and slot, built from
+  // the queue counts alone. The selects take head_free in place of pop, which differs
+  // only with no candidate, when every select is off anyway.
+  entry_t [STAGE-1:0] stage_nxt;
+
+  always_comb begin
+    int unsigned held;
+    held = 0;
+    for (int j = 0; j < STAGE; j++) begin
+      if (2'(j) < stage_count_r) begin
+        held++;
+      end
     end
+    for (int i = 0; i < STAGE; i++) begin
+      int unsigned slot;
+      slot = i + 32'(head_free);
+      stage_nxt[i] = '0;
+      for (int j = 0; j < STAGE; j++) begin
+        if (2'(j) < stage_count_r && j == slot) begin
+          stage_nxt[i] = stage_nxt[i] | stage_r[j];
+        end
+      end
+      if (inflight_r && held == slot) begin
+        stage_nxt[i] = stage_nxt[i] | ram_rdata;
+      end
+      if (in_listed && held + 32'(inflight_r) == slot) begin
+        stage_nxt[i] = stage_nxt[i] | in_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r <= stage_nxt;
   end
 
   rd2d_ram_2c #(
@@ -299,6 +328,10 @@ module rd2d_flit_rx_release
 
   a_first_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) advance |-> first == cand[0]);
+
+  a_stage_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    stage_nxt == (pop ? cand[STAGE:1] : cand[STAGE-1:0]));
 
   // with the head empty, the newest entry is the only one held
   a_head_oldest :

@@ -30,6 +30,7 @@ module rd2d_retry
     input  logic       [SEQ_W-1:0]            i_chk_ack,
     input  logic                              i_chk_nak,
     input  logic                              i_chk_drop,
+    input  logic                              i_chk_force = 1'b0,
     output logic                              o_chk_accept,
     output logic       [SEQ_W-1:0]            o_exp_seq,
     output logic                              o_retrain_req,
@@ -364,10 +365,11 @@ module rd2d_retry
   assign chk_is_flit = (i_chk_kind == KIND_DATA) || (i_chk_kind == KIND_REPLAY);
   assign chk_dup = chk_ahead >= DUP_FIRST;
 
-  assign accept = i_chk_valid && i_chk_crc_ok && !i_chk_drop && chk_is_flit &&
+  // a forced drop is refused and answered like a bad crc, but its ack still counts
+  assign accept = i_chk_valid && i_chk_crc_ok && !i_chk_drop && !i_chk_force && chk_is_flit &&
       (chk_ahead == '0) && !link_reset;
   assign nak_cause = i_chk_valid && !i_chk_drop &&
-      (!i_chk_crc_ok || (chk_is_flit && (chk_ahead != '0) && !chk_dup));
+      (!i_chk_crc_ok || i_chk_force || (chk_is_flit && (chk_ahead != '0) && !chk_dup));
   assign nak_event = nak_cause && !nak_sent_r && !link_reset;
 
   always_ff @(posedge i_clk) begin
@@ -456,7 +458,7 @@ module rd2d_retry
   assert property (o_hdr_nak && i_flit_en |=> !o_hdr_nak || $past(nak_event));
 
   a_accept_once :
-  assert property (o_chk_accept |-> !i_chk_drop && i_chk_crc_ok &&
+  assert property (o_chk_accept |-> !i_chk_drop && !i_chk_force && i_chk_crc_ok &&
       i_chk_seq[SEQ_BITS-1:0] == exp_r);
 `endif
 
