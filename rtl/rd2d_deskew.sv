@@ -1,16 +1,18 @@
 module rd2d_deskew
   import rd2d_pkg::*;
   import rd2d_seed_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_start,
-    output logic                          o_done,
-    input  logic [ LANES-1:0]             i_lane_exclude,
-    output logic [ LANES-1:0]             o_lane_fail,
-    input  logic [ LANES-1:0][WORD_W-1:0] i_rx_data,
-    output logic [ LANES-1:0][WORD_W-1:0] o_word,
-    output logic [SLIP_W-1:0]             o_phase
+#(
+    parameter int unsigned NUM_LANES = LANES
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_start,
+    output logic                             o_done,
+    input  logic [NUM_LANES-1:0]             i_lane_exclude,
+    output logic [NUM_LANES-1:0]             o_lane_fail,
+    input  logic [NUM_LANES-1:0][WORD_W-1:0] i_rx_data,
+    output logic [NUM_LANES-1:0][WORD_W-1:0] o_word,
+    output logic [   SLIP_W-1:0]             o_phase
 );
 
   localparam int unsigned WALK_W = SLIP_W + 1;
@@ -43,10 +45,10 @@ module rd2d_deskew
   logic verify_end;
   logic adjust;
 
-  logic [LANES-1:0] lane_locked;
-  logic [LANES-1:0][SLIP_W-1:0] lane_arrival;
-  logic [LANES-1:0] lane_fail;
-  logic [LANES-1:0] lane_valid;
+  logic [NUM_LANES-1:0] lane_locked;
+  logic [NUM_LANES-1:0][SLIP_W-1:0] lane_arrival;
+  logic [NUM_LANES-1:0] lane_fail;
+  logic [NUM_LANES-1:0] lane_valid;
 
   assign lane_valid = lane_locked & ~lane_fail & ~i_lane_exclude;
 
@@ -71,7 +73,7 @@ module rd2d_deskew
 
   always_comb begin
     occupied = '0;
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_valid[l]) begin
         occupied[lane_arrival[l]] = 1'b1;
       end
@@ -210,9 +212,10 @@ module rd2d_deskew
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  // every module repeats the seeds of the first
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     rd2d_deskew_lane #(
-        .HEAD(LANE_HEAD[l])
+        .HEAD(LANE_HEAD[l%LANES])
     ) u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),

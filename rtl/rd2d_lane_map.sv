@@ -7,12 +7,14 @@ module rd2d_lane_map
     input  lane_map_t                          i_tx_map,
     input  flit_t                              i_tx_flit,
     output logic                               o_tx_flit_en,
+    output logic                               o_tx_slot,
     output logic      [ LANES-1:0][WORD_W-1:0] o_phy_tx_data,
     output logic      [WORD_W-1:0]             o_phy_tx_track,
     input  lane_map_t                          i_rx_map,
     input  logic      [ LANES-1:0][WORD_W-1:0] i_rx_word,
     input  logic      [SLIP_W-1:0]             i_rx_phase,
     output logic                               o_rx_flit_valid,
+    output logic                               o_rx_slot,
     output flit_t                              o_rx_flit
 );
 
@@ -162,8 +164,28 @@ module rd2d_lane_map
     end
   end
 
-  // the flit advances after its second half is loaded, which happens on an even count
-  assign o_tx_flit_en = tx_width_r inside {WIDTH_X32_LO, WIDTH_X32_HI} ? !word_cnt_r[0] : 1'b1;
+  // A flit loaded at count c goes out from count c + 1, with an x32 flit's first half on an
+  // even count, so its stack is bit 0 of that count at x64 and bit 1 at x32. The enable and
+  // the stack are taken one clock early from the next count, so that the crossbar and the
+  // link stacks see them straight from flops.
+  logic tx_halves_nxt;
+  logic tx_flit_en_r;
+  logic tx_slot_r;
+
+  assign tx_halves_nxt = tx_map_r.width inside {WIDTH_X32_LO, WIDTH_X32_HI};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_flit_en_r <= 1'b1;
+      tx_slot_r    <= 1'b1;
+    end else begin
+      tx_flit_en_r <= tx_halves_nxt ? !word_cnt_nxt[0] : 1'b1;
+      tx_slot_r    <= tx_halves_nxt ? word_cnt_nxt[1] ^ word_cnt_nxt[0] : !word_cnt_nxt[0];
+    end
+  end
+
+  assign o_tx_flit_en = tx_flit_en_r;
+  assign o_tx_slot = tx_slot_r;
 
   // per-lane prbs
   logic [LANES-1:0][PRBS_W-1:0] prbs_r;
@@ -251,7 +273,7 @@ module rd2d_lane_map
     end
   end
 
-  // only the parity of the receive word count matters here
+  // only the low two bits of the receive word count matter here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLIP_W-1:0] rx_phase;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -262,11 +284,21 @@ module rd2d_lane_map
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rx_flit_valid <= 1'b0;
+      o_rx_slot       <= 1'b0;
     end else begin
       unique case (rx_width_r)
-        WIDTH_X64:                  o_rx_flit_valid <= 1'b1;
-        WIDTH_X32_LO, WIDTH_X32_HI: o_rx_flit_valid <= second_half;
-        default:                    o_rx_flit_valid <= 1'b0;
+        WIDTH_X64: begin
+          o_rx_flit_valid <= 1'b1;
+          o_rx_slot       <= rx_phase[0];
+        end
+        WIDTH_X32_LO, WIDTH_X32_HI: begin
+          o_rx_flit_valid <= second_half;
+          o_rx_slot       <= rx_phase[1];
+        end
+        default: begin
+          o_rx_flit_valid <= 1'b0;
+          o_rx_slot       <= 1'b0;
+        end
       endcase
     end
   end
@@ -356,6 +388,59 @@ module rd2d_lane_map
   a_tx_x32_hi_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tx_mode == TXM_FLIT && i_tx_map.width == WIDTH_X32_HI |-> i_tx_map.failed[LOG_LANES-1:HALF_LANES] == '0);
+
+  logic tx_halves;
+
+  assign tx_halves = tx_width_r inside {WIDTH_X32_LO, WIDTH_X32_HI};
+
+  a_tx_flit_en_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_flit_en == (tx_halves ? !word_cnt_r[0] : 1'b1));
+  a_tx_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_slot == (tx_halves ? word_cnt_r[1] ^ word_cnt_r[0] : !word_cnt_r[0]));
+
+  // Stacks alternate flit by flit while the count runs on at one width. The reset is also
+  // sampled in the first clock, because a reset released just after that edge still holds the
+  // count but no longer disables the check.
+  logic tx_runs;
+
+  assign tx_runs = !deskew_start && tx_map_r.width == tx_width_r;
+
+  a_tx_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !o_tx_flit_en && tx_runs |=> o_tx_slot == $past(
+      o_tx_slot
+  ));
+  a_tx_slot_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_tx_flit_en && tx_runs |=> o_tx_slot != $past(
+      o_tx_slot
+  ));
+
+  logic   [SLIP_W-1:0] rx_phase_q;
+  width_e              rx_width_q;
+  logic                rx_runs_r;
+  logic                rx_last_slot_r;
+  logic                rx_last_known_r;
+
+  always_ff @(posedge i_clk) begin
+    rx_phase_q <= rx_phase;
+    rx_width_q <= rx_width_r;
+    rx_runs_r  <= rx_phase == rx_phase_q + SLIP_W'(1) && rx_width_r == rx_width_q;
+    if (!i_rst_n) begin
+      rx_last_known_r <= 1'b0;
+    end else if (o_rx_flit_valid) begin
+      rx_last_known_r <= 1'b1;
+      rx_last_slot_r  <= o_rx_slot;
+    end else if (!rx_runs_r) begin
+      rx_last_known_r <= 1'b0;
+    end
+  end
+
+  a_rx_slot_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rx_flit_valid && rx_runs_r && rx_last_known_r |-> o_rx_slot != rx_last_slot_r);
 `endif
 
 endmodule

@@ -16,11 +16,13 @@ module tb_lane_map;
   lane_map_t                          tx_map;
   flit_t                              tx_flit;
   logic                               tx_flit_en;
+  logic                               tx_slot;
   logic      [ LANES-1:0][WORD_W-1:0] phy_tx_data;
   logic      [WORD_W-1:0]             phy_tx_track;
   logic      [ LANES-1:0][WORD_W-1:0] rx_word;
   logic      [SLIP_W-1:0]             rx_phase;
   logic                               rx_flit_valid;
+  logic                               rx_slot;
   flit_t                              rx_flit;
 
   rd2d_lane_map u_dut (
@@ -30,12 +32,14 @@ module tb_lane_map;
       .i_tx_map       (tx_map),
       .i_tx_flit      (tx_flit),
       .o_tx_flit_en   (tx_flit_en),
+      .o_tx_slot      (tx_slot),
       .o_phy_tx_data  (phy_tx_data),
       .o_phy_tx_track (phy_tx_track),
       .i_rx_map       (tx_map),
       .i_rx_word      (rx_word),
       .i_rx_phase     (rx_phase),
       .o_rx_flit_valid(rx_flit_valid),
+      .o_rx_slot      (rx_slot),
       .o_rx_flit      (rx_flit)
   );
 
@@ -88,12 +92,14 @@ module tb_lane_map;
   int unsigned                         errors;
   int unsigned                         checked_words;
   int unsigned                         checked_flits;
+  int unsigned                         checked_slots       [2];
   int unsigned                         settle;
   logic        [      4:0]             word_cnt;
   tx_mode_e                            mode_seen;
   logic        [LANES-1:0][WORD_W-1:0] last_words;
   logic                                last_known;
   flit_t                               flit_hist           [4];
+  logic                                slot_hist           [4];
   logic        [LANES-1:0]             carries_flit;
   logic        [LANES-1:0][WORD_W-1:0] expected_flit_words;
 
@@ -154,6 +160,15 @@ module tb_lane_map;
           checked_words++;
         end
 
+        // the stack of the flit on the lanes follows from the count of its first word
+        if (mode_seen == TXM_FLIT && tx_map.width != WIDTH_NONE) begin
+          if (slot_hist[1] !== (tx_map.width == WIDTH_X64 ? word_cnt[0] : word_cnt[1])) begin
+            fail($sformatf("flit sent at count %0d in slot %0d", word_cnt, slot_hist[1]));
+          end else begin
+            checked_slots[slot_hist[1]]++;
+          end
+        end
+
         if (phy_tx_track !== 32'h5555_5555) fail("track lane is not 1010");
         if (tx_flit_en !== (tx_map.width inside {WIDTH_X32_LO, WIDTH_X32_HI} ? !word_cnt[0] : 1'b1))
           fail("flit enable out of step with the word count");
@@ -164,6 +179,8 @@ module tb_lane_map;
             fail("receive flit valid out of step");
           end else if (rx_flit_valid && rx_flit !== flit_hist[2]) begin
             fail("receive flit differs from the one sent");
+          end else if (rx_flit_valid && rx_slot !== slot_hist[2]) begin
+            fail($sformatf("flit sent in slot %0d received in slot %0d", slot_hist[2], rx_slot));
           end else if (rx_flit_valid) begin
             checked_flits++;
           end
@@ -193,6 +210,8 @@ module tb_lane_map;
       // flits advance the way the send pipeline does
       flit_hist[1] <= tx_flit;
       flit_hist[2] <= flit_hist[1];
+      slot_hist[1] <= tx_slot;
+      slot_hist[2] <= slot_hist[1];
       if (tx_flit_en) begin
         for (int w = 0; w < FLIT_W / 32; w++) tx_flit[32*w+:32] <= $urandom();
       end
@@ -243,6 +262,7 @@ module tb_lane_map;
     errors        = 0;
     checked_words = 0;
     checked_flits = 0;
+    checked_slots = '{0, 0};
     i_rst_n       = 1'b0;
     tx_mode       = TXM_PRBS;
     tx_map        = '{width: WIDTH_X64, failed: '0};
@@ -293,9 +313,14 @@ module tb_lane_map;
     set_mode(TXM_FLIT, '{width: WIDTH_NONE, failed: '0}, 50);
 
     if (checked_flits < 1000) fail($sformatf("only %0d flits checked", checked_flits));
+    if (checked_slots[0] < 500 || checked_slots[1] < 500) begin
+      fail($sformatf(
+           "only %0d and %0d lane cycles of each slot checked", checked_slots[0], checked_slots[1]
+           ));
+    end
     if (errors != 0) $fatal(1, "tb_lane_map failed: %0d errors", errors);
-    $display("tb_lane_map passed: %0d lane words and %0d round-trip flits checked", checked_words,
-             checked_flits);
+    $display("tb_lane_map passed: %0d lane words, %0d round-trip flits and %0d + %0d slots checked",
+             checked_words, checked_flits, checked_slots[0], checked_slots[1]);
     $finish;
   end
 

@@ -1,0 +1,2 @@
++define+DESKEW_BOND
+-f dv/unit/deskew/tb_deskew.f
