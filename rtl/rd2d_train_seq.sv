@@ -1,55 +1,61 @@
 module rd2d_train_seq
   import rd2d_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_ref_pulse,
-    input  link_cfg_t                i_cfg_pending,
-    input  logic                     i_cfg_seen,
-    input  logic                     i_sw_retrain,
-    input  logic                     i_fab_down,
-    output link_cfg_t                o_cfg,
-    output logic         [ MF_W-1:0] o_mf_cnt,
-    output logic                     o_sb_msg_valid,
-    output sb_msg_t                  o_sb_msg,
-    input  logic                     i_sb_msg_ready,
-    input  logic                     i_sb_msg_valid,
-    input  sb_msg_t                  i_sb_msg,
-    output logic                     o_sb_msg_ready,
-    input  logic                     i_sb_up,
-    input  logic                     i_sb_partner_new,
-    output logic         [      1:0] o_phy_rate,
-    output logic                     o_phy_cal_req,
-    input  logic                     i_phy_cal_done,
-    input  logic                     i_phy_ready,
-    output logic                     o_cal_start,
-    input  logic                     i_cal_done,
-    input  logic                     i_cal_fail,
-    output logic                     o_track_enable,
-    output logic                     o_eye_start,
-    input  logic                     i_eye_done,
-    input  logic         [LANES-1:0] i_eye_fail,
-    output logic                     o_dsk_start,
-    input  logic                     i_dsk_done,
-    input  logic         [LANES-1:0] i_dsk_fail,
-    input  logic                     i_drift_retrain,
-    output tx_mode_e                 o_tx_mode,
-    output lane_map_t                o_tx_map,
-    output lane_map_t                o_rx_map,
-    output ll_ctrl_t                 o_ll_ctrl,
-    output logic                     o_rx_enable,
-    output credit_vec_t              o_credit_init,
-    output logic                     o_credit_load,
-    output logic                     o_marker_req,
-    input  logic                     i_marker_sent,
-    input  logic                     i_marker_seen,
-    input  logic                     i_retry_retrain,
-    output train_state_e             o_state,
-    output logic                     o_active,
-    output logic                     o_failed,
-    output rate_e                    o_rate,
-    output logic                     o_ev_retrain,
-    output logic         [     31:0] o_linkup_cycles
+#(
+    parameter int unsigned MODULES = 1
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_ref_pulse,
+    input  link_cfg_t                             i_cfg_pending,
+    input  logic                                  i_cfg_seen,
+    input  logic                                  i_sw_retrain,
+    input  logic                                  i_fab_down,
+    output link_cfg_t                             o_cfg,
+    output logic         [   MF_W-1:0]            o_mf_cnt,
+    output logic                                  o_sb_msg_valid,
+    output sb_msg_t                               o_sb_msg,
+    input  logic                                  i_sb_msg_ready,
+    input  logic                                  i_sb_msg_valid,
+    input  sb_msg_t                               i_sb_msg,
+    output logic                                  o_sb_msg_ready,
+    input  logic                                  i_sb_up,
+    input  logic                                  i_sb_partner_new,
+    output logic         [        1:0]            o_phy_rate,
+    output logic         [MODULES-1:0]            o_phy_cal_req,
+    input  logic         [MODULES-1:0]            i_phy_cal_done,
+    input  logic         [MODULES-1:0]            i_phy_ready,
+    output logic         [MODULES-1:0]            o_cal_start,
+    input  logic         [MODULES-1:0]            i_cal_done,
+    input  logic         [MODULES-1:0]            i_cal_fail,
+    output logic         [MODULES-1:0]            o_track_enable,
+    output logic         [MODULES-1:0]            o_eye_start,
+    input  logic         [MODULES-1:0]            i_eye_done,
+    input  logic         [MODULES-1:0][LANES-1:0] i_eye_fail,
+    output logic                                  o_dsk_start,
+    input  logic                                  i_dsk_done,
+    input  logic         [MODULES-1:0][LANES-1:0] i_dsk_fail,
+    output logic         [MODULES-1:0][LANES-1:0] o_dsk_exclude,
+    input  logic         [MODULES-1:0]            i_drift_retrain,
+    output tx_mode_e                              o_tx_mode,
+    output lane_map_t    [MODULES-1:0]            o_tx_map,
+    output lane_map_t    [MODULES-1:0]            o_rx_map,
+    output place_e                                o_tx_place,
+    output place_e                                o_rx_place,
+    output ll_ctrl_t                              o_ll_ctrl,
+    output logic                                  o_rx_enable,
+    output credit_vec_t                           o_credit_init,
+    output logic                                  o_credit_load,
+    output logic         [MODULES-1:0]            o_marker_req,
+    input  logic         [MODULES-1:0]            i_marker_sent,
+    input  logic         [MODULES-1:0]            i_marker_seen,
+    input  logic         [MODULES-1:0][ MF_W-1:0] i_marker_latency,
+    input  logic         [MODULES-1:0]            i_retry_retrain,
+    output train_state_e                          o_state,
+    output logic                                  o_active,
+    output logic                                  o_failed,
+    output rate_e                                 o_rate,
+    output logic                                  o_ev_retrain,
+    output logic         [       31:0]            o_linkup_cycles
 );
 
   localparam int unsigned EPOCH_W = TRAIN_EPOCH_W;
@@ -57,17 +63,10 @@ module rd2d_train_seq
   localparam int unsigned TIMER_W = 22;
   localparam int unsigned TIMER_SHIFT = 6;
   localparam int unsigned LINK_RESET_CYCLES = 16;
-  localparam int unsigned RESET_CNT_W = $clog2(LINK_RESET_CYCLES + 1);
-  localparam int unsigned MSG_BODY_W = TRAIN_BODY_W;
   localparam int unsigned PHASE_W = 3;
 
-  // retrain sources
-  localparam int unsigned RT_SOFTWARE = 0;
-  localparam int unsigned RT_RATE = 1;
-  localparam int unsigned RT_REPLAY = 2;
-  localparam int unsigned RT_HEADROOM = 3;
-
   localparam lane_map_t MAP_DEFAULT = '{width: WIDTH_X64, failed: '0};
+  localparam logic BONDED = (MODULES > 1);
 
   // sequencer state
   train_state_e                    state_r;
@@ -91,8 +90,8 @@ module rd2d_train_seq
 
   // messages recorded from the partner's current attempt
   logic         [         STEPS:1] step_rx_r;
-  logic                            map_rx_r;
-  logic                            echo_rx_r;
+  logic         [     MODULES-1:0] map_rx_r;
+  logic         [     MODULES-1:0] echo_rx_r;
 
   // outgoing message and a pending fail
   logic                            tx_valid_r;
@@ -103,31 +102,36 @@ module rd2d_train_seq
 
   // outputs held in registers
   logic         [             1:0] phy_rate_r;
-  logic                            cal_req_r;
-  logic                            track_enable_r;
+  logic         [     MODULES-1:0] cal_req_r;
+  logic         [     MODULES-1:0] track_enable_r;
+  logic         [     MODULES-1:0] cal_failed_r;
   tx_mode_e                        tx_mode_r;
-  lane_map_t                       tx_map_r;
-  lane_map_t                       rx_map_r;
+  lane_map_t    [     MODULES-1:0] tx_map_r;
+  lane_map_t    [     MODULES-1:0] rx_map_r;
+  place_e                          tx_place_r;
+  place_e                          rx_place_r;
   logic                            rx_enable_r;
   logic                            marker_req_r;
-  logic                            marker_seen_r;
+  logic         [     MODULES-1:0] marker_seen_r;
   logic                            link_reset_r;
 
   // message handling
   train_msg_t                      rx;
   logic                            caps_seen_next;
   peer_caps_t                      peer;
-  logic         [  MSG_BODY_W-1:0] map_payload_rx;
-  logic         [  MSG_BODY_W-1:0] echo_payload;
   logic         [SB_PAYLOAD_W-1:0] caps_payload;
   logic         [SB_PAYLOAD_W-1:0] caps_payload_now;
   logic         [             3:0] attempts_limit;
   logic                            last_attempt;
 
+  // maps and echoes from the partner
+  map_body_t    [     MODULES-1:0] map_payload_rx;
+  map_body_t    [     MODULES-1:0] echo_payload;
+
   rd2d_train_seq_msg #(
-      .EPOCH_W   (EPOCH_W),
-      .STEPS     (STEPS),
-      .MSG_BODY_W(MSG_BODY_W)
+      .MODULES(MODULES),
+      .EPOCH_W(EPOCH_W),
+      .STEPS  (STEPS)
   ) u_msg (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -158,9 +162,8 @@ module rd2d_train_seq
   logic [TIMER_W-1:0] timer_count;
   logic tx_free;
   logic retrain_local;
-  logic [3:0] retrain_sources;
+  logic [3:0] retrain_cause;
   logic sb_lost;
-  logic flits_started;
   logic fab_restart;
 
   assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
@@ -177,103 +180,91 @@ module rd2d_train_seq
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, attempts_limit};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
 
-  // The software request is a single pulse from the settings mirror. It is held here
-  // until SBM_RETRAIN can be sent, and dropped once the die leaves TS_ACTIVE.
-  logic sw_retrain_held_r;
-  logic sw_request;
+  // retrain causes and fabric resets
+  logic fab_reset;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sw_retrain_held_r <= 1'b0;
-    end else if (state_r != TS_ACTIVE || retrain_local) begin
-      sw_retrain_held_r <= 1'b0;
-    end else if (i_sw_retrain) begin
-      sw_retrain_held_r <= 1'b1;
-    end
-  end
-
-  assign sw_request = i_sw_retrain || sw_retrain_held_r;
-
-  // a new RATE only names the cause of a software request and never starts a retrain itself
-  always_comb begin
-    retrain_sources = '0;
-    retrain_sources[RT_SOFTWARE] = sw_request;
-    retrain_sources[RT_RATE] = sw_request && (i_cfg_pending.rate != cfg_r.rate);
-    retrain_sources[RT_REPLAY] = i_retry_retrain;
-    retrain_sources[RT_HEADROOM] = i_drift_retrain;
-  end
-
-  assign retrain_local = (state_r == TS_ACTIVE) && (|retrain_sources) && tx_free;
-
-  // A fabric reset resets the link layer at once, because the fabric side's read pointers
-  // are already back at zero. A fresh attempt that has not reached its own link reset then
-  // carries on, and anything later restarts training so that the partner resets as well.
-  logic [RESET_CNT_W-1:0] fab_reset_cnt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fab_reset_cnt_r <= '0;
-    end else if (i_fab_down && fab_reset_cnt_r == '0 && !link_reset_r) begin
-      fab_reset_cnt_r <= RESET_CNT_W'(LINK_RESET_CYCLES);
-    end else if (fab_reset_cnt_r != '0) begin
-      fab_reset_cnt_r <= fab_reset_cnt_r - 1'b1;
-    end
-  end
-
-  assign flits_started = (state_r == TS_LL_INIT) || (state_r == TS_MARKER)
-                      || (state_r == TS_AGREE && phase_r >= 3'd2);
-  assign fab_restart = i_fab_down
-                    && ((state_r == TS_ACTIVE) || (training && (!fresh_r || flits_started)));
+  rd2d_train_seq_restart #(
+      .MODULES          (MODULES),
+      .LINK_RESET_CYCLES(LINK_RESET_CYCLES)
+  ) u_restart (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_state        (state_r),
+      .i_phase        (phase_r),
+      .i_training     (training),
+      .i_fresh        (fresh_r),
+      .i_tx_free      (tx_free),
+      .i_link_reset   (link_reset_r),
+      .i_sw_retrain   (i_sw_retrain),
+      .i_rate_change  (i_cfg_pending.rate != cfg_r.rate),
+      .i_retry_retrain(i_retry_retrain),
+      .i_drift_retrain(i_drift_retrain),
+      .i_fab_down     (i_fab_down),
+      .o_retrain      (retrain_local),
+      .o_retrain_cause(retrain_cause),
+      .o_fab_restart  (fab_restart),
+      .o_fab_reset    (fab_reset)
+  );
 
   // step engine
-  logic      force_x32;
-  step_cmd_t step;
-  logic      resume;
+  logic                    force_x32;
+  step_cmd_t               step;
+  logic                    resume;
+  lane_map_t [MODULES-1:0] rx_map_next;
+  lane_map_t [MODULES-1:0] tx_map_next;
+  place_e                  rx_place_next;
+  place_e                  tx_place_next;
 
   assign force_x32 = cfg_r.force_x32 || peer.x32;
 
   rd2d_train_seq_steps #(
+      .MODULES          (MODULES),
       .EPOCH_W          (EPOCH_W),
       .STEPS            (STEPS),
-      .MSG_BODY_W       (MSG_BODY_W),
       .PHASE_W          (PHASE_W),
       .TIMER_W          (TIMER_W),
       .LINK_RESET_CYCLES(LINK_RESET_CYCLES)
   ) u_steps (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ref_pulse   (i_ref_pulse),
-      .o_mf_cnt      (o_mf_cnt),
-      .i_state       (state_r),
-      .i_phase       (phase_r),
-      .i_timer       (timer_r),
-      .i_tx_free     (tx_free),
-      .i_epoch       (epoch_r),
-      .i_fresh       (fresh_r),
-      .i_fab_restart (fab_restart),
-      .i_force_x32   (force_x32),
-      .i_tx_mode     (tx_mode_r),
-      .i_step_rx     (step_rx_r),
-      .i_map_rx      (map_rx_r),
-      .i_echo_rx     (echo_rx_r),
-      .i_map_body    (map_payload_rx),
-      .i_echo_body   (echo_payload),
-      .i_marker_seen (marker_seen_r),
-      .i_phy_cal_done(i_phy_cal_done),
-      .i_phy_ready   (i_phy_ready),
-      .i_cal_done    (i_cal_done),
-      .i_cal_fail    (i_cal_fail),
-      .i_eye_done    (i_eye_done),
-      .i_eye_fail    (i_eye_fail),
-      .i_dsk_done    (i_dsk_done),
-      .i_dsk_fail    (i_dsk_fail),
-      .i_marker_sent (i_marker_sent),
-      .o_cal_start   (o_cal_start),
-      .o_eye_start   (o_eye_start),
-      .o_dsk_start   (o_dsk_start),
-      .o_credit_load (o_credit_load),
-      .o_resume      (resume),
-      .o_cmd         (step)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ref_pulse     (i_ref_pulse),
+      .o_mf_cnt        (o_mf_cnt),
+      .i_state         (state_r),
+      .i_phase         (phase_r),
+      .i_timer         (timer_r),
+      .i_tx_free       (tx_free),
+      .i_epoch         (epoch_r),
+      .i_fresh         (fresh_r),
+      .i_fab_restart   (fab_restart),
+      .i_force_x32     (force_x32),
+      .i_tx_mode       (tx_mode_r),
+      .i_step_rx       (step_rx_r),
+      .i_map_rx        (map_rx_r),
+      .i_echo_rx       (echo_rx_r),
+      .i_map_body      (map_payload_rx),
+      .i_echo_body     (echo_payload),
+      .i_marker_seen   (marker_seen_r),
+      .i_marker_latency(i_marker_latency),
+      .i_cal_req       (cal_req_r),
+      .i_phy_cal_done  (i_phy_cal_done),
+      .i_phy_ready     (i_phy_ready),
+      .i_cal_done      (i_cal_done),
+      .i_cal_fail      (i_cal_fail),
+      .i_eye_done      (i_eye_done),
+      .i_dsk_exclude   (o_dsk_exclude),
+      .i_dsk_done      (i_dsk_done),
+      .i_dsk_fail      (i_dsk_fail),
+      .i_marker_sent   (i_marker_sent),
+      .o_cal_start     (o_cal_start),
+      .o_eye_start     (o_eye_start),
+      .o_dsk_start     (o_dsk_start),
+      .o_credit_load   (o_credit_load),
+      .o_resume        (resume),
+      .o_rx_map        (rx_map_next),
+      .o_rx_place      (rx_place_next),
+      .o_tx_map        (tx_map_next),
+      .o_tx_place      (tx_place_next),
+      .o_cmd           (step)
   );
 
   // sequencer
@@ -296,22 +287,25 @@ module rd2d_train_seq
       caps_ok_r          <= 1'b0;
       caps_resend_r      <= 1'b0;
       step_rx_r          <= '0;
-      map_rx_r           <= 1'b0;
-      echo_rx_r          <= 1'b0;
+      map_rx_r           <= '0;
+      echo_rx_r          <= '0;
       tx_valid_r         <= 1'b0;
       tx_msg_r           <= '0;
       fail_pend_r        <= 1'b0;
       fail_reason_r      <= FAIL_NONE;
       fail_last_r        <= 1'b0;
       phy_rate_r         <= RATE_17G07;
-      cal_req_r          <= 1'b0;
-      track_enable_r     <= 1'b0;
+      cal_req_r          <= '0;
+      track_enable_r     <= '0;
+      cal_failed_r       <= '0;
       tx_mode_r          <= TXM_PRBS;
-      tx_map_r           <= MAP_DEFAULT;
-      rx_map_r           <= MAP_DEFAULT;
+      tx_map_r           <= {MODULES{MAP_DEFAULT}};
+      rx_map_r           <= {MODULES{MAP_DEFAULT}};
+      tx_place_r         <= PLACE_SPLIT;
+      rx_place_r         <= PLACE_SPLIT;
       rx_enable_r        <= 1'b0;
       marker_req_r       <= 1'b0;
-      marker_seen_r      <= 1'b0;
+      marker_seen_r      <= '0;
       link_reset_r       <= 1'b0;
     end else begin
       ev_retrain_r   <= 1'b0;
@@ -349,8 +343,8 @@ module rd2d_train_seq
         fail_pend_r <= 1'b0;
       end
 
-      if (rx_enable_r && i_marker_seen) begin
-        marker_seen_r <= 1'b1;
+      if (rx_enable_r) begin
+        marker_seen_r <= marker_seen_r | i_marker_seen;
       end
 
       // main sequence
@@ -379,14 +373,18 @@ module rd2d_train_seq
             caps_resend_r <= 1'b0;
             send(SBM_CAPS, caps_payload_now);
           end else if (caps_ok_r && !caps_resend_r && tx_free) begin
-            tx_idle();
-            caps_rx_r  <= 1'b0;
-            caps_ok_r  <= 1'b0;
-            phy_rate_r <= (peer.rate < cfg_r.rate) ? peer.rate : cfg_r.rate;
-            if (peer.fresh) begin
-              fresh_r <= 1'b1;
+            if (peer.bonded != BONDED) begin
+              fail_attempt(FAIL_BUILD);
+            end else begin
+              tx_idle();
+              caps_rx_r  <= 1'b0;
+              caps_ok_r  <= 1'b0;
+              phy_rate_r <= (peer.rate < cfg_r.rate) ? peer.rate : cfg_r.rate;
+              if (peer.fresh) begin
+                fresh_r <= 1'b1;
+              end
+              go(TS_PHY_RATE);
             end
-            go(TS_PHY_RATE);
           end
         end
 
@@ -396,7 +394,7 @@ module rd2d_train_seq
 
         TS_ACTIVE: begin
           if (retrain_local) begin
-            send(SBM_RETRAIN, SB_PAYLOAD_W'(retrain_sources));
+            send(SBM_RETRAIN, SB_PAYLOAD_W'(retrain_cause));
             begin_training(1'b1);
             ev_retrain_r <= 1'b1;
           end
@@ -453,22 +451,26 @@ module rd2d_train_seq
 
   task automatic take_step();
     if (step.cal_req_set) begin
-      cal_req_r <= 1'b1;
+      cal_req_r <= '1;
     end
     if (step.cal_req_clear) begin
-      cal_req_r <= 1'b0;
+      cal_req_r <= cal_req_r & ~i_phy_cal_done;
     end
+    // a module whose clock calibration found no edge is left out of this attempt
     if (step.track_enable) begin
-      track_enable_r <= 1'b1;
+      track_enable_r <= ~i_cal_fail;
+      cal_failed_r   <= i_cal_fail;
     end
     if (step.tx_mode_set) begin
       tx_mode_r <= step.tx_mode;
     end
     if (step.tx_map_set) begin
-      tx_map_r <= step.tx_map;
+      tx_map_r   <= tx_map_next;
+      tx_place_r <= tx_place_next;
     end
     if (step.rx_map_set) begin
-      rx_map_r <= step.rx_map;
+      rx_map_r   <= rx_map_next;
+      rx_place_r <= rx_place_next;
     end
     if (step.link_reset_set) begin
       link_reset_r <= step.link_reset;
@@ -486,8 +488,8 @@ module rd2d_train_seq
       step_rx_r <= step_rx_r & ~step.step_clear;
     end
     if (step.agreed) begin
-      map_rx_r  <= 1'b0;
-      echo_rx_r <= 1'b0;
+      map_rx_r  <= '0;
+      echo_rx_r <= '0;
     end
     if (step.send) begin
       send(step.send_code, step.send_payload);
@@ -528,24 +530,27 @@ module rd2d_train_seq
     caps_ok_r     <= 1'b0;
     caps_resend_r <= 1'b0;
     step_rx_r     <= '0;
-    map_rx_r      <= 1'b0;
-    echo_rx_r     <= 1'b0;
+    map_rx_r      <= '0;
+    echo_rx_r     <= '0;
   endtask
 
   task automatic clear_attempt();
     clear_recorded();
-    cal_req_r      <= 1'b0;
-    track_enable_r <= 1'b0;
-    rx_map_r       <= MAP_DEFAULT;
+    cal_req_r      <= '0;
+    track_enable_r <= '0;
+    cal_failed_r   <= '0;
+    rx_map_r       <= {MODULES{MAP_DEFAULT}};
+    rx_place_r     <= PLACE_SPLIT;
     rx_enable_r    <= 1'b0;
     marker_req_r   <= 1'b0;
-    marker_seen_r  <= 1'b0;
+    marker_seen_r  <= '0;
     link_reset_r   <= 1'b0;
   endtask
 
   task automatic tx_idle();
-    tx_mode_r <= TXM_PRBS;
-    tx_map_r  <= MAP_DEFAULT;
+    tx_mode_r  <= TXM_PRBS;
+    tx_map_r   <= {MODULES{MAP_DEFAULT}};
+    tx_place_r <= PLACE_SPLIT;
   endtask
 
   // The attempt's timer keeps running back in TS_SB_UP, also over a move to
@@ -652,9 +657,13 @@ module rd2d_train_seq
     end else if (rx.step) begin
       step_rx_r[rx.step_index] <= 1'b1;
     end else if (rx.map) begin
-      map_rx_r <= 1'b1;
+      map_rx_r[0] <= 1'b1;
     end else if (rx.echo) begin
-      echo_rx_r <= 1'b1;
+      echo_rx_r[0] <= 1'b1;
+    end else if (rx.map1) begin
+      map_rx_r[MODULES-1] <= 1'b1;
+    end else if (rx.echo1) begin
+      echo_rx_r[MODULES-1] <= 1'b1;
     end
   endtask
 
@@ -668,9 +677,15 @@ module rd2d_train_seq
   assign o_tx_mode = tx_mode_r;
   assign o_tx_map = tx_map_r;
   assign o_rx_map = rx_map_r;
+  assign o_tx_place = tx_place_r;
+  assign o_rx_place = rx_place_r;
   assign o_rx_enable = rx_enable_r;
   assign o_credit_init = peer.credit;
-  assign o_marker_req = marker_req_r;
+  assign o_marker_req = {MODULES{marker_req_r}};
+
+  for (genvar m = 0; m < MODULES; m++) begin : g_exclude
+    assign o_dsk_exclude[m] = i_eye_fail[m] | {LANES{cal_failed_r[m]}};
+  end
   assign o_state = state_r;
   assign o_active = (state_r == TS_ACTIVE);
   assign o_failed = (state_r == TS_FAILED);
@@ -682,7 +697,7 @@ module rd2d_train_seq
     o_ll_ctrl = '0;
     // the link layer stays discarded for as long as training has failed, so no
     // stale commit position reaches the fabric side when training restarts
-    o_ll_ctrl.link_reset = link_reset_r || (fab_reset_cnt_r != '0) || (state_r == TS_FAILED);
+    o_ll_ctrl.link_reset = link_reset_r || fab_reset || (state_r == TS_FAILED);
     o_ll_ctrl.failed = (state_r == TS_FAILED);
     o_ll_ctrl.active = (state_r == TS_ACTIVE);
     o_ll_ctrl.resume = resume;
@@ -722,12 +737,35 @@ module rd2d_train_seq
     o_sb_msg_valid && !i_sb_msg_ready && i_sb_up |=> o_sb_msg_valid && $stable(
       o_sb_msg
   ));
-  a_cal_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_phy_cal_req && !i_phy_cal_done |=> o_phy_cal_req || state_r != TS_PHY_RATE);
+  // the placement that the widths of one direction imply
+  function automatic logic place_fits(input place_e place, input lane_map_t [MODULES-1:0] maps);
+    logic [MODULES-1:0] trains;
+    for (int m = 0; m < MODULES; m++) begin
+      trains[m] = (maps[m].width != WIDTH_NONE);
+    end
+    if (MODULES == 1) begin
+      place_fits = trains[0] && (place == PLACE_SPLIT);
+    end else begin
+      unique case (place)
+        PLACE_SPLIT: place_fits = &trains;
+        PLACE_M0: place_fits = trains[0] && !trains[MODULES-1];
+        PLACE_M1: place_fits = !trains[0] && trains[MODULES-1];
+        default: place_fits = 1'b0;
+      endcase
+    end
+  endfunction
+
+  for (genvar m = 0; m < MODULES; m++) begin : g_cal_check
+    a_cal_handshake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_phy_cal_req[m] && !i_phy_cal_done[m] |=> o_phy_cal_req[m] || state_r != TS_PHY_RATE);
+  end
   a_active_has_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_active |-> o_rx_map.width != WIDTH_NONE && o_tx_map.width != WIDTH_NONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_active |-> place_fits(
+      o_rx_place, o_rx_map
+  ) && place_fits(
+      o_tx_place, o_tx_map
+  ));
   a_resume_not_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ll_ctrl.resume |-> o_ll_ctrl.active && !o_ll_ctrl.link_reset);

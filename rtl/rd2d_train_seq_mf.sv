@@ -1,6 +1,8 @@
 module rd2d_train_seq_mf
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned MODULES = 1
+) (
     input  logic            i_clk,
     input  logic            i_rst_n,
     input  logic            i_ref_pulse,
@@ -36,7 +38,11 @@ module rd2d_train_seq_mf
 
   // At x32 a flit starts on an even transmit word count only, so the deskew pattern, which
   // zeroes that count two cycles from here, starts when the multiframe count there is even.
-  assign o_deskew_go = aligned_r && !mf_cnt_r[0] && !i_ref_pulse;
+  // Two stacks sharing an x32 module take turns every four words, so the bonded build starts
+  // it where the count there is a multiple of four, which puts each stack's slots on fixed counts.
+  localparam logic [1:0] GO_MASK = MODULES > 1 ? 2'b11 : 2'b01;
+
+  assign o_deskew_go = aligned_r && (mf_cnt_r[1:0] & GO_MASK) == (2'b10 & GO_MASK) && !i_ref_pulse;
 
 `ifndef SYNTHESIS
   a_pulse_on_boundary :

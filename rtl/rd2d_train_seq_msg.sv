@@ -1,9 +1,9 @@
 module rd2d_train_seq_msg
   import rd2d_pkg::*;
 #(
+    parameter int unsigned MODULES = 1,
     parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
-    parameter int unsigned STEPS = 5,
-    parameter int unsigned MSG_BODY_W = SB_PAYLOAD_W - EPOCH_W
+    parameter int unsigned STEPS   = 5
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -19,8 +19,8 @@ module rd2d_train_seq_msg
     output train_msg_t                      o_rx,
     output logic                            o_caps_seen_next,
     output peer_caps_t                      o_peer,
-    output logic         [  MSG_BODY_W-1:0] o_map_payload,
-    output logic         [  MSG_BODY_W-1:0] o_echo_payload,
+    output map_body_t    [     MODULES-1:0] o_map_payload,
+    output map_body_t    [     MODULES-1:0] o_echo_payload,
     output logic         [SB_PAYLOAD_W-1:0] o_caps_payload,
     output logic         [SB_PAYLOAD_W-1:0] o_caps_payload_now
 );
@@ -48,9 +48,12 @@ module rd2d_train_seq_msg
   logic [2:0] rx_step_index;
   logic rx_map;
   logic rx_echo;
+  logic rx_map1;
+  logic rx_echo1;
   rate_e peer_rate_r;
   logic peer_x32_r;
   logic peer_fresh_r;
+  logic peer_bonded_r;
   credit_vec_t peer_credit_r;
   logic [SB_CODE_W-1:0] code;
   train_payload_t payload;
@@ -94,6 +97,10 @@ module rd2d_train_seq_msg
   assign rx_map = other && (code == SBM_MAP);
   assign rx_echo = other && (code == SBM_MAP_ECHO);
 
+  // module 1's map and its echo exist in the bonded build only
+  assign rx_map1 = (MODULES > 1) && other && (code == SBM_MAP1);
+  assign rx_echo1 = (MODULES > 1) && other && (code == SBM_MAP1_ECHO);
+
   // a restart on the last attempt goes to FAILED and drops the capabilities
   assign take_caps = rx_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
                                 || (rx_caps_new && training && !i_last_attempt));
@@ -107,6 +114,7 @@ module rd2d_train_seq_msg
       peer_rate_r       <= RATE_4G27;
       peer_x32_r        <= 1'b0;
       peer_fresh_r      <= 1'b0;
+      peer_bonded_r     <= 1'b0;
       peer_credit_r     <= '0;
     end else begin
       if (rx_caps) begin
@@ -118,6 +126,7 @@ module rd2d_train_seq_msg
         peer_rate_r       <= payload.caps.rate;
         peer_x32_r        <= payload.caps.force_x32;
         peer_fresh_r      <= payload.caps.fresh;
+        peer_bonded_r     <= payload.caps.bonded;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           peer_credit_r[ch] <= CREDIT_W'(payload.caps.depth[ch]) + 1'b1;
         end
@@ -126,11 +135,13 @@ module rd2d_train_seq_msg
   end
 
   always_ff @(posedge i_clk) begin
-    if (rx_map) begin
-      o_map_payload <= payload.map.body;
-    end
-    if (rx_echo) begin
-      o_echo_payload <= payload.map.body;
+    for (int module_index = 0; module_index < MODULES; module_index++) begin
+      if (module_index == 0 ? rx_map : rx_map1) begin
+        o_map_payload[module_index] <= payload.map.body;
+      end
+      if (module_index == 0 ? rx_echo : rx_echo1) begin
+        o_echo_payload[module_index] <= payload.map.body;
+      end
     end
   end
 
@@ -146,12 +157,15 @@ module rd2d_train_seq_msg
           step: rx_step,
           step_index: rx_step_index,
           map: rx_map,
-          echo: rx_echo
+          echo: rx_echo,
+          map1: rx_map1,
+          echo1: rx_echo1
       };
   assign o_peer = '{
           rate: peer_rate_r,
           x32: peer_x32_r,
           fresh: peer_fresh_r,
+          bonded: peer_bonded_r,
           credit: peer_credit_r
       };
   assign o_caps_seen_next = caps_seen_valid_r && (caps_seen_r == i_epoch + 1'b1);
@@ -165,6 +179,7 @@ module rd2d_train_seq_msg
     caps_tx.rate = i_rate;
     caps_tx.force_x32 = i_force_x32;
     caps_tx.fresh = i_fresh;
+    caps_tx.bonded = (MODULES > 1);
     caps_tx.epoch = i_epoch + 1'b1;
     caps_tx.seen_epoch = peer_epoch_r;
     caps_tx.seen_valid = i_peer_epoch_valid;
@@ -185,7 +200,7 @@ module rd2d_train_seq_msg
 `ifndef SYNTHESIS
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {rx_caps, rx_fail, rx_retrain, rx_step, rx_map, rx_echo}
+      {rx_caps, rx_fail, rx_retrain, rx_step, rx_map, rx_echo, rx_map1, rx_echo1}
   ));
 `endif
 

@@ -1,7 +1,19 @@
 `timescale 1ns / 1ps
 
+`ifndef RD2D_TB_MODULES
+`define RD2D_TB_MODULES 1
+`endif
+`ifndef RD2D_TB_PARTNER_MODULES
+`define RD2D_TB_PARTNER_MODULES `RD2D_TB_MODULES
+`endif
+
 module tb_train_seq;
   import rd2d_pkg::*;
+
+  // build of each die, and the module dimension of the per-module signals
+  localparam int unsigned DIE_MODULES[2] = '{`RD2D_TB_MODULES, `RD2D_TB_PARTNER_MODULES};
+  localparam int unsigned MAX_MODULES =
+      (DIE_MODULES[0] > DIE_MODULES[1]) ? DIE_MODULES[0] : DIE_MODULES[1];
 
   // clocks and resets per die
   logic [1:0] sb_clk;
@@ -39,6 +51,38 @@ module tb_train_seq;
     end
   end
 
+  // A test can cut the first request frame of one code from a die's wire. The frame
+  // loses its clock after the code bits, so the partner discards it as a partial frame.
+  logic [1:0] cut_now;
+  logic [1:0][SB_CODE_W-1:0] cut_code;
+  logic [1:0] cut_armed;
+  int cuts[2];
+  int code_frames[2];
+
+  for (genvar die = 0; die < 2; die++) begin : g_cut
+    logic prev;
+    int idle;
+    int bit_index;
+    logic [7:0] head;
+    always @(posedge sb_clk[die]) begin
+      prev <= sb_tx_clk[die];
+      idle <= (sb_tx_clk[die] && !prev) ? 0 : idle + 1;
+      if (sb_tx_clk[die] && !prev) begin
+        bit_index = (idle > 20) ? 0 : bit_index + 1;
+        if (bit_index < 8) head[bit_index] = sb_tx_data[die];
+        if (bit_index == 7 && !head[0] && head[7:2] == cut_code[die]) begin
+          code_frames[die]++;
+          if (cut_armed[die]) begin
+            cut_now[die]   <= 1'b1;
+            cut_armed[die] <= 1'b0;
+            cuts[die]++;
+          end
+        end
+      end
+      if (idle > 20) cut_now[die] <= 1'b0;
+    end
+  end
+
   // per-die signals
   link_cfg_t [1:0] cfg_pending;
   logic [1:0] sw_retrain;
@@ -55,29 +99,35 @@ module tb_train_seq;
   logic [1:0] link_up;
   logic [1:0] partner_new;
   logic [1:0][1:0] phy_rate;
-  logic [1:0] phy_cal_req;
-  logic [1:0] phy_cal_done;
-  logic [1:0] phy_ready;
-  logic [1:0] cal_start;
-  logic [1:0] cal_done;
-  logic [1:0] track_enable;
-  logic [1:0] eye_start;
-  logic [1:0] eye_done;
-  logic [1:0][LANES-1:0] eye_fail;
+  logic [1:0][MAX_MODULES-1:0] phy_cal_req;
+  logic [1:0][MAX_MODULES-1:0] phy_cal_done;
+  logic [1:0][MAX_MODULES-1:0] phy_ready;
+  logic [1:0][MAX_MODULES-1:0] cal_start;
+  logic [1:0][MAX_MODULES-1:0] cal_done;
+  logic [1:0][MAX_MODULES-1:0] cal_fail;
+  logic [1:0][MAX_MODULES-1:0] track_enable;
+  logic [1:0][MAX_MODULES-1:0] eye_start;
+  logic [1:0][MAX_MODULES-1:0] eye_done;
+  logic [1:0][MAX_MODULES-1:0][LANES-1:0] eye_fail;
   logic [1:0] dsk_start;
   logic [1:0] dsk_done;
-  logic [1:0][LANES-1:0] dsk_fail;
+  logic [1:0][MAX_MODULES-1:0][LANES-1:0] dsk_fail;
+  logic [1:0][MAX_MODULES-1:0][LANES-1:0] dsk_exclude;
+  logic [1:0][MAX_MODULES-1:0] drift_retrain;
   tx_mode_e [1:0] tx_mode;
-  lane_map_t [1:0] tx_map;
-  lane_map_t [1:0] rx_map;
+  lane_map_t [1:0][MAX_MODULES-1:0] tx_map;
+  lane_map_t [1:0][MAX_MODULES-1:0] rx_map;
+  place_e [1:0] tx_place;
+  place_e [1:0] rx_place;
   ll_ctrl_t [1:0] ll_ctrl;
   logic [1:0] rx_enable;
   credit_vec_t [1:0] credit_init;
   logic [1:0] credit_load;
-  logic [1:0] marker_req;
-  logic [1:0] marker_sent;
-  logic [1:0] marker_seen;
-  logic [1:0] retry_retrain;
+  logic [1:0][MAX_MODULES-1:0] marker_req;
+  logic [1:0][MAX_MODULES-1:0] marker_sent;
+  logic [1:0][MAX_MODULES-1:0] marker_seen;
+  logic [1:0][MAX_MODULES-1:0][MF_W-1:0] marker_latency;
+  logic [1:0][MAX_MODULES-1:0] retry_retrain;
   train_state_e [1:0] state;
   logic [1:0] active;
   logic [1:0] failed;
@@ -98,7 +148,31 @@ module tb_train_seq;
   assign tx_payload[0] = msg_tx[0].payload;
   assign tx_payload[1] = msg_tx[1].payload;
 
+  // A test can rewrite the placement of the next map messages a die sends.
+  sb_msg_t [1:0] msg_to_sb;
+  int tamper_left[2];
+  logic [1:0] tamper_map0;
+  place_e [1:0] tamper_place;
+
+  for (genvar die = 0; die < 2; die++) begin : g_tamper
+    logic hit;
+    assign hit = tamper_left[die] > 0 && (msg_tx[die].code == SBM_MAP1
+        || (tamper_map0[die] && msg_tx[die].code == SBM_MAP));
+    always_comb begin
+      map_payload_t map;
+      map = msg_tx[die].payload;
+      map.body.place = tamper_place[die];
+      msg_to_sb[die] = msg_tx[die];
+      if (hit) msg_to_sb[die].payload = map;
+    end
+    always @(posedge link_clk[die]) begin
+      if (hit && msg_tx_valid[die] && msg_tx_ready[die]) tamper_left[die]--;
+    end
+  end
+
   for (genvar die = 0; die < 2; die++) begin : g_die
+    localparam int unsigned M = DIE_MODULES[die];
+
     rd2d_sideband u_sideband (
         .i_sb_clk       (sb_clk[die]),
         .i_sb_rst_n     (sb_rst_n[die]),
@@ -106,7 +180,7 @@ module tb_train_seq;
         .i_link_rst_n   (link_rst_n[die]),
         .o_sb_tx_clk    (sb_tx_clk[die]),
         .o_sb_tx_data   (sb_tx_data[die]),
-        .i_sb_rx_clk    (sb_tx_clk[1-die] && !drop_now[1-die]),
+        .i_sb_rx_clk    (sb_tx_clk[1-die] && !drop_now[1-die] && !cut_now[1-die]),
         .i_sb_rx_data   (sb_tx_data[1-die]),
         .i_timeout      (16'd1024),
         .o_sb_up        (),
@@ -121,7 +195,7 @@ module tb_train_seq;
         .i_rri_rsp_valid(1'b0),
         .i_rri_rdata    ('0),
         .i_msg_valid    (msg_tx_valid[die] && !tx_stall[die] && !(die == 0 && copied_r)),
-        .i_msg          (msg_tx[die]),
+        .i_msg          (msg_to_sb[die]),
         .o_msg_ready    (msg_tx_ready[die]),
         .o_msg_valid    (msg_rx_valid[die]),
         .o_msg          (msg_rx[die]),
@@ -130,7 +204,9 @@ module tb_train_seq;
         .o_partner_new  (partner_new[die])
     );
 
-    rd2d_train_seq u_seq (
+    rd2d_train_seq #(
+        .MODULES(M)
+    ) u_seq (
         .i_clk           (link_clk[die]),
         .i_rst_n         (link_rst_n[die]),
         .i_ref_pulse     (ref_pulse[die]),
@@ -149,31 +225,35 @@ module tb_train_seq;
         .i_sb_up         (link_up[die]),
         .i_sb_partner_new(partner_new[die]),
         .o_phy_rate      (phy_rate[die]),
-        .o_phy_cal_req   (phy_cal_req[die]),
-        .i_phy_cal_done  (phy_cal_done[die]),
-        .i_phy_ready     (phy_ready[die]),
-        .o_cal_start     (cal_start[die]),
-        .i_cal_done      (cal_done[die]),
-        .i_cal_fail      (1'b0),
-        .o_track_enable  (track_enable[die]),
-        .o_eye_start     (eye_start[die]),
-        .i_eye_done      (eye_done[die]),
-        .i_eye_fail      (eye_fail[die]),
+        .o_phy_cal_req   (phy_cal_req[die][M-1:0]),
+        .i_phy_cal_done  (phy_cal_done[die][M-1:0]),
+        .i_phy_ready     (phy_ready[die][M-1:0]),
+        .o_cal_start     (cal_start[die][M-1:0]),
+        .i_cal_done      (cal_done[die][M-1:0]),
+        .i_cal_fail      (cal_fail[die][M-1:0]),
+        .o_track_enable  (track_enable[die][M-1:0]),
+        .o_eye_start     (eye_start[die][M-1:0]),
+        .i_eye_done      (eye_done[die][M-1:0]),
+        .i_eye_fail      (eye_fail[die][M-1:0]),
         .o_dsk_start     (dsk_start[die]),
         .i_dsk_done      (dsk_done[die]),
-        .i_dsk_fail      (dsk_fail[die]),
-        .i_drift_retrain (1'b0),
+        .i_dsk_fail      (dsk_fail[die][M-1:0]),
+        .o_dsk_exclude   (dsk_exclude[die][M-1:0]),
+        .i_drift_retrain (drift_retrain[die][M-1:0]),
         .o_tx_mode       (tx_mode[die]),
-        .o_tx_map        (tx_map[die]),
-        .o_rx_map        (rx_map[die]),
+        .o_tx_map        (tx_map[die][M-1:0]),
+        .o_rx_map        (rx_map[die][M-1:0]),
+        .o_tx_place      (tx_place[die]),
+        .o_rx_place      (rx_place[die]),
         .o_ll_ctrl       (ll_ctrl[die]),
         .o_rx_enable     (rx_enable[die]),
         .o_credit_init   (credit_init[die]),
         .o_credit_load   (credit_load[die]),
-        .o_marker_req    (marker_req[die]),
-        .i_marker_sent   (marker_sent[die]),
-        .i_marker_seen   (marker_seen[die]),
-        .i_retry_retrain (retry_retrain[die]),
+        .o_marker_req    (marker_req[die][M-1:0]),
+        .i_marker_sent   (marker_sent[die][M-1:0]),
+        .i_marker_seen   (marker_seen[die][M-1:0]),
+        .i_marker_latency(marker_latency[die][M-1:0]),
+        .i_retry_retrain (retry_retrain[die][M-1:0]),
         .o_state         (state[die]),
         .o_active        (active[die]),
         .o_failed        (failed[die]),
@@ -184,23 +264,28 @@ module tb_train_seq;
   end
 
   // stand-ins for the phy and the training units of each die
-  logic [1:0][LANES-1:0] sweep_fail_plan;
-  logic [1:0][LANES-1:0] corr_fail_plan;
+  logic [1:0][MAX_MODULES-1:0][LANES-1:0] sweep_fail_plan;
+  logic [1:0][MAX_MODULES-1:0][LANES-1:0] corr_fail_plan;
+  logic [1:0][MAX_MODULES-1:0] cal_fail_plan;
+  int marker_flight[2][MAX_MODULES];
   int link_resets[2];
   int retrains[2];
   int deskew_errors;
   bit attempts_fail;
   int parity_errors;
+  int barrier_errors;
+  int exclude_errors;
 
   for (genvar die = 0; die < 2; die++) begin : g_units
-    int cal_wait;
-    int unit_wait;
-    int eye_wait;
+    localparam int unsigned M = DIE_MODULES[die];
+    int cal_wait[M];
+    int unit_wait[M];
+    int eye_wait[M];
     int dsk_wait;
     logic [1:0] rate_seen;
-    int ready_wait;
-    logic marker_fly;
-    int marker_delay;
+    int ready_wait[M];
+    logic [M-1:0] marker_fly;
+    int marker_delay[M];
     tx_mode_e mode_seen;
     logic deskew_first;
 
@@ -244,65 +329,88 @@ module tb_train_seq;
       end
     end
 
+    // module that carries a stack in the transmit direction
+    function automatic int stack_module(input int stack);
+      if (M == 1 || tx_place[die] == PLACE_SPLIT) return stack;
+      return (tx_place[die] == PLACE_M1) ? 1 : 0;
+    endfunction
+
     always @(posedge link_clk[die]) begin
       if (!link_rst_n[die]) begin
-        phy_cal_done[die] <= 1'b0;
-        phy_ready[die] <= 1'b1;
-        cal_done[die] <= 1'b0;
-        eye_done[die] <= 1'b0;
+        phy_cal_done[die] <= '0;
+        phy_ready[die] <= '1;
+        cal_done[die] <= '0;
+        cal_fail[die] <= '0;
+        eye_done[die] <= '0;
         dsk_done[die] <= 1'b0;
         eye_fail[die] <= '0;
         dsk_fail[die] <= '0;
-        marker_sent[die] <= 1'b0;
-        cal_wait   = 0;
-        unit_wait  = 0;
-        eye_wait   = 0;
-        dsk_wait   = 0;
-        ready_wait = 0;
-        rate_seen  = phy_rate[die];
+        marker_sent[die] <= '0;
+        for (int m = 0; m < M; m++) begin
+          cal_wait[m]   = 0;
+          unit_wait[m]  = 0;
+          eye_wait[m]   = 0;
+          ready_wait[m] = 0;
+        end
+        dsk_wait  = 0;
+        rate_seen = phy_rate[die];
       end else begin
-        // ready drops for a while after a rate change
+        // ready drops for a while after a rate change, on each module
         if (phy_rate[die] != rate_seen) begin
-          rate_seen  = phy_rate[die];
-          ready_wait = $urandom_range(100, 500);
+          rate_seen = phy_rate[die];
+          for (int m = 0; m < M; m++) ready_wait[m] = $urandom_range(100, 500);
         end
-        if (ready_wait > 0) ready_wait--;
-        phy_ready[die] <= (ready_wait == 0);
+        for (int m = 0; m < M; m++) begin
+          if (ready_wait[m] > 0) ready_wait[m]--;
+          phy_ready[die][m] <= (ready_wait[m] == 0);
 
-        if (phy_cal_req[die] && !phy_cal_done[die]) begin
-          if (cal_wait == 0) cal_wait = $urandom_range(200, 1500);
-          else begin
-            cal_wait--;
-            if (cal_wait == 0) phy_cal_done[die] <= 1'b1;
+          if (phy_cal_req[die][m] && !phy_cal_done[die][m]) begin
+            if (cal_wait[m] == 0) cal_wait[m] = $urandom_range(200, 1500);
+            else begin
+              cal_wait[m]--;
+              if (cal_wait[m] == 0) phy_cal_done[die][m] <= 1'b1;
+            end
           end
+          if (!phy_cal_req[die][m]) phy_cal_done[die][m] <= 1'b0;
         end
-        if (!phy_cal_req[die]) phy_cal_done[die] <= 1'b0;
 
-        // the units pulse done for one cycle
-        cal_done[die] <= 1'b0;
-        eye_done[die] <= 1'b0;
+        // the units pulse done for one cycle, and a calibration failure holds until the next start
+        cal_done[die] <= '0;
+        eye_done[die] <= '0;
         dsk_done[die] <= 1'b0;
 
-        if (cal_start[die]) begin
-          unit_wait = $urandom_range(300, 600);
-        end else if (unit_wait > 0) begin
-          unit_wait--;
-          if (unit_wait == 0) cal_done[die] <= 1'b1;
-        end
+        for (int m = 0; m < M; m++) begin
+          if (cal_start[die][m]) begin
+            unit_wait[m] = $urandom_range(300, 600);
+            cal_fail[die][m] <= 1'b0;
+          end else if (unit_wait[m] > 0) begin
+            unit_wait[m]--;
+            if (unit_wait[m] == 0) begin
+              cal_done[die][m] <= 1'b1;
+              cal_fail[die][m] <= cal_fail_plan[die][m];
+            end
+          end
 
-        if (eye_start[die]) begin
-          eye_wait = $urandom_range(2000, 3000);
-        end else if (eye_wait > 0) begin
-          eye_wait--;
-          if (eye_wait == 0) begin
-            eye_done[die] <= 1'b1;
-            eye_fail[die] <= sweep_fail_plan[die];
+          if (eye_start[die][m]) begin
+            eye_wait[m] = $urandom_range(2000, 3000);
+          end else if (eye_wait[m] > 0) begin
+            eye_wait[m]--;
+            if (eye_wait[m] == 0) begin
+              eye_done[die][m] <= 1'b1;
+              eye_fail[die][m] <= sweep_fail_plan[die][m];
+            end
           end
         end
 
         // correlation needs the partner's deskew pattern the whole time
         if (dsk_start[die]) begin
           dsk_wait = $urandom_range(300, 500);
+          for (int m = 0; m < M; m++) begin
+            if (dsk_exclude[die][m] != (eye_fail[die][m] | {LANES{cal_fail[die][m]}})) begin
+              exclude_errors++;
+              $error("die %0d module %0d deskew leaves out %0h", die, m, dsk_exclude[die][m]);
+            end
+          end
         end else if (dsk_wait > 0) begin
           if (tx_mode[1-die] != TXM_DESKEW && !attempts_fail) begin
             deskew_errors++;
@@ -316,8 +424,10 @@ module tb_train_seq;
         end
 
         // marker goes out on the multiframe boundary, and at x32 only on an even word count
-        marker_sent[die] <= marker_req[die] && !marker_sent[die] && mf_cnt[die] == '1
-            && (tx_map[die].width == WIDTH_X64 || word_odd);
+        for (int s = 0; s < M; s++) begin
+          marker_sent[die][s] <= marker_req[die][s] && !marker_sent[die][s] && mf_cnt[die] == '1
+              && (tx_map[die][stack_module(s)].width == WIDTH_X64 || word_odd);
+        end
 
         if (ll_ctrl[die].link_reset && !$past(ll_ctrl[die].link_reset)) begin
           link_resets[die]++;
@@ -325,21 +435,51 @@ module tb_train_seq;
       end
     end
 
-    // the partner sees our marker a fixed number of cycles later
+    // every barrier waits for all modules of the die
+    always @(posedge link_clk[die]) begin
+      if (link_rst_n[die] && msg_tx_valid[die] && msg_tx_ready[die] && msg_tx[die].code == SBM_STEP)
+      begin
+        if (tx_payload[die].step.step == 3'd1 && (phy_ready[die][M-1:0] != '1
+            || phy_cal_done[die][M-1:0] != '0 || phy_cal_req[die][M-1:0] != '0)) begin
+          barrier_errors++;
+          $error("die %0d ends the rate step with ready %b, done %b, request %b", die,
+                 phy_ready[die][M-1:0], phy_cal_done[die][M-1:0], phy_cal_req[die][M-1:0]);
+        end
+        for (int m = 0; m < M; m++) begin
+          if (tx_payload[die].step.step == 3'd2 && eye_wait[m] != 0) begin
+            barrier_errors++;
+            $error("die %0d ends the sweep with module %0d still sweeping", die, m);
+          end
+        end
+      end
+      for (int m = 0; m < M; m++) begin
+        if (link_rst_n[die] && eye_start[die][m] && unit_wait[m] != 0) begin
+          barrier_errors++;
+          $error("die %0d leaves clock calibration with module %0d still calibrating", die, m);
+        end
+      end
+    end
+
+    // The partner's stack sees our marker a fixed number of cycles later and measures D. An
+    // x32 flit reaches its check pipeline with the second half, one cycle after an x64 flit.
     always @(posedge link_clk[1-die]) begin
       if (!link_rst_n[1-die]) begin
-        marker_fly <= 1'b0;
-        marker_seen[1-die] <= 1'b0;
+        marker_fly <= '0;
+        marker_seen[1-die] <= '0;
       end else begin
-        marker_seen[1-die] <= 1'b0;
-        if (marker_sent[die] && tx_mode[die] == TXM_FLIT) begin
-          marker_fly <= 1'b1;
-          marker_delay = 12;
-        end else if (marker_fly) begin
-          marker_delay--;
-          if (marker_delay == 0) begin
-            marker_fly <= 1'b0;
-            marker_seen[1-die] <= rx_enable[1-die];
+        marker_seen[1-die] <= '0;
+        for (int s = 0; s < M; s++) begin
+          if (marker_sent[die][s] && tx_mode[die] == TXM_FLIT) begin
+            marker_fly[s] <= 1'b1;
+            marker_delay[s] = marker_flight[die][s]
+                + int'(tx_map[die][stack_module(s)].width inside {WIDTH_X32_LO, WIDTH_X32_HI});
+          end else if (marker_fly[s]) begin
+            marker_delay[s]--;
+            if (marker_delay[s] == 0) begin
+              marker_fly[s] <= 1'b0;
+              marker_seen[1-die][s] <= rx_enable[1-die];
+              marker_latency[1-die][s] <= mf_cnt[1-die];
+            end
           end
         end
       end
@@ -463,15 +603,21 @@ module tb_train_seq;
       if (credit_init[0] != credit_init[1]) begin
         $error("credits differ between the dies");
       end
+      if (rx_place[0] != tx_place[1] || rx_place[1] != tx_place[0]) begin
+        $error("placements differ: rx0 %s tx1 %s rx1 %s tx0 %s", rx_place[0].name(),
+               tx_place[1].name(), rx_place[1].name(), tx_place[0].name());
+      end
     end
   end
 
   // drift tracking from the end of clock calibration
   int track_errors[2];
   for (genvar die = 0; die < 2; die++) begin : g_track
+    localparam int unsigned M = DIE_MODULES[die];
     always @(posedge link_clk[die]) begin
-      if (link_rst_n[die] && !track_enable[die] && state[die] inside {TS_EYE, TS_DESKEW,
-          TS_REPAIR, TS_AGREE, TS_LL_INIT, TS_MARKER, TS_ACTIVE}) begin
+      if (link_rst_n[die] && track_enable[die][M-1:0] != ~cal_fail[die][M-1:0]
+          && state[die] inside {TS_EYE, TS_DESKEW, TS_REPAIR, TS_AGREE, TS_LL_INIT, TS_MARKER,
+          TS_ACTIVE}) begin
         if (track_errors[die] < 4)
           $error("die %0d: drift tracker off in %s", die, state[die].name());
         track_errors[die]++;
@@ -572,6 +718,8 @@ module tb_train_seq;
     $fatal(1, "watchdog");
   end
 
+  `include "tb_train_seq_bond.svh"
+
   initial begin
     int resets_before[2];
     int retrains_before[2];
@@ -585,6 +733,21 @@ module tb_train_seq;
     deskew_errors = 0;
     attempts_fail = 0;
     parity_errors = 0;
+    barrier_errors = 0;
+    exclude_errors = 0;
+    cut_now = '0;
+    cut_armed = '0;
+    cut_code = '0;
+    cuts = '{0, 0};
+    code_frames = '{0, 0};
+    cal_fail_plan = '0;
+    drift_retrain = '0;
+    tamper_left = '{0, 0};
+    tamper_map0 = '0;
+    tamper_place = '{PLACE_SPLIT, PLACE_SPLIT};
+    for (int die = 0; die < 2; die++) begin
+      for (int stack = 0; stack < MAX_MODULES; stack++) marker_flight[die][stack] = 12;
+    end
     link_resets = '{0, 0};
     track_errors = '{0, 0};
     fresh_caps = '{0, 0};
@@ -607,6 +770,12 @@ module tb_train_seq;
     sb_rst_n   = '1;
     link_rst_n = '1;
 
+    // bonded builds run their own tests
+    if (MAX_MODULES > 1) begin
+      bond_test();
+      $finish;
+    end
+
     // x32 from the start, with the first reference pulse after the deskew step would begin
     if ($test$plusargs("late_pulse")) begin
       for (int die = 0; die < 2; die++) cfg_pending[die].force_x32 = 1'b1;
@@ -616,7 +785,7 @@ module tb_train_seq;
       sb_rst_n   = '1;
       link_rst_n = '1;
       wait_active("late pulse", 100000);
-      if (rx_map[0].width == WIDTH_X64 || rx_map[1].width == WIDTH_X64) $error("not x32");
+      if (rx_map[0][0].width == WIDTH_X64 || rx_map[1][0].width == WIDTH_X64) $error("not x32");
       if (parity_errors != 0) $error("multiframe parity errors %0d", parity_errors);
       if (sweep_before_pulse == '0) $error("the first pulse came before the eye sweep ended");
       $display("tb_train_seq: PASS late pulse at x32, frame drops %0d", drops);
@@ -769,8 +938,8 @@ module tb_train_seq;
     @(posedge link_clk[1]);
     retry_retrain[1] = 1'b0;
     wait_active("x32", 200000);
-    if (rx_map[1].width != WIDTH_X32_LO)
-      $error("die 1 width %s, expected x32 low", rx_map[1].width.name());
+    if (rx_map[1][0].width != WIDTH_X32_LO)
+      $error("die 1 width %s, expected x32 low", rx_map[1][0].width.name());
 
     // full reset of die 1 while active: both discard the link layer
     sweep_fail_plan = '0;
@@ -871,6 +1040,8 @@ module tb_train_seq;
           "drift tracker off after calibration %0d/%0d cycles", track_errors[0], track_errors[1]
       );
     if (parity_errors != 0) $error("deskew starts at odd multiframe counts %0d", parity_errors);
+    if (barrier_errors != 0) $error("barriers passed early %0d", barrier_errors);
+    if (exclude_errors != 0) $error("deskew exclusions wrong %0d", exclude_errors);
     $display("tb_train_seq: PASS link resets %0d/%0d, frame drops %0d", link_resets[0],
              link_resets[1], drops);
     $finish;

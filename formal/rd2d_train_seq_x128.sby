@@ -1,0 +1,25 @@
+# The proofs of rd2d_train_seq.sby for the bonded build. The second map and echo go
+# within the waits of the first, so an attempt keeps its 20 waits.
+[options]
+mode prove
+depth 4
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -G MODULES=2 --top rd2d_train_seq_props rd2d_pkg.sv rd2d_train_seq_map.sv rd2d_train_seq_maps.sv rd2d_train_seq_msg.sv rd2d_train_seq_restart.sv rd2d_train_seq_mf.sv rd2d_train_seq_steps.sv rd2d_train_seq.sv rd2d_train_seq_wait_pkg.sv rd2d_train_seq_props.sv
+prep -top rd2d_train_seq_props
+
+[files]
+rtl/rd2d_pkg.sv
+rtl/rd2d_train_seq_map.sv
+rtl/rd2d_train_seq_maps.sv
+rtl/rd2d_train_seq_msg.sv
+rtl/rd2d_train_seq_restart.sv
+rtl/rd2d_train_seq_mf.sv
+rtl/rd2d_train_seq_steps.sv
+rtl/rd2d_train_seq.sv
+formal/rd2d_train_seq_wait_pkg.sv
+formal/rd2d_train_seq_props.sv
