@@ -1,55 +1,59 @@
 module rd2d_regs
   import rd2d_pkg::*;
-(
-    input  logic                          i_sb_clk,
-    input  logic                          i_sb_rst_n,
-    input  logic                          i_link_clk,
-    input  logic                          i_link_rst_n,
-    input  logic                          i_apb_psel,
-    input  logic                          i_apb_penable,
-    input  logic                          i_apb_pwrite,
-    input  logic         [APB_ADDR_W-1:0] i_apb_paddr,
-    input  logic         [          31:0] i_apb_pwdata,
-    input  logic         [           3:0] i_apb_pstrb,
+#(
+    parameter int unsigned MODULES = 1
+) (
+    input  logic                                     i_sb_clk,
+    input  logic                                     i_sb_rst_n,
+    input  logic                                     i_link_clk,
+    input  logic                                     i_link_rst_n,
+    input  logic                                     i_apb_psel,
+    input  logic                                     i_apb_penable,
+    input  logic                                     i_apb_pwrite,
+    input  logic         [APB_ADDR_W-1:0]            i_apb_paddr,
+    input  logic         [          31:0]            i_apb_pwdata,
+    input  logic         [           3:0]            i_apb_pstrb,
     // every register is open to every master, so the protection type is not decoded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [           2:0] i_apb_pprot,
+    input  logic         [           2:0]            i_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [          31:0] o_apb_prdata,
-    output logic                          o_apb_pready,
-    output logic                          o_apb_pslverr,
-    output logic                          o_irq,
-    output logic         [          15:0] o_sb_timeout,
-    input  logic                          i_sb_up,
-    input  logic         [          31:0] i_cnt_sb_retx,
-    output logic                          o_rra_valid,
-    output rra_req_t                      o_rra_req,
-    input  logic                          i_rra_ready,
-    input  logic                          i_rra_rsp_valid,
-    input  rra_rsp_t                      i_rra_rsp,
-    input  logic                          i_rri_valid,
-    input  rra_req_t                      i_rri_req,
-    output logic                          o_rri_rsp_valid,
-    output logic         [          31:0] o_rri_rdata,
-    output link_cfg_t                     o_cfg_pending,
-    output logic                          o_cfg_seen,
-    output logic                          o_sw_retrain,
-    input  train_state_e                  i_state,
-    input  logic                          i_active,
-    input  logic                          i_failed,
-    input  rate_e                         i_rate,
-    input  lane_map_t                     i_tx_map,
-    input  lane_map_t                     i_rx_map,
-    input  logic         [      MF_W-1:0] i_latency,
-    input  logic                          i_offset_small,
-    input  lane_stat_t   [     LANES-1:0] i_lane_stat,
-    input  logic                          i_ev_crc,
-    input  logic                          i_ev_replay,
-    input  logic                          i_ev_timer,
-    input  logic                          i_ev_late,
-    input  logic                          i_ev_retrain,
-    input  logic         [          31:0] i_linkup_cycles,
-    input  logic         [          31:0] i_cnt_stream_drop
+    output logic         [          31:0]            o_apb_prdata,
+    output logic                                     o_apb_pready,
+    output logic                                     o_apb_pslverr,
+    output logic                                     o_irq,
+    output logic         [          15:0]            o_sb_timeout,
+    input  logic                                     i_sb_up,
+    input  logic         [          31:0]            i_cnt_sb_retx,
+    output logic                                     o_rra_valid,
+    output rra_req_t                                 o_rra_req,
+    input  logic                                     i_rra_ready,
+    input  logic                                     i_rra_rsp_valid,
+    input  rra_rsp_t                                 i_rra_rsp,
+    input  logic                                     i_rri_valid,
+    input  rra_req_t                                 i_rri_req,
+    output logic                                     o_rri_rsp_valid,
+    output logic         [          31:0]            o_rri_rdata,
+    output link_cfg_t                                o_cfg_pending,
+    output logic                                     o_cfg_seen,
+    output logic                                     o_sw_retrain,
+    input  train_state_e                             i_state,
+    input  logic                                     i_active,
+    input  logic                                     i_failed,
+    input  rate_e                                    i_rate,
+    input  lane_map_t    [   MODULES-1:0]            i_tx_map,
+    input  lane_map_t    [   MODULES-1:0]            i_rx_map,
+    input  place_e                                   i_tx_place,
+    input  place_e                                   i_rx_place,
+    input  logic         [      MF_W-1:0]            i_latency,
+    input  logic                                     i_offset_small,
+    input  lane_stat_t   [   MODULES-1:0][LANES-1:0] i_lane_stat,
+    input  logic         [   MODULES-1:0]            i_ev_crc,
+    input  logic         [   MODULES-1:0]            i_ev_replay,
+    input  logic         [   MODULES-1:0]            i_ev_timer,
+    input  logic         [   MODULES-1:0]            i_ev_late,
+    input  logic                                     i_ev_retrain,
+    input  logic         [          31:0]            i_linkup_cycles,
+    input  logic         [          31:0]            i_cnt_stream_drop
 );
 
   localparam logic [15:0] SB_TIMEOUT_DEFAULT = 16'd1024;
@@ -64,6 +68,10 @@ module rd2d_regs
   localparam int unsigned RMT_STAT_TIMEOUT = 2;
   localparam int unsigned RMT_STAT_ERROR = 3;
   localparam logic [APB_ADDR_W-1:0] LANE_REGS_END = REG_LANE_BASE + APB_ADDR_W'(4 * LANES);
+  localparam logic [APB_ADDR_W-1:0] M1_LANE_REGS_END = REG_M1_LANE_BASE + APB_ADDR_W'(4 * LANES);
+
+  // the module 1 and stack 1 copies exist in the bonded build only
+  localparam bit BONDED = MODULES > 1;
 
   typedef struct packed {
     logic first;
@@ -79,6 +87,17 @@ module rd2d_regs
 
   localparam int unsigned CFG_XFER_W = $bits(cfg_xfer_t);
   localparam int unsigned STATUS_XFER_W = $bits(status_xfer_t);
+  localparam int unsigned MIRROR_W = STATUS_XFER_W + (BONDED ? $bits(bond_status_t) : 0);
+
+  function automatic logic [31:0] lane_value(input lane_stat_t stat);
+    logic [31:0] value;
+    value              = '0;
+    value[DCODE_W-1:0] = stat.code;
+    value[8+:EYE_W]    = stat.window;
+    value[16]          = stat.fail_sweep;
+    value[17]          = stat.fail_corr;
+    return value;
+  endfunction
 
   // byte-strobed write merge
   function automatic logic [31:0] merge_bytes(
@@ -142,6 +161,8 @@ module rd2d_regs
   logic addr_writable;
   logic addr_window;
   logic addr_lane;
+  logic addr_m1_lane;
+  logic addr_bond;
   logic [31:0] read_value;
   logic [31:0] read_data;
   logic write_en;
@@ -152,13 +173,21 @@ module rd2d_regs
   logic cfg_dst_valid;
   cfg_xfer_t cfg_dst;
   link_status_t link_status;
+  // the x64 build leaves the bonded copies unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  bond_status_t link_bond;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [IRQ_W-1:0] link_events;
   status_xfer_t status_src;
+  logic [MIRROR_W-1:0] mirror_src;
   logic status_offer;
   logic status_src_ready;
   logic status_dst_valid;
+  logic [MIRROR_W-1:0] mirror_dst;
   status_xfer_t status_dst;
+  bond_status_t bond_dst;
   link_status_t snapshot;
+  bond_status_t bond_snapshot;
 
   // access select
   assign apb_access = i_apb_psel && i_apb_penable;
@@ -176,6 +205,8 @@ module rd2d_regs
     addr_writable = 1'b0;
     addr_window   = 1'b0;
     addr_lane     = 1'b0;
+    addr_m1_lane  = 1'b0;
+    addr_bond     = 1'b0;
     unique case (access_addr)
       REG_ID, REG_STATUS, REG_LATENCY, REG_RX_FAIL0, REG_RX_FAIL1, REG_RX_FAIL2,
       REG_TX_FAIL0, REG_TX_FAIL1, REG_TX_FAIL2, REG_CNT_CRC, REG_CNT_REPLAY, REG_CNT_TIMER,
@@ -197,7 +228,12 @@ module rd2d_regs
       default: begin
         addr_lane = access_addr >= REG_LANE_BASE && access_addr < LANE_REGS_END
             && access_addr[1:0] == 2'b00;
-        addr_mapped = addr_lane;
+        addr_m1_lane = BONDED && access_addr >= REG_M1_LANE_BASE
+            && access_addr < M1_LANE_REGS_END && access_addr[1:0] == 2'b00;
+        addr_bond = BONDED && access_addr inside {REG_BOND_STATUS, REG_M1_RX_FAIL0,
+            REG_M1_RX_FAIL1, REG_M1_RX_FAIL2, REG_M1_TX_FAIL0, REG_M1_TX_FAIL1, REG_M1_TX_FAIL2,
+            REG_S1_CNT_CRC, REG_S1_CNT_REPLAY, REG_S1_CNT_TIMER, REG_S1_CNT_LATE};
+        addr_mapped = addr_lane || addr_m1_lane || addr_bond;
       end
     endcase
   end
@@ -209,9 +245,14 @@ module rd2d_regs
   // read mux
   always_comb begin
     logic [LANE_IDX_W-1:0] lane;
+    logic [LANE_IDX_W-1:0] m1_lane;
     lane = LANE_IDX_W'((access_addr - REG_LANE_BASE) >> 2);
     if (lane >= LANE_IDX_W'(LANES)) begin
       lane = '0;
+    end
+    m1_lane = LANE_IDX_W'((access_addr - REG_M1_LANE_BASE) >> 2);
+    if (m1_lane >= LANE_IDX_W'(LANES)) begin
+      m1_lane = '0;
     end
     read_value = '0;
     unique case (access_addr)
@@ -284,10 +325,29 @@ module rd2d_regs
       REG_RMT_RDATA:     read_value = rmt_rdata_r;
       default: begin
         if (addr_lane) begin
-          read_value[DCODE_W-1:0] = snapshot.lane[lane].code;
-          read_value[8+:EYE_W]    = snapshot.lane[lane].window;
-          read_value[16]          = snapshot.lane[lane].fail_sweep;
-          read_value[17]          = snapshot.lane[lane].fail_corr;
+          read_value = lane_value(snapshot.lane[lane]);
+        end else if (addr_m1_lane) begin
+          read_value = lane_value(bond_snapshot.lane[m1_lane]);
+        end else if (addr_bond) begin
+          unique case (access_addr)
+            REG_BOND_STATUS: begin
+              read_value[1:0] = bond_snapshot.rx_place;
+              read_value[3:2] = bond_snapshot.tx_place;
+              read_value[5:4] = bond_snapshot.rx_width;
+              read_value[7:6] = bond_snapshot.tx_width;
+            end
+            REG_M1_RX_FAIL0:   read_value = bond_snapshot.rx_map.failed[31:0];
+            REG_M1_RX_FAIL1:   read_value = bond_snapshot.rx_map.failed[63:32];
+            REG_M1_RX_FAIL2:   read_value[LANES-65:0] = bond_snapshot.rx_map.failed[LANES-1:64];
+            REG_M1_TX_FAIL0:   read_value = bond_snapshot.tx_map.failed[31:0];
+            REG_M1_TX_FAIL1:   read_value = bond_snapshot.tx_map.failed[63:32];
+            REG_M1_TX_FAIL2:   read_value[LANES-65:0] = bond_snapshot.tx_map.failed[LANES-1:64];
+            REG_S1_CNT_CRC:    read_value = bond_snapshot.crc_errors;
+            REG_S1_CNT_REPLAY: read_value = bond_snapshot.replays;
+            REG_S1_CNT_TIMER:  read_value = bond_snapshot.timer_expiry;
+            REG_S1_CNT_LATE:   read_value = bond_snapshot.late;
+            default:           ;
+          endcase
         end
       end
     endcase
@@ -534,7 +594,9 @@ module rd2d_regs
   );
 
   // link domain
-  rd2d_regs_link u_link (
+  rd2d_regs_link #(
+      .MODULES(MODULES)
+  ) u_link (
       .i_clk            (i_link_clk),
       .i_rst_n          (i_link_rst_n),
       .i_cfg_valid      (cfg_dst_valid),
@@ -551,6 +613,8 @@ module rd2d_regs
       .i_rate           (i_rate),
       .i_tx_map         (i_tx_map),
       .i_rx_map         (i_rx_map),
+      .i_tx_place       (i_tx_place),
+      .i_rx_place       (i_rx_place),
       .i_latency        (i_latency),
       .i_offset_small   (i_offset_small),
       .i_lane_stat      (i_lane_stat),
@@ -564,24 +628,37 @@ module rd2d_regs
       .o_status_valid   (status_offer),
       .i_status_ready   (status_src_ready),
       .o_status         (link_status),
+      .o_bond           (link_bond),
       .o_events         (link_events)
   );
 
   assign status_src = '{events: link_events, status: link_status};
 
+  // The bonded copies ride in the same mirror word, so every register of one read comes from
+  // one link-domain sample.
+  if (BONDED) begin : g_bond_mirror
+    assign mirror_src = {link_bond, status_src};
+    assign bond_dst   = mirror_dst[MIRROR_W-1:STATUS_XFER_W];
+  end else begin : g_single_mirror
+    assign mirror_src = status_src;
+    assign bond_dst   = '0;
+  end
+
+  assign status_dst = mirror_dst[STATUS_XFER_W-1:0];
+
   // status mirror to the sideband domain
   rd2d_cdc_bundle #(
-      .WIDTH(STATUS_XFER_W)
+      .WIDTH(MIRROR_W)
   ) u_status_cdc (
       .i_src_clk  (i_link_clk),
       .i_src_rst_n(i_link_rst_n),
       .i_src_valid(status_offer),
       .o_src_ready(status_src_ready),
-      .i_src_data (status_src),
+      .i_src_data (mirror_src),
       .i_dst_clk  (i_sb_clk),
       .i_dst_rst_n(i_sb_rst_n),
       .o_dst_valid(status_dst_valid),
-      .o_dst_data (status_dst)
+      .o_dst_data (mirror_dst)
   );
 
   always_ff @(posedge i_sb_clk) begin
@@ -614,6 +691,7 @@ module rd2d_regs
   end
 
   assign snapshot = snapshot_valid_r ? status_dst.status : '0;
+  assign bond_snapshot = snapshot_valid_r ? bond_dst : '0;
 
   // assertions
 `ifndef SYNTHESIS

@@ -1,36 +1,44 @@
 module rd2d_regs_link
   import rd2d_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_cfg_valid,
-    input  link_cfg_t                i_cfg,
-    input  logic                     i_cfg_first,
-    input  logic                     i_retrain_toggle,
-    input  logic                     i_clear_toggle,
-    output link_cfg_t                o_cfg_pending,
-    output logic                     o_cfg_seen,
-    output logic                     o_sw_retrain,
-    input  train_state_e             i_state,
-    input  logic                     i_active,
-    input  logic                     i_failed,
-    input  rate_e                    i_rate,
-    input  lane_map_t                i_tx_map,
-    input  lane_map_t                i_rx_map,
-    input  logic         [ MF_W-1:0] i_latency,
-    input  logic                     i_offset_small,
-    input  lane_stat_t   [LANES-1:0] i_lane_stat,
-    input  logic                     i_ev_crc,
-    input  logic                     i_ev_replay,
-    input  logic                     i_ev_timer,
-    input  logic                     i_ev_late,
-    input  logic                     i_ev_retrain,
-    input  logic         [     31:0] i_linkup_cycles,
-    input  logic         [     31:0] i_cnt_stream_drop,
-    output logic                     o_status_valid,
-    input  logic                     i_status_ready,
-    output link_status_t             o_status,
-    output logic         [IRQ_W-1:0] o_events
+#(
+    parameter int unsigned MODULES = 1
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_cfg_valid,
+    input  link_cfg_t                             i_cfg,
+    input  logic                                  i_cfg_first,
+    input  logic                                  i_retrain_toggle,
+    input  logic                                  i_clear_toggle,
+    output link_cfg_t                             o_cfg_pending,
+    output logic                                  o_cfg_seen,
+    output logic                                  o_sw_retrain,
+    input  train_state_e                          i_state,
+    input  logic                                  i_active,
+    input  logic                                  i_failed,
+    input  rate_e                                 i_rate,
+    input  lane_map_t    [MODULES-1:0]            i_tx_map,
+    input  lane_map_t    [MODULES-1:0]            i_rx_map,
+    // read in the bonded build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  place_e                                i_tx_place,
+    input  place_e                                i_rx_place,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [   MF_W-1:0]            i_latency,
+    input  logic                                  i_offset_small,
+    input  lane_stat_t   [MODULES-1:0][LANES-1:0] i_lane_stat,
+    input  logic         [MODULES-1:0]            i_ev_crc,
+    input  logic         [MODULES-1:0]            i_ev_replay,
+    input  logic         [MODULES-1:0]            i_ev_timer,
+    input  logic         [MODULES-1:0]            i_ev_late,
+    input  logic                                  i_ev_retrain,
+    input  logic         [       31:0]            i_linkup_cycles,
+    input  logic         [       31:0]            i_cnt_stream_drop,
+    output logic                                  o_status_valid,
+    input  logic                                  i_status_ready,
+    output link_status_t                          o_status,
+    output bond_status_t                          o_bond,
+    output logic         [  IRQ_W-1:0]            o_events
 );
 
   localparam logic [31:0] CNT_MAX = '1;
@@ -40,15 +48,15 @@ module rd2d_regs_link
   logic retrain_toggle_seen_r;
   logic clear_toggle_seen_r;
   logic cnt_clear;
-  logic ev_crc_r;
-  logic ev_replay_r;
-  logic ev_timer_r;
-  logic ev_late_r;
+  logic [MODULES-1:0] ev_crc_r;
+  logic [MODULES-1:0] ev_replay_r;
+  logic [MODULES-1:0] ev_timer_r;
+  logic [MODULES-1:0] ev_late_r;
   logic ev_retrain_r;
-  logic [31:0] cnt_crc_r;
-  logic [31:0] cnt_replay_r;
-  logic [31:0] cnt_timer_r;
-  logic [31:0] cnt_late_r;
+  logic [MODULES-1:0][31:0] cnt_crc_r;
+  logic [MODULES-1:0][31:0] cnt_replay_r;
+  logic [MODULES-1:0][31:0] cnt_timer_r;
+  logic [MODULES-1:0][31:0] cnt_late_r;
   logic [31:0] cnt_retrain_r;
   logic active_q_r;
   logic failed_q_r;
@@ -81,13 +89,13 @@ module rd2d_regs_link
   assign cnt_clear = i_cfg_valid && ref_seen_r && !i_cfg_first
       && (i_clear_toggle != clear_toggle_seen_r);
 
-  // event counters
+  // event counters, one set per link stack
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ev_crc_r     <= 1'b0;
-      ev_replay_r  <= 1'b0;
-      ev_timer_r   <= 1'b0;
-      ev_late_r    <= 1'b0;
+      ev_crc_r     <= '0;
+      ev_replay_r  <= '0;
+      ev_timer_r   <= '0;
+      ev_late_r    <= '0;
       ev_retrain_r <= 1'b0;
     end else begin
       ev_crc_r     <= i_ev_crc;
@@ -102,18 +110,26 @@ module rd2d_regs_link
     return (event_in && count != CNT_MAX) ? count + 32'd1 : count;
   endfunction
 
+  for (genvar stack = 0; stack < MODULES; stack++) begin : g_stack_cnt
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || cnt_clear) begin
+        cnt_crc_r[stack]    <= '0;
+        cnt_replay_r[stack] <= '0;
+        cnt_timer_r[stack]  <= '0;
+        cnt_late_r[stack]   <= '0;
+      end else begin
+        cnt_crc_r[stack]    <= count_up(cnt_crc_r[stack], ev_crc_r[stack]);
+        cnt_replay_r[stack] <= count_up(cnt_replay_r[stack], ev_replay_r[stack]);
+        cnt_timer_r[stack]  <= count_up(cnt_timer_r[stack], ev_timer_r[stack]);
+        cnt_late_r[stack]   <= count_up(cnt_late_r[stack], ev_late_r[stack]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cnt_clear) begin
-      cnt_crc_r     <= '0;
-      cnt_replay_r  <= '0;
-      cnt_timer_r   <= '0;
-      cnt_late_r    <= '0;
       cnt_retrain_r <= '0;
     end else begin
-      cnt_crc_r     <= count_up(cnt_crc_r, ev_crc_r);
-      cnt_replay_r  <= count_up(cnt_replay_r, ev_replay_r);
-      cnt_timer_r   <= count_up(cnt_timer_r, ev_timer_r);
-      cnt_late_r    <= count_up(cnt_late_r, ev_late_r);
       cnt_retrain_r <= count_up(cnt_retrain_r, ev_retrain_r);
     end
   end
@@ -137,7 +153,7 @@ module rd2d_regs_link
     events_now[IRQ_LINK_DOWN]    = !i_active && active_q_r;
     events_now[IRQ_FAILED]       = i_failed && !failed_q_r;
     events_now[IRQ_OFFSET_SMALL] = i_offset_small && !offset_small_q_r;
-    events_now[IRQ_CRC_ERR]      = i_ev_crc;
+    events_now[IRQ_CRC_ERR]      = |i_ev_crc;
   end
 
   assign o_events = events_pending_r | events_now;
@@ -166,18 +182,18 @@ module rd2d_regs_link
   assign o_status_valid = status_offer_r;
 
   assign o_status = '{
-          lane: i_lane_stat,
+          lane: i_lane_stat[0],
           cnt: '{
               linkup_cycles: i_linkup_cycles,
               stream_drop: i_cnt_stream_drop,
               retrains: cnt_retrain_r,
-              late: cnt_late_r,
-              timer_expiry: cnt_timer_r,
-              replays: cnt_replay_r,
-              crc_errors: cnt_crc_r
+              late: cnt_late_r[0],
+              timer_expiry: cnt_timer_r[0],
+              replays: cnt_replay_r[0],
+              crc_errors: cnt_crc_r[0]
           },
-          tx_map: i_tx_map,
-          rx_map: i_rx_map,
+          tx_map: i_tx_map[0],
+          rx_map: i_rx_map[0],
           latency: i_latency,
           offset_small: i_offset_small,
           rate: i_rate,
@@ -185,6 +201,45 @@ module rd2d_regs_link
           failed: i_failed,
           state: i_state
       };
+
+  // The placement and module 1 widths follow the link while it is active and keep their last
+  // active values through training, so a read shows the link that is running or last ran.
+  if (MODULES > 1) begin : g_bond
+    place_e tx_place_r;
+    place_e rx_place_r;
+    width_e tx_width_r;
+    width_e rx_width_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tx_place_r <= PLACE_SPLIT;
+        rx_place_r <= PLACE_SPLIT;
+        tx_width_r <= WIDTH_X64;
+        rx_width_r <= WIDTH_X64;
+      end else if (i_active) begin
+        tx_place_r <= i_tx_place;
+        rx_place_r <= i_rx_place;
+        tx_width_r <= i_tx_map[1].width;
+        rx_width_r <= i_rx_map[1].width;
+      end
+    end
+
+    assign o_bond = '{
+            lane: i_lane_stat[1],
+            late: cnt_late_r[1],
+            timer_expiry: cnt_timer_r[1],
+            replays: cnt_replay_r[1],
+            crc_errors: cnt_crc_r[1],
+            tx_map: i_tx_map[1],
+            rx_map: i_rx_map[1],
+            tx_width: i_active ? i_tx_map[1].width : tx_width_r,
+            rx_width: i_active ? i_rx_map[1].width : rx_width_r,
+            tx_place: i_active ? i_tx_place : tx_place_r,
+            rx_place: i_active ? i_rx_place : rx_place_r
+        };
+  end else begin : g_single
+    assign o_bond = '0;
+  end
 
   // assertions
 `ifndef SYNTHESIS
@@ -194,13 +249,29 @@ module rd2d_regs_link
   a_sw_retrain_pulse :
   assert property (p_sw_retrain_pulse);
 
-  property p_counter_monotonic;
-    @(posedge i_clk) disable iff (!i_rst_n) !cnt_clear |=> cnt_crc_r >= $past(
-        cnt_crc_r
+  property p_counter_monotonic(logic [31:0] count);
+    @(posedge i_clk) disable iff (!i_rst_n) !cnt_clear |=> count >= $past(
+        count
     );
   endproperty
-  a_counter_monotonic :
-  assert property (p_counter_monotonic);
+
+  for (genvar stack = 0; stack < MODULES; stack++) begin : g_stack_check
+    a_crc_monotonic :
+    assert property (p_counter_monotonic(cnt_crc_r[stack]));
+    a_replay_monotonic :
+    assert property (p_counter_monotonic(cnt_replay_r[stack]));
+    a_timer_monotonic :
+    assert property (p_counter_monotonic(cnt_timer_r[stack]));
+    a_late_monotonic :
+    assert property (p_counter_monotonic(cnt_late_r[stack]));
+  end
+
+  if (MODULES > 1) begin : g_place_check
+    a_place_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active |-> i_tx_place inside {PLACE_SPLIT, PLACE_M0, PLACE_M1}
+        && i_rx_place inside {PLACE_SPLIT, PLACE_M0, PLACE_M1});
+  end
 `endif
 
 endmodule

@@ -60,7 +60,7 @@ module rd2d_sideband_engine
   } out_src_e;
 
   function automatic logic is_train_code(input logic [SB_CODE_W-1:0] code);
-    is_train_code = (code >= SBM_CAPS) && (code <= SBM_FAIL);
+    is_train_code = (code >= SBM_CAPS) && (code <= SBM_MAP1_ECHO);
   endfunction
 
   function automatic logic is_reg_code(input logic [SB_CODE_W-1:0] code);

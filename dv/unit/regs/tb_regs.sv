@@ -1,8 +1,17 @@
 `timescale 1ns / 1ps
+
+// the bonded build's list sets this to 2
+`ifndef TB_REGS_MODULES
+`define TB_REGS_MODULES 1
+`endif
+
 module tb_regs;
   import rd2d_pkg::*;
 
-  import "DPI-C" function int tb_regs_count();
+  localparam int unsigned MODULES = `TB_REGS_MODULES;
+  localparam bit BONDED = MODULES > 1;
+
+  import "DPI-C" function int tb_regs_count(input int modules);
   import "DPI-C" function void tb_regs_entry(
     input int index,
     output int unsigned addr,
@@ -30,6 +39,12 @@ module tb_regs;
     input int unsigned window,
     input int unsigned fail_sweep,
     input int unsigned fail_corr
+  );
+  import "DPI-C" function int unsigned tb_regs_bond_status(
+    input int unsigned rx_place,
+    input int unsigned tx_place,
+    input int unsigned m1_rx_width,
+    input int unsigned m1_tx_width
   );
   import "DPI-C" function int unsigned tb_regs_rmt_status(
     input int unsigned busy,
@@ -64,6 +79,18 @@ module tb_regs;
   localparam int F_STEP_TIMEOUT = 12;
   localparam int F_ATTEMPTS = 13;
   localparam int F_B_AGE = 14;
+
+  // event counters of the model: stack 0 and the retrain count, then stack 1
+  localparam int C_CRC = 0;
+  localparam int C_REPLAY = 1;
+  localparam int C_TIMER = 2;
+  localparam int C_LATE = 3;
+  localparam int C_RETRAIN = 4;
+  localparam int C_S1_CRC = 5;
+  localparam int C_S1_REPLAY = 6;
+  localparam int C_S1_TIMER = 7;
+  localparam int C_S1_LATE = 8;
+  localparam int COUNTERS = 9;
 
   localparam int unsigned MIRROR_SB_CLOCKS = 16;
   localparam int unsigned MIRROR_LINK_CLOCKS = 16;
@@ -141,7 +168,46 @@ module tb_regs;
   logic [31:0] linkup_cycles = '0;
   logic [31:0] cnt_stream_drop = '0;
 
-  rd2d_regs u_dut (
+  // module 1 and stack 1, driven in the bonded build only
+  lane_map_t m1_tx_map = '0;
+  lane_map_t m1_rx_map = '0;
+  lane_stat_t [LANES-1:0] m1_lane_stat = '0;
+  place_e tx_place = PLACE_SPLIT;
+  place_e rx_place = PLACE_SPLIT;
+  logic s1_ev_crc = 1'b0;
+  logic s1_ev_replay = 1'b0;
+  logic s1_ev_timer = 1'b0;
+  logic s1_ev_late = 1'b0;
+
+  lane_map_t [MODULES-1:0] dut_tx_map;
+  lane_map_t [MODULES-1:0] dut_rx_map;
+  lane_stat_t [MODULES-1:0][LANES-1:0] dut_lane_stat;
+  logic [MODULES-1:0] dut_ev_crc;
+  logic [MODULES-1:0] dut_ev_replay;
+  logic [MODULES-1:0] dut_ev_timer;
+  logic [MODULES-1:0] dut_ev_late;
+
+  if (BONDED) begin : g_bonded
+    assign dut_tx_map    = {m1_tx_map, tx_map};
+    assign dut_rx_map    = {m1_rx_map, rx_map};
+    assign dut_lane_stat = {m1_lane_stat, lane_stat};
+    assign dut_ev_crc    = {s1_ev_crc, ev_crc};
+    assign dut_ev_replay = {s1_ev_replay, ev_replay};
+    assign dut_ev_timer  = {s1_ev_timer, ev_timer};
+    assign dut_ev_late   = {s1_ev_late, ev_late};
+  end else begin : g_single
+    assign dut_tx_map    = tx_map;
+    assign dut_rx_map    = rx_map;
+    assign dut_lane_stat = lane_stat;
+    assign dut_ev_crc    = ev_crc;
+    assign dut_ev_replay = ev_replay;
+    assign dut_ev_timer  = ev_timer;
+    assign dut_ev_late   = ev_late;
+  end
+
+  rd2d_regs #(
+      .MODULES(MODULES)
+  ) u_dut (
       .i_sb_clk         (sb_clk),
       .i_sb_rst_n       (sb_rst_n),
       .i_link_clk       (link_clk),
@@ -175,15 +241,17 @@ module tb_regs;
       .i_active         (active),
       .i_failed         (failed),
       .i_rate           (rate),
-      .i_tx_map         (tx_map),
-      .i_rx_map         (rx_map),
+      .i_tx_map         (dut_tx_map),
+      .i_rx_map         (dut_rx_map),
+      .i_tx_place       (tx_place),
+      .i_rx_place       (rx_place),
       .i_latency        (latency),
       .i_offset_small   (offset_small),
-      .i_lane_stat      (lane_stat),
-      .i_ev_crc         (ev_crc),
-      .i_ev_replay      (ev_replay),
-      .i_ev_timer       (ev_timer),
-      .i_ev_late        (ev_late),
+      .i_lane_stat      (dut_lane_stat),
+      .i_ev_crc         (dut_ev_crc),
+      .i_ev_replay      (dut_ev_replay),
+      .i_ev_timer       (dut_ev_timer),
+      .i_ev_late        (dut_ev_late),
       .i_ev_retrain     (ev_retrain),
       .i_linkup_cycles  (linkup_cycles),
       .i_cnt_stream_drop(cnt_stream_drop)
@@ -200,7 +268,11 @@ module tb_regs;
   bit irq_known;
   int unsigned model_rmt_status;
   int unsigned model_rmt_rdata;
-  longint unsigned model_count[5];
+  longint unsigned model_count[COUNTERS];
+
+  // placement and module 1 widths as last taken while the link was active
+  logic [7:0] bond_held;
+
   int unsigned errors;
   int unsigned checks;
 
@@ -217,7 +289,7 @@ module tb_regs;
     int unsigned reset_value;
     int unsigned mask;
     int kind;
-    for (int index = 0; index < tb_regs_count(); index++) begin
+    for (int index = 0; index < tb_regs_count(MODULES); index++) begin
       tb_regs_entry(index, addr, reset_value, mask, kind);
       reg_addr.push_back(addr);
       reg_reset.push_back(reset_value);
@@ -278,9 +350,18 @@ module tb_regs;
     return cfg;
   endfunction
 
+  function automatic int unsigned lane_value(input lane_stat_t stat);
+    return tb_regs_lane(stat.code, stat.window, stat.fail_sweep, stat.fail_corr);
+  endfunction
+
+  function automatic logic [7:0] bond_live();
+    return {m1_tx_map.width, m1_rx_map.width, tx_place, rx_place};
+  endfunction
+
   // value of a mirrored register from the inputs the testbench drives
   function automatic int unsigned mirror_value(input int unsigned addr);
     int unsigned lane;
+    logic [7:0] bond;
     case (addr)
       REG_STATUS:
       return tb_regs_status(
@@ -300,7 +381,25 @@ module tb_regs;
       REG_CNT_RETRAIN: return 32'(model_count[4]);
       REG_CNT_DROP: return cnt_stream_drop;
       REG_LINKUP_CYCLES: return linkup_cycles;
+      REG_BOND_STATUS: begin
+        bond = active ? bond_live() : bond_held;
+        return tb_regs_bond_status(bond[1:0], bond[3:2], bond[5:4], bond[7:6]);
+      end
+      REG_M1_RX_FAIL0: return m1_rx_map.failed[31:0];
+      REG_M1_RX_FAIL1: return m1_rx_map.failed[63:32];
+      REG_M1_RX_FAIL2: return 32'(m1_rx_map.failed[LANES-1:64]);
+      REG_M1_TX_FAIL0: return m1_tx_map.failed[31:0];
+      REG_M1_TX_FAIL1: return m1_tx_map.failed[63:32];
+      REG_M1_TX_FAIL2: return 32'(m1_tx_map.failed[LANES-1:64]);
+      REG_S1_CNT_CRC: return 32'(model_count[C_S1_CRC]);
+      REG_S1_CNT_REPLAY: return 32'(model_count[C_S1_REPLAY]);
+      REG_S1_CNT_TIMER: return 32'(model_count[C_S1_TIMER]);
+      REG_S1_CNT_LATE: return 32'(model_count[C_S1_LATE]);
       default: begin
+        if (addr >= REG_M1_LANE_BASE) begin
+          lane = (addr - REG_M1_LANE_BASE) / 4;
+          return lane_value(m1_lane_stat[lane]);
+        end
         lane = (addr - REG_LANE_BASE) / 4;
         return tb_regs_lane(
             lane_stat[lane].code,
@@ -310,6 +409,18 @@ module tb_regs;
         );
       end
     endcase
+  endfunction
+
+  // the bonded build's addresses, in both builds
+  int unsigned bond_addr[$];
+
+  function automatic void load_bond_addr();
+    for (int unsigned addr = REG_BOND_STATUS; addr <= REG_S1_CNT_LATE; addr += 4) begin
+      bond_addr.push_back(addr);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      bond_addr.push_back(REG_M1_LANE_BASE + 4 * lane);
+    end
   endfunction
 
   // expected read data, and whether the model knows it
@@ -501,10 +612,17 @@ module tb_regs;
   // the generator lets go of the event inputs one cycle after it stops, for directed pulses
   bit events_on_q;
 
+  // stack 1's events draw their own numbers after stack 0's, so the x64 build's stimulus stays
   always @(posedge link_clk) begin
-    logic [4:0] pulse;
+    logic [COUNTERS-1:0] pulse;
+    pulse = '0;
     for (int k = 0; k < 5; k++) begin
       pulse[k] = events_on && ($urandom_range(99, 0) < event_percent);
+    end
+    if (BONDED) begin
+      for (int k = C_S1_CRC; k <= C_S1_LATE; k++) begin
+        pulse[k] = events_on && ($urandom_range(99, 0) < event_percent);
+      end
     end
     if (events_on || events_on_q) begin
       ev_crc     <= pulse[0];
@@ -512,6 +630,12 @@ module tb_regs;
       ev_timer   <= pulse[2];
       ev_late    <= pulse[3];
       ev_retrain <= pulse[4];
+      if (BONDED) begin
+        s1_ev_crc    <= pulse[5];
+        s1_ev_replay <= pulse[6];
+        s1_ev_timer  <= pulse[7];
+        s1_ev_late   <= pulse[8];
+      end
     end
     events_on_q <= events_on;
   end
@@ -519,24 +643,58 @@ module tb_regs;
   // the model counts what the dut samples, one cycle after the drive
   always @(posedge link_clk) begin
     if (link_rst_n) begin
-      logic [4:0] seen;
-      seen = {ev_retrain, ev_late, ev_timer, ev_replay, ev_crc};
-      for (int k = 0; k < 5; k++) begin
+      logic [COUNTERS-1:0] seen;
+      seen = {
+        s1_ev_late, s1_ev_timer, s1_ev_replay, s1_ev_crc, ev_retrain, ev_late, ev_timer, ev_replay,
+        ev_crc
+      };
+      for (int k = 0; k < COUNTERS; k++) begin
         if (seen[k] && model_count[k] != 64'hFFFF_FFFF) model_count[k]++;
       end
-      if (ev_crc) model_irq[IRQ_CRC_ERR] = 1'b1;
+      if (ev_crc || s1_ev_crc) model_irq[IRQ_CRC_ERR] = 1'b1;
+    end
+  end
+
+  // placement and widths held by the dut while the link is not active
+  always @(posedge link_clk) begin
+    if (!link_rst_n) bond_held = '0;
+    else if (active) bond_held = bond_live();
+  end
+
+  // Every mirror launched while the link is active carries the placement in use. Reads alone
+  // cannot see the first active cycle, so the mirror's source word is watched.
+  if (BONDED) begin : g_bond_watch
+    always @(posedge link_clk) begin
+      if (link_rst_n && active) begin
+        check({u_dut.link_bond.tx_width, u_dut.link_bond.rx_width, u_dut.link_bond.tx_place,
+               u_dut.link_bond.rx_place} == bond_live(),
+              "mirror launched while active without the placement in use");
+      end
     end
   end
 
   task automatic pulse_event(input int which);
     @(posedge link_clk);
     case (which)
-      0: ev_crc <= 1'b1;
+      C_CRC: ev_crc <= 1'b1;
+      C_REPLAY: ev_replay <= 1'b1;
+      C_TIMER: ev_timer <= 1'b1;
+      C_LATE: ev_late <= 1'b1;
+      C_S1_CRC: s1_ev_crc <= 1'b1;
+      C_S1_REPLAY: s1_ev_replay <= 1'b1;
+      C_S1_TIMER: s1_ev_timer <= 1'b1;
+      C_S1_LATE: s1_ev_late <= 1'b1;
       default: ev_replay <= 1'b1;
     endcase
     @(posedge link_clk);
-    ev_crc    <= 1'b0;
-    ev_replay <= 1'b0;
+    ev_crc       <= 1'b0;
+    ev_replay    <= 1'b0;
+    ev_timer     <= 1'b0;
+    ev_late      <= 1'b0;
+    s1_ev_crc    <= 1'b0;
+    s1_ev_replay <= 1'b0;
+    s1_ev_timer  <= 1'b0;
+    s1_ev_late   <= 1'b0;
   endtask
 
   // resets
@@ -679,35 +837,41 @@ module tb_regs;
     check(retrain_pulses == pulses, "retrain without the request bit");
   endtask
 
+  task automatic read_counters();
+    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
+      access_checked(1'b0, addr, 0, 4'h0);
+    end
+    if (BONDED) begin
+      for (int unsigned addr = REG_S1_CNT_CRC; addr <= REG_S1_CNT_LATE; addr += 4) begin
+        access_checked(1'b0, addr, 0, 4'h0);
+      end
+    end
+  endtask
+
   task automatic test_counters();
     events_on = 1'b1;
     repeat (400) @(posedge link_clk);
     events_on = 1'b0;
     wait_mirror();
-    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
-      access_checked(1'b0, addr, 0, 4'h0);
-    end
+    read_counters();
 
     // clear, then count again
     write_checked(REG_CTRL, tb_regs_const(1));
     wait_mirror();
-    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
-      access_checked(1'b0, addr, 0, 4'h0);
-    end
+    read_counters();
     events_on = 1'b1;
     repeat (100) @(posedge link_clk);
     events_on = 1'b0;
     wait_mirror();
-    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
-      access_checked(1'b0, addr, 0, 4'h0);
-    end
+    read_counters();
 
     // saturation
     @(negedge link_clk);
-    force u_dut.u_link.cnt_crc_r = 32'hFFFF_FFFD;
+    force u_dut.u_link.cnt_crc_r = {MODULES{32'hFFFF_FFFD}};
     @(negedge link_clk);
     release u_dut.u_link.cnt_crc_r;
     model_count[0] = 32'hFFFF_FFFD;
+    if (BONDED) model_count[C_S1_CRC] = 32'hFFFF_FFFD;
     repeat (5) pulse_event(0);
     wait_mirror();
     read_expect(REG_CNT_CRC, 32'hFFFF_FFFF, "saturated counter");
@@ -734,6 +898,16 @@ module tb_regs;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_stat[lane] <= lane_stat_t'({$urandom, $urandom});
     end
+    if (BONDED) begin
+      m1_tx_map <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+      m1_rx_map <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+      tx_place  <= place_e'($urandom_range(2, 0));
+      rx_place  <= place_e'($urandom_range(2, 0));
+      active    <= $urandom_range(1, 0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        m1_lane_stat[lane] <= lane_stat_t'({$urandom, $urandom});
+      end
+    end
     @(posedge link_clk);
   endtask
 
@@ -751,6 +925,9 @@ module tb_regs;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         access_checked(1'b0, REG_LANE_BASE + 4 * lane, 0, 4'h0);
+      end
+      if (BONDED) begin
+        foreach (bond_addr[index]) access_checked(1'b0, bond_addr[index], 0, 4'h0);
       end
     end
 
@@ -830,6 +1007,99 @@ module tb_regs;
     expect_irq(IRQ_W'(tb_regs_const(4) | tb_regs_const(5)), "one-cycle active");
   endtask
 
+  // CRC_ERR is recorded for either stack, and only for a bad CRC
+  task automatic test_bond_irq();
+    clear_irq();
+    pulse_event(C_S1_REPLAY);
+    pulse_event(C_S1_TIMER);
+    pulse_event(C_S1_LATE);
+    expect_irq('0, "stack 1 replay, timer and late events");
+    pulse_event(C_S1_CRC);
+    expect_irq(IRQ_W'(tb_regs_const(8)), "stack 1 crc error");
+    write_checked(REG_IRQ_STATUS, tb_regs_const(8));
+    model_irq = '0;
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    @(posedge link_clk);
+    ev_crc    <= 1'b1;
+    s1_ev_crc <= 1'b1;
+    @(posedge link_clk);
+    ev_crc    <= 1'b0;
+    s1_ev_crc <= 1'b0;
+    expect_irq(IRQ_W'(tb_regs_const(8)), "crc error on both stacks at once");
+    clear_irq();
+  endtask
+
+  // every stack 1 counter saturates on its own events alone, and a clear empties both stacks
+  task automatic test_bond_counters();
+    // cleared first, because the forced values must not move a counter down
+    write_checked(REG_CTRL, tb_regs_const(1));
+    wait_mirror();
+    read_counters();
+    @(negedge link_clk);
+    force u_dut.u_link.cnt_crc_r = {MODULES{32'hFFFF_FFFD}};
+    force u_dut.u_link.cnt_replay_r = {MODULES{32'hFFFF_FFFD}};
+    force u_dut.u_link.cnt_timer_r = {MODULES{32'hFFFF_FFFD}};
+    force u_dut.u_link.cnt_late_r = {MODULES{32'hFFFF_FFFD}};
+    @(negedge link_clk);
+    release u_dut.u_link.cnt_crc_r;
+    release u_dut.u_link.cnt_replay_r;
+    release u_dut.u_link.cnt_timer_r;
+    release u_dut.u_link.cnt_late_r;
+    for (int k = 0; k < 4; k++) begin
+      model_count[C_CRC+k]    = 32'hFFFF_FFFD;
+      model_count[C_S1_CRC+k] = 32'hFFFF_FFFD;
+    end
+    for (int k = C_S1_CRC; k <= C_S1_LATE; k++) begin
+      repeat (4) pulse_event(k);
+    end
+    pulse_event(C_CRC);
+    wait_mirror();
+    read_counters();
+    for (int k = C_S1_CRC; k <= C_S1_LATE; k++) begin
+      check(model_count[k] == 64'hFFFF_FFFF, "model saturation of a stack 1 counter");
+    end
+    check(model_count[C_CRC] == 64'hFFFF_FFFE, "stack 0 counted stack 1's events");
+
+    write_checked(REG_CTRL, tb_regs_const(1));
+    wait_mirror();
+    read_counters();
+    events_on = 1'b1;
+    repeat (100) @(posedge link_clk);
+    events_on = 1'b0;
+    wait_mirror();
+    read_counters();
+  endtask
+
+  // the placement and module 1 widths follow the link while it is active and hold through
+  // training, while module 1's failed lanes follow at once
+  task automatic test_bond_place();
+    place_e places[3] = '{PLACE_SPLIT, PLACE_M0, PLACE_M1};
+    check(tb_regs_const(10) == PLACE_SPLIT && tb_regs_const(11) == PLACE_M0
+          && tb_regs_const(12) == PLACE_M1, "placement codes of the header");
+    foreach (places[index]) begin
+      @(posedge link_clk);
+      active    <= 1'b0;
+      tx_place  <= places[index];
+      rx_place  <= places[(index+1)%3];
+      m1_tx_map <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+      m1_rx_map <= {width_e'($urandom_range(3, 0)), {$urandom, $urandom, $urandom}};
+      wait_mirror();
+      for (int unsigned addr = REG_BOND_STATUS; addr <= REG_M1_TX_FAIL2; addr += 4) begin
+        access_checked(1'b0, addr, 0, 4'h0);
+      end
+      check(bond_held != bond_live() || index == 0, "placement test made no change");
+      @(posedge link_clk);
+      active <= 1'b1;
+      wait_mirror();
+      access_checked(1'b0, REG_BOND_STATUS, 0, 4'h0);
+      @(posedge link_clk);
+      active <= 1'b0;
+      wait_mirror();
+      access_checked(1'b0, REG_BOND_STATUS, 0, 4'h0);
+    end
+    clear_irq();
+  endtask
+
   task automatic test_link_reset();
     link_cfg_t   expected;
     int unsigned pulses;
@@ -873,9 +1143,7 @@ module tb_regs;
     check(retrain_pulses == pulses, "link reset caused a retrain pulse");
     model_irq[IRQ_LINK_DOWN] = 1'b1;
     access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
-    for (int unsigned addr = REG_CNT_CRC; addr <= REG_CNT_RETRAIN; addr += 4) begin
-      access_checked(1'b0, addr, 0, 4'h0);
-    end
+    read_counters();
 
     // a retrain after the link reset still works
     write_checked(REG_CTRL, tb_regs_const(0));
@@ -1124,6 +1392,9 @@ module tb_regs;
     for (int lane = 0; lane < LANES; lane++) begin
       status_addr.push_back(REG_LANE_BASE + 4 * lane);
     end
+    if (BONDED) begin
+      foreach (bond_addr[index]) status_addr.push_back(bond_addr[index]);
+    end
   endfunction
 
   // Before the first mirror that follows a reset, every mirrored register reads zero. SB_UP and
@@ -1158,6 +1429,15 @@ module tb_regs;
     end
     linkup_cycles   <= $urandom | 32'h1;
     cnt_stream_drop <= $urandom | 32'h1;
+    if (BONDED) begin
+      tx_place  <= PLACE_M1;
+      rx_place  <= PLACE_M0;
+      m1_tx_map <= {width_e'($urandom_range(3, 1)), {$urandom, $urandom, $urandom | 32'h1}};
+      m1_rx_map <= {width_e'($urandom_range(3, 1)), {$urandom, $urandom, $urandom | 32'h1}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        m1_lane_stat[lane] <= lane_stat_t'({$urandom, $urandom | 32'h1});
+      end
+    end
     @(posedge link_clk);
   endtask
 
@@ -1168,7 +1448,53 @@ module tb_regs;
     repeat (2) @(posedge link_clk);
     pulse_event(0);
     pulse_event(1);
+    if (BONDED) begin
+      for (int k = C_S1_CRC; k <= C_S1_LATE; k++) pulse_event(k);
+    end
     wait_mirror();
+  endtask
+
+  // the bonded build's addresses read as unmapped addresses in the x64 build, and the
+  // neighbours of the new ranges stay unmapped in both builds
+  task automatic test_bond_unmapped();
+    int unsigned edges[$] = '{
+        12'h0A6,
+        12'h0D0,
+        12'h0FC,
+        12'h2FC,
+        12'h301,
+        12'h302,
+        12'h303,
+        12'h40D,
+        12'h410,
+        12'h500
+    };
+    int unsigned rdata;
+    int unsigned expected;
+    if (!BONDED) begin
+      foreach (bond_addr[index]) begin
+        check(!is_mapped(bond_addr[index]), "bonded address in the x64 register table");
+        access_checked(1'b0, bond_addr[index], 0, 4'h0);
+        access_checked(1'b1, bond_addr[index], $urandom, 4'hF);
+      end
+    end
+    foreach (edges[index]) begin
+      check(!is_mapped(edges[index]), "neighbour of a bonded range in the register table");
+      access_checked(1'b0, edges[index], 0, 4'h0);
+      access_checked(1'b1, edges[index], $urandom, 4'($urandom));
+    end
+
+    // the partner sees the same map
+    repeat (12) begin
+      rra_req_t request;
+      request.addr  = APB_ADDR_W'(bond_addr[$urandom_range(bond_addr.size()-1, 0)]);
+      request.write = 1'b0;
+      request.wdata = '0;
+      void'(expected_read(request.addr, 1'b1, expected));
+      remote_in(request, rdata);
+      check(rdata == expected, $sformatf(
+            "remote read 0x%03h = 0x%08h, expected 0x%08h", request.addr, rdata, expected));
+    end
   endtask
 
   // a finished remote read, so the window and REMOTE_DONE hold something other than reset values
@@ -1305,6 +1631,7 @@ module tb_regs;
   // top
   initial begin
     load_table();
+    load_bond_addr();
     model_reset_sb();
     foreach (model_count[k]) model_count[k] = 0;
     events_on = 1'b0;
@@ -1326,11 +1653,17 @@ module tb_regs;
     end else begin
       test_reset_values();
       test_read_only_and_unmapped();
+      test_bond_unmapped();
       test_random_access();
       test_cfg_mirror();
       test_counters();
       test_status();
       test_irq();
+      if (BONDED) begin
+        test_bond_irq();
+        test_bond_counters();
+        test_bond_place();
+      end
       // twice, so the retrain toggle meets the reset at both values
       test_link_reset();
       test_link_reset();
@@ -1340,8 +1673,8 @@ module tb_regs;
       test_sb_reset();
     end
 
-    $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t", errors == 0 ? "PASS" : "FAIL",
-             checks, errors, link_period);
+    $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t, %0d modules",
+             errors == 0 ? "PASS" : "FAIL", checks, errors, link_period, MODULES);
     $finish;
   end
 

@@ -70,23 +70,51 @@ static const struct reg_entry regs[] = {
   {RD2D_REG_RMT_RDATA, 0, 0xFFFFFFFFu, KIND_RO},
 };
 
-#define FIXED_REGS ((int)(sizeof(regs) / sizeof(regs[0])))
+/* module 1 and stack 1 copies of the bonded build */
+static const struct reg_entry bond_regs[] = {
+  {RD2D_REG_BOND_STATUS, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_RX_FAIL0, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_RX_FAIL1, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_RX_FAIL2, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_TX_FAIL0, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_TX_FAIL1, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_M1_TX_FAIL2, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_S1_CNT_CRC, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_S1_CNT_REPLAY, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_S1_CNT_TIMER, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_S1_CNT_LATE, 0, 0xFFFFFFFFu, KIND_MIRROR},
+};
 
-int tb_regs_count(void)
+#define FIXED_REGS ((int)(sizeof(regs) / sizeof(regs[0])))
+#define BOND_REGS ((int)(sizeof(bond_regs) / sizeof(bond_regs[0])))
+#define LANE_REGS ((int)RD2D_LANES)
+
+/* the x64 build's registers, then in the bonded build the fixed copies and module 1's lanes */
+int tb_regs_count(int modules)
 {
-  return FIXED_REGS + (int)RD2D_LANES;
+  return FIXED_REGS + LANE_REGS + (modules > 1 ? BOND_REGS + LANE_REGS : 0);
 }
 
 void tb_regs_entry(int index, unsigned int *addr, unsigned int *reset, unsigned int *mask,
                    int *kind)
 {
-  if (index < FIXED_REGS) {
-    *addr = regs[index].addr;
-    *reset = regs[index].reset;
-    *mask = regs[index].mask;
-    *kind = regs[index].kind;
+  const struct reg_entry *entry = 0;
+
+  if (index < FIXED_REGS)
+    entry = &regs[index];
+  else if (index >= FIXED_REGS + LANE_REGS && index < FIXED_REGS + LANE_REGS + BOND_REGS)
+    entry = &bond_regs[index - FIXED_REGS - LANE_REGS];
+
+  if (entry) {
+    *addr = entry->addr;
+    *reset = entry->reset;
+    *mask = entry->mask;
+    *kind = entry->kind;
   } else {
-    *addr = RD2D_REG_LANE(index - FIXED_REGS);
+    if (index < FIXED_REGS + LANE_REGS)
+      *addr = RD2D_REG_LANE(index - FIXED_REGS);
+    else
+      *addr = RD2D_REG_M1_LANE(index - FIXED_REGS - LANE_REGS - BOND_REGS);
     *reset = 0;
     *mask = 0xFFFFFFFFu;
     *kind = KIND_MIRROR;
@@ -148,6 +176,15 @@ unsigned int tb_regs_lane(unsigned int code, unsigned int window, unsigned int f
          RD2D_FIELD_PUT(RD2D_LANE_FAIL_CORR, fail_corr);
 }
 
+unsigned int tb_regs_bond_status(unsigned int rx_place, unsigned int tx_place,
+                                 unsigned int m1_rx_width, unsigned int m1_tx_width)
+{
+  return RD2D_FIELD_PUT(RD2D_BOND_STATUS_RX_PLACE, rx_place) |
+         RD2D_FIELD_PUT(RD2D_BOND_STATUS_TX_PLACE, tx_place) |
+         RD2D_FIELD_PUT(RD2D_BOND_STATUS_M1_RX_WIDTH, m1_rx_width) |
+         RD2D_FIELD_PUT(RD2D_BOND_STATUS_M1_TX_WIDTH, m1_tx_width);
+}
+
 unsigned int tb_regs_rmt_status(unsigned int busy, unsigned int done, unsigned int timeout,
                                 unsigned int error)
 {
@@ -169,6 +206,9 @@ unsigned int tb_regs_const(int which)
   case 7: return RD2D_IRQ_OFFSET_SMALL;
   case 8: return RD2D_IRQ_CRC_ERR;
   case 9: return RD2D_IRQ_REMOTE_DONE;
+  case 10: return RD2D_PLACE_SPLIT;
+  case 11: return RD2D_PLACE_M0;
+  case 12: return RD2D_PLACE_M1;
   default: return 0;
   }
 }

@@ -157,6 +157,17 @@ module tb_sideband;
   int epoch[2];
   int last_epoch[2];
 
+  // +codes=bond adds the bonded build's map codes, and each message's code is then checked
+  int unsigned code_span;
+  bit check_codes;
+  logic [SB_CODE_W-1:0] sent_code[2][logic [39:0]];
+  int code_count[2][8];
+
+  initial begin
+    check_codes = $test$plusargs("codes=bond");
+    code_span   = check_codes ? SBM_MAP1_ECHO - SBM_CAPS : SBM_FAIL - SBM_CAPS;
+  end
+
   for (genvar die = 0; die < 2; die++) begin : g_link
     always @(posedge link_clk[die]) begin
       if (!link_rst_n[die]) begin
@@ -169,8 +180,11 @@ module tb_sideband;
           msg_in_valid[die] <= 1'b0;
           sent_count[die]++;
         end else if (!msg_in_valid[die] && sent_count[die] < quota && $urandom_range(7) == 0) begin
+          logic [SB_CODE_W-1:0] code;
+          code = SBM_CAPS + 6'($urandom_range(code_span));
+          sent_code[die][{8'(epoch[die]), 32'(sent_count[die] + 1)}] = code;
           msg_in_valid[die] <= 1'b1;
-          msg_in[die].code <= SBM_CAPS + 6'($urandom_range(5));
+          msg_in[die].code <= code;
           msg_in[die].payload <= {8'(die), 8'(epoch[die]), 32'(sent_count[die] + 1)};
         end
 
@@ -197,6 +211,16 @@ module tb_sideband;
                      last_rx[die]);
             end
             gaps[die]++;
+          end
+          if (check_codes) begin
+            logic [SB_CODE_W-1:0] expected;
+            expected = sent_code[1-die][msg_out[die].payload[39:0]];
+            if (msg_out[die].code != expected) begin
+              $error("die %0d: message %0d with code %02h, sent with %02h", die, number,
+                     msg_out[die].code, expected);
+            end else begin
+              code_count[die][msg_out[die].code-SBM_CAPS]++;
+            end
           end
           if ($test$plusargs("trace")) $display("%0t die %0d took %0d", $time, die, number);
           last_rx[die] = number;
@@ -518,6 +542,18 @@ module tb_sideband;
     if (partner_new_count[1] < 2 || partner_new_count[0] < 2) begin
       $error("partner_new seen %0d and %0d times, expected at least 2 each", partner_new_count[0],
              partner_new_count[1]);
+    end
+
+    // every training code, the two map codes of the bonded build included, reached both dies
+    if (check_codes) begin
+      for (int die = 0; die < 2; die++) begin
+        for (int index = 0; index <= int'(code_span); index++) begin
+          if (code_count[die][index] == 0) begin
+            $error("die %0d: no message with code %02h delivered", die, SBM_CAPS + index);
+          end
+        end
+      end
+      $display("tb_sideband: codes 10 to 17 delivered %p", code_count);
     end
 
     $display(

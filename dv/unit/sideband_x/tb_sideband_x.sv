@@ -68,6 +68,13 @@ module tb_sideband_x;
   logic     [31:0] mem            [DIES] [MEM_WORDS];
   bit              wdata_seen     [DIES] [bit         [31:0]];
 
+  // +codes=bond adds the bonded build's map codes, and each message's code is then checked
+  int unsigned     code_span;
+  bit              check_codes;
+  logic [SB_CODE_W-1:0] sent_code [DIES] [int];
+  int              delivered_code [DIES] [8];
+  int              acked_code     [DIES] [8];
+
   for (genvar d = 0; d < DIES; d++) begin : g_clk
     initial begin
       sb_clk[d] = 1'b0;
@@ -213,6 +220,13 @@ module tb_sideband_x;
           $error("die %0d sent read data with payload bits above 31 set", d);
           errors++;
         end
+        if (shift[0] && shift[7:2] >= SBM_CAPS && shift[7:2] <= SBM_MAP1_ECHO) begin
+          if (shift[55:8] != '0) begin
+            $error("die %0d acknowledged training code %02h with a payload", d, shift[7:2]);
+            errors++;
+          end
+          acked_code[d][shift[7:2]-SBM_CAPS]++;
+        end
         key = shift;
         // a hello may change its need bit between copies, and its crc with it
         if (shift[7:2] == SBM_HELLO) begin
@@ -261,8 +275,9 @@ module tb_sideband_x;
           sent_epoch[d]              = epoch;
           // a message sent while the session is down may be dropped
           send_ep[d][sent_serial[d]] = sb_up[d] && link_up[d] ? epoch : -1;
+          sent_code[d][sent_serial[d]] = SB_CODE_W'(SBM_CAPS + $urandom_range(code_span));
           msg_valid[d]   <= 1'b1;
-          msg[d].code    <= SB_CODE_W'(SBM_CAPS + $urandom_range(5));
+          msg[d].code    <= sent_code[d][sent_serial[d]];
           msg[d].payload <= {8'(d), 8'h00, 32'(sent_serial[d])};
         end
         if (dmsg_valid[d] && dmsg_ready[d]) begin
@@ -283,6 +298,15 @@ module tb_sideband_x;
                 $error("die %0d lost message %0d within one session", d, k);
                 errors++;
               end
+            end
+          end
+          if (check_codes) begin
+            if (dmsg[d].code != sent_code[1-d][serial]) begin
+              $error("die %0d got message %0d with code %02h, sent with %02h", d, serial,
+                     dmsg[d].code, sent_code[1-d][serial]);
+              errors++;
+            end else begin
+              delivered_code[d][dmsg[d].code-SBM_CAPS]++;
             end
           end
           got_serial[d] = serial;
@@ -525,6 +549,8 @@ module tb_sideband_x;
     frames_flipped = 0;
     rra_first_err  = 0;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 16'(700 + $urandom_range(400));
+    check_codes = $test$plusargs("codes=bond");
+    code_span   = check_codes ? SBM_MAP1_ECHO - SBM_CAPS : SBM_FAIL - SBM_CAPS;
 
     // start, with an access and a message in the first cycle
     fork
@@ -604,6 +630,18 @@ module tb_sideband_x;
       $error("message %0d from the first cycle after the link reset was not delivered",
              first_serial);
       errors++;
+    end
+    if (check_codes) begin
+      for (int d = 0; d < DIES; d++) begin
+        for (int index = 0; index <= int'(code_span); index++) begin
+          if (delivered_code[d][index] == 0 || acked_code[d][index] == 0) begin
+            $error("die %0d: code %02h delivered %0d times and acknowledged %0d times", d,
+                   SBM_CAPS + index, delivered_code[d][index], acked_code[d][index]);
+            errors++;
+          end
+        end
+      end
+      $display("codes 10 to 17 delivered %p, acknowledged %p", delivered_code, acked_code);
     end
     if (rra_first_err != 4) begin
       $error("only %0d of 4 first-cycle accesses ended with error", rra_first_err);

@@ -1,0 +1,2 @@
++define+TB_REGS_MODULES=2
+-f dv/unit/regs/tb_regs.f
