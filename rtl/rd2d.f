@@ -14,8 +14,10 @@ rtl/rd2d_sideband_phy.sv
 rtl/rd2d_sideband_engine.sv
 rtl/rd2d_sideband.sv
 rtl/rd2d_train_seq_map.sv
+rtl/rd2d_train_seq_maps.sv
 rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
+rtl/rd2d_train_seq_restart.sv
 rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq.sv
 rtl/rd2d_clk_cal.sv
@@ -34,11 +36,17 @@ rtl/rd2d_flit_rx_unpack.sv
 rtl/rd2d_flit_rx_write.sv
 rtl/rd2d_flit_rx_release.sv
 rtl/rd2d_flit_rx.sv
+rtl/rd2d_proto_turn.sv
 rtl/rd2d_proto_hold.sv
 rtl/rd2d_proto_rxb.sv
 rtl/rd2d_proto_sub.sv
 rtl/rd2d_proto_mgr.sv
 rtl/rd2d_proto_stream.sv
 rtl/rd2d_proto_txq.sv
+rtl/rd2d_proto_stack.sv
+rtl/rd2d_proto_deal.sv
+rtl/rd2d_proto_merge.sv
+rtl/rd2d_proto_bond.sv
 rtl/rd2d_proto.sv
+rtl/rd2d_bond_xbar.sv
 rtl/rd2d_top.sv

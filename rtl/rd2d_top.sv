@@ -1,6 +1,8 @@
 module rd2d_top
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned MODULES = 1
+) (
     // clocks and resets
     input logic i_link_clk,
     input logic i_link_rst_n,
@@ -10,22 +12,22 @@ module rd2d_top
     input logic i_sb_rst_n,
     input logic i_ref_pulse,
 
-    // phy transmit
-    output logic [ LANES-1:0][WORD_W-1:0] o_phy_tx_data,
-    output logic [WORD_W-1:0]             o_phy_tx_track,
+    // phy transmit, per module
+    output logic [MODULES-1:0][ LANES-1:0][WORD_W-1:0] o_phy_tx_data,
+    output logic [MODULES-1:0][WORD_W-1:0]             o_phy_tx_track,
 
-    // phy receive
-    input  logic [  LANES-1:0][ WORD_W-1:0] i_phy_rx_data,
-    input  logic [ WORD_W-1:0]              i_phy_rx_track,
-    input  logic [ WORD_W-1:0]              i_phy_rx_track_edge,
-    output logic [  LANES-1:0][DCODE_W-1:0] o_phy_rx_dcode,
-    output logic [CCODE_W-1:0]              o_phy_rx_ccode,
+    // phy receive, per module
+    input  logic [MODULES-1:0][  LANES-1:0][ WORD_W-1:0] i_phy_rx_data,
+    input  logic [MODULES-1:0][ WORD_W-1:0]              i_phy_rx_track,
+    input  logic [MODULES-1:0][ WORD_W-1:0]              i_phy_rx_track_edge,
+    output logic [MODULES-1:0][  LANES-1:0][DCODE_W-1:0] o_phy_rx_dcode,
+    output logic [MODULES-1:0][CCODE_W-1:0]              o_phy_rx_ccode,
 
-    // phy control
-    output logic [1:0] o_phy_rate,
-    output logic       o_phy_cal_req,
-    input  logic       i_phy_cal_done,
-    input  logic       i_phy_ready,
+    // phy control, the rate shared by every module
+    output logic [        1:0] o_phy_rate,
+    output logic [MODULES-1:0] o_phy_cal_req,
+    input  logic [MODULES-1:0] i_phy_cal_done,
+    input  logic [MODULES-1:0] i_phy_ready,
 
     // sideband serial
     output logic o_sb_tx_clk,
@@ -161,174 +163,172 @@ module rd2d_top
     output logic [TUSER_W-1:0] o_m_axis_tuser
 );
 
+  localparam int unsigned STACKS = MODULES;
+  localparam bit BONDED = MODULES > 1;
+
   // link-domain control
-  link_cfg_t                                      cfg_pending;
-  logic                                           cfg_seen;
-  link_cfg_t                                      cfg;
-  logic                                           sw_retrain;
-  logic         [        MF_W-1:0]                mf_cnt;
-  ll_ctrl_t                                       ll_ctrl;
-  logic                                           rx_enable;
-  logic                                           fab_down;
+  link_cfg_t                                                    cfg_pending;
+  logic                                                         cfg_seen;
+  link_cfg_t                                                    cfg;
+  logic                                                         sw_retrain;
+  logic         [          MF_W-1:0]                            mf_cnt;
+  ll_ctrl_t                                                     ll_ctrl;
+  logic                                                         rx_enable;
+  logic                                                         fab_down;
 
   // sequencer status
-  train_state_e                                   train_state;
-  logic                                           link_active;
-  logic                                           link_failed;
-  rate_e                                          link_rate;
-  logic                                           ev_retrain;
-  logic         [            31:0]                linkup_cycles;
+  train_state_e                                                 train_state;
+  logic                                                         link_active;
+  logic                                                         link_failed;
+  rate_e                                                        link_rate;
+  logic                                                         ev_retrain;
+  logic         [              31:0]                            linkup_cycles;
 
   // sideband mailbox, link side
-  logic                                           sbm_tx_valid;
-  sb_msg_t                                        sbm_tx;
-  logic                                           sbm_tx_ready;
-  logic                                           sbm_rx_valid;
-  sb_msg_t                                        sbm_rx;
-  logic                                           sbm_rx_ready;
-  logic                                           sb_link_up;
-  logic                                           sb_partner_new;
+  logic                                                         sbm_tx_valid;
+  sb_msg_t                                                      sbm_tx;
+  logic                                                         sbm_tx_ready;
+  logic                                                         sbm_rx_valid;
+  sb_msg_t                                                      sbm_rx;
+  logic                                                         sbm_rx_ready;
+  logic                                                         sb_link_up;
+  logic                                                         sb_partner_new;
 
   // sideband domain
-  logic         [            15:0]                sb_timeout;
-  logic         [            31:0]                cnt_sb_retx;
-  logic                                           sb_up;
-  logic                                           rra_valid;
-  rra_req_t                                       rra_req;
-  logic                                           rra_ready;
-  logic                                           rra_rsp_valid;
-  rra_rsp_t                                       rra_rsp;
-  logic                                           rri_valid;
-  rra_req_t                                       rri_req;
-  logic                                           rri_rsp_valid;
-  logic         [            31:0]                rri_rdata;
+  logic         [              15:0]                            sb_timeout;
+  logic         [              31:0]                            cnt_sb_retx;
+  logic                                                         sb_up;
+  logic                                                         rra_valid;
+  rra_req_t                                                     rra_req;
+  logic                                                         rra_ready;
+  logic                                                         rra_rsp_valid;
+  rra_rsp_t                                                     rra_rsp;
+  logic                                                         rri_valid;
+  rra_req_t                                                     rri_req;
+  logic                                                         rri_rsp_valid;
+  logic         [              31:0]                            rri_rdata;
 
-  // training units
-  logic                                           cal_start;
-  logic                                           cal_done;
-  logic                                           cal_fail;
-  logic                                           track_enable;
-  logic                                           drift_step;
-  logic                                           drift_dir;
-  logic                                           eye_start;
-  logic                                           eye_done;
-  logic         [       LANES-1:0]                eye_fail;
-  logic         [       LANES-1:0][    EYE_W-1:0] eye_window;
-  logic                                           dsk_start;
-  logic                                           dsk_done;
-  logic         [       LANES-1:0]                dsk_fail;
-  logic                                           drift_retrain;
-  logic         [       LANES-1:0][   WORD_W-1:0] dsk_word;
-  logic         [      SLIP_W-1:0]                dsk_phase;
+  // training units, per module
+  logic         [       MODULES-1:0]                            cal_start;
+  logic         [       MODULES-1:0]                            cal_done;
+  logic         [       MODULES-1:0]                            cal_fail;
+  logic         [       MODULES-1:0]                            track_enable;
+  logic         [       MODULES-1:0]                            drift_step;
+  logic         [       MODULES-1:0]                            drift_dir;
+  logic         [       MODULES-1:0]                            drift_retrain;
+  logic         [       MODULES-1:0]                            eye_start;
+  logic         [       MODULES-1:0]                            eye_done;
+  logic         [       MODULES-1:0][ LANES-1:0]                eye_fail;
+  logic         [       MODULES-1:0][ LANES-1:0][    EYE_W-1:0] eye_window;
+  logic                                                         dsk_start;
+  logic                                                         dsk_done;
+  logic         [       MODULES-1:0][ LANES-1:0]                dsk_exclude;
+  logic         [       MODULES-1:0][ LANES-1:0]                dsk_fail;
+  logic         [       MODULES-1:0][ LANES-1:0][   WORD_W-1:0] dsk_word;
+  logic         [        SLIP_W-1:0]                            dsk_phase;
 
-  // lane map
-  tx_mode_e                                       tx_mode;
-  lane_map_t                                      tx_map;
-  lane_map_t                                      rx_map;
-  logic                                           flit_en;
-  flit_t                                          tx_flit;
-  logic                                           rx_flit_valid;
-  flit_t                                          rx_flit;
+  // lane maps and placement
+  tx_mode_e                                                     tx_mode;
+  lane_map_t    [       MODULES-1:0]                            tx_map;
+  lane_map_t    [       MODULES-1:0]                            rx_map;
+  place_e                                                       tx_place;
+  place_e                                                       rx_place;
+  logic         [       MODULES-1:0]                            mod_flit_en;
+  logic         [       MODULES-1:0]                            mod_tx_slot;
+  flit_t        [       MODULES-1:0]                            mod_tx_flit;
+  logic         [       MODULES-1:0]                            mod_rx_valid;
+  logic         [       MODULES-1:0]                            mod_rx_slot;
+  flit_t        [       MODULES-1:0]                            mod_rx_flit;
+
+  // link stacks
+  logic         [        STACKS-1:0]                            flit_en;
+  flit_t        [        STACKS-1:0]                            tx_flit;
+  logic         [        STACKS-1:0]                            rx_flit_valid;
+  flit_t        [        STACKS-1:0]                            rx_flit;
+  logic                                                         tx_half_rate;
+  logic                                                         rx_half_rate;
+  logic         [        STACKS-1:0]                            lock_drop;
 
   // credits and markers
-  credit_vec_t                                    credit_init;
-  logic                                           credit_load;
-  logic                                           credit_ret_valid;
-  chan_e                                          credit_ret_ch;
-  logic         [CNT_CREDIT_W-1:0]                credit_ret_count;
-  logic                                           marker_req;
-  logic                                           marker_sent;
-  logic                                           marker_seen;
-  logic         [        MF_W-1:0]                marker_latency;
-  logic                                           offset_small;
-
-  // packer to replay buffer to header merge
-  logic                                           pack_valid;
-  logic         [       SLOTS-1:0][    TAG_W-1:0] pack_tags;
-  flit_body_t                                     pack_slots;
-  logic                                           pack_ready;
-  flit_kind_e                                     body_kind;
-  logic         [       SEQ_W-1:0]                body_seq;
-  logic         [       SLOTS-1:0][    TAG_W-1:0] body_tags;
-  flit_body_t                                     body_slots;
-  logic         [       SEQ_W-1:0]                hdr_ack;
-  logic                                           hdr_nak;
-
-  // receive check
-  logic                                           chk_valid;
-  logic                                           chk_crc_ok;
-  flit_kind_e                                     chk_kind;
-  logic         [       SEQ_W-1:0]                chk_seq;
-  logic         [       SEQ_W-1:0]                chk_ack;
-  logic                                           chk_nak;
-  logic                                           chk_drop;
-  logic                                           chk_accept;
-  logic         [       SEQ_W-1:0]                exp_seq;
-  logic                                           retry_retrain_req;
+  credit_vec_t                                                  credit_init;
+  logic                                                         credit_load;
+  logic         [        STACKS-1:0]                            credit_ret_valid;
+  chan_e        [        STACKS-1:0]                            credit_ret_ch;
+  logic         [        STACKS-1:0][CNT_CREDIT_W-1:0]          credit_ret_count;
+  logic         [        STACKS-1:0]                            marker_req;
+  logic         [        STACKS-1:0]                            marker_sent;
+  logic         [        STACKS-1:0]                            marker_seen;
+  logic         [        STACKS-1:0][     MF_W-1:0]             marker_latency;
+  logic         [        STACKS-1:0]                            offset_small;
 
   // link-layer events
-  logic                                           ev_crc;
-  logic                                           ev_replay;
-  logic                                           ev_timer;
-  logic                                           ev_late;
-  logic         [            31:0]                cnt_stream_drop;
+  logic         [        STACKS-1:0]                            ev_crc;
+  logic         [        STACKS-1:0]                            ev_replay;
+  logic         [        STACKS-1:0]                            ev_timer;
+  logic         [        STACKS-1:0]                            ev_late;
+  logic         [        STACKS-1:0]                            retry_retrain_req;
+  logic         [              31:0]                            cnt_stream_drop;
 
-  // send queues
-  logic         [MSG_PER_FLIT-1:0]                txq_aw_valid;
-  ax_req_t      [MSG_PER_FLIT-1:0]                txq_aw;
-  logic         [             1:0]                txq_aw_pop;
-  logic         [MSG_PER_FLIT-1:0]                txq_w_valid;
-  w_beat_t      [MSG_PER_FLIT-1:0]                txq_w;
-  logic         [             1:0]                txq_w_pop;
-  logic         [MSG_PER_FLIT-1:0]                txq_b_valid;
-  b_rsp_t       [MSG_PER_FLIT-1:0]                txq_b;
-  logic         [             1:0]                txq_b_pop;
-  logic         [MSG_PER_FLIT-1:0]                txq_ar_valid;
-  ax_req_t      [MSG_PER_FLIT-1:0]                txq_ar;
-  logic         [             1:0]                txq_ar_pop;
-  logic         [MSG_PER_FLIT-1:0]                txq_r_valid;
-  r_beat_t      [MSG_PER_FLIT-1:0]                txq_r;
-  logic         [             1:0]                txq_r_pop;
-  logic         [MSG_PER_FLIT-1:0]                txq_s_valid;
-  s_beat_t      [MSG_PER_FLIT-1:0]                txq_s;
-  logic         [             1:0]                txq_s_pop;
+  // send queues, per stack
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_aw_valid;
+  ax_req_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_aw;
+  logic         [        STACKS-1:0][         1:0]              txq_aw_pop;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_w_valid;
+  w_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_w;
+  logic         [        STACKS-1:0][         1:0]              txq_w_pop;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_b_valid;
+  b_rsp_t       [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_b;
+  logic         [        STACKS-1:0][         1:0]              txq_b_pop;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_ar_valid;
+  ax_req_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_ar;
+  logic         [        STACKS-1:0][         1:0]              txq_ar_pop;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_r_valid;
+  r_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_r;
+  logic         [        STACKS-1:0][         1:0]              txq_r_pop;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_s_valid;
+  s_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          txq_s;
+  logic         [        STACKS-1:0][         1:0]              txq_s_pop;
 
-  // receive buffer writes
-  logic         [MSG_PER_FLIT-1:0]                rxb_aw_we;
-  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_aw_addr;
-  ax_req_t      [MSG_PER_FLIT-1:0]                rxb_aw_data;
-  logic         [MSG_PER_FLIT-1:0]                rxb_w_we;
-  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_w_addr;
-  w_beat_t      [MSG_PER_FLIT-1:0]                rxb_w_data;
-  logic         [  B_PER_SLOT-1:0]                rxb_b_we;
-  logic         [  B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
-  b_rsp_t       [  B_PER_SLOT-1:0]                rxb_b_data;
-  logic         [MSG_PER_FLIT-1:0]                rxb_ar_we;
-  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_ar_addr;
-  ax_req_t      [MSG_PER_FLIT-1:0]                rxb_ar_data;
-  logic         [MSG_PER_FLIT-1:0]                rxb_r_we;
-  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_r_addr;
-  r_beat_t      [MSG_PER_FLIT-1:0]                rxb_r_data;
-  logic         [MSG_PER_FLIT-1:0]                rxb_s_we;
-  logic         [MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_s_addr;
-  s_beat_t      [MSG_PER_FLIT-1:0]                rxb_s_data;
-  logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
-  logic         [      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
-  logic         [      NUM_CH-1:0]                rxb_open;
+  // receive buffer writes, per stack
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_aw_we;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_aw_addr;
+  ax_req_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_aw_data;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_w_we;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_w_addr;
+  w_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_w_data;
+  logic         [        STACKS-1:0][  B_PER_SLOT-1:0]          rxb_b_we;
+  logic         [        STACKS-1:0][  B_PER_SLOT-1:0][RXB_PTR_W-2:0] rxb_b_addr;
+  b_rsp_t       [        STACKS-1:0][  B_PER_SLOT-1:0]          rxb_b_data;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_ar_we;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_ar_addr;
+  ax_req_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_ar_data;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_r_we;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_r_addr;
+  r_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_r_data;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_s_we;
+  logic         [        STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] rxb_s_addr;
+  s_beat_t      [        STACKS-1:0][MSG_PER_FLIT-1:0]          rxb_s_data;
+  logic         [        STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_commit;
+  logic         [        STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] rxb_rdptr;
+  logic         [        STACKS-1:0][      NUM_CH-1:0]          rxb_open;
 
   // lane status for the register file
-  lane_stat_t   [       LANES-1:0]                lane_stat;
+  lane_stat_t   [       MODULES-1:0][ LANES-1:0]                lane_stat;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_stat[lane].code = o_phy_rx_dcode[lane];
-      lane_stat[lane].window = eye_window[lane];
-      lane_stat[lane].fail_sweep = eye_fail[lane];
-      lane_stat[lane].fail_corr = dsk_fail[lane];
+    for (int module_index = 0; module_index < MODULES; module_index++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_stat[module_index][lane].code = o_phy_rx_dcode[module_index][lane];
+        lane_stat[module_index][lane].window = eye_window[module_index][lane];
+        lane_stat[module_index][lane].fail_sweep = eye_fail[module_index][lane];
+        lane_stat[module_index][lane].fail_corr = dsk_fail[module_index][lane];
+      end
     end
   end
 
-  rd2d_regs u_regs (
+  rd2d_regs #(
+      .MODULES(MODULES)
+  ) u_regs (
       .i_sb_clk         (i_sb_clk),
       .i_sb_rst_n       (i_sb_rst_n),
       .i_link_clk       (i_link_clk),
@@ -365,8 +365,10 @@ module rd2d_top
       .i_rate           (link_rate),
       .i_tx_map         (tx_map),
       .i_rx_map         (rx_map),
-      .i_latency        (marker_latency),
-      .i_offset_small   (offset_small),
+      .i_tx_place       (tx_place),
+      .i_rx_place       (rx_place),
+      .i_latency        (marker_latency[0]),
+      .i_offset_small   (|offset_small),
       .i_lane_stat      (lane_stat),
       .i_ev_crc         (ev_crc),
       .i_ev_replay      (ev_replay),
@@ -408,7 +410,9 @@ module rd2d_top
       .o_partner_new  (sb_partner_new)
   );
 
-  rd2d_train_seq u_train_seq (
+  rd2d_train_seq #(
+      .MODULES(MODULES)
+  ) u_train_seq (
       .i_clk           (i_link_clk),
       .i_rst_n         (i_link_rst_n),
       .i_ref_pulse     (i_ref_pulse),
@@ -439,11 +443,14 @@ module rd2d_top
       .i_eye_fail      (eye_fail),
       .o_dsk_start     (dsk_start),
       .i_dsk_done      (dsk_done),
+      .o_dsk_exclude   (dsk_exclude),
       .i_dsk_fail      (dsk_fail),
       .i_drift_retrain (drift_retrain),
       .o_tx_mode       (tx_mode),
       .o_tx_map        (tx_map),
       .o_rx_map        (rx_map),
+      .o_tx_place      (tx_place),
+      .o_rx_place      (rx_place),
       .o_ll_ctrl       (ll_ctrl),
       .o_rx_enable     (rx_enable),
       .o_credit_init   (credit_init),
@@ -451,6 +458,7 @@ module rd2d_top
       .o_marker_req    (marker_req),
       .i_marker_sent   (marker_sent),
       .i_marker_seen   (marker_seen),
+      .i_marker_latency(marker_latency),
       .i_retry_retrain (retry_retrain_req),
       .o_state         (train_state),
       .o_active        (link_active),
@@ -460,198 +468,284 @@ module rd2d_top
       .o_linkup_cycles (linkup_cycles)
   );
 
-  rd2d_clk_cal u_clk_cal (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_hyst         (cfg.hyst),
-      .i_start        (cal_start),
-      .o_done         (cal_done),
-      .o_fail         (cal_fail),
-      .i_track_enable (track_enable),
-      .i_track_data   (i_phy_rx_track),
-      .i_track_edge   (i_phy_rx_track_edge),
-      .o_ccode        (o_phy_rx_ccode),
-      .i_step_allow   (flit_en),
-      .o_drift_step   (drift_step),
-      .o_drift_dir    (drift_dir),
-      .o_drift_retrain(drift_retrain)
-  );
+  // clock calibration, eye sweep and lane map of each physical module
+  for (genvar m = 0; m < MODULES; m++) begin : g_module
+    rd2d_clk_cal u_clk_cal (
+        .i_clk          (i_link_clk),
+        .i_rst_n        (i_link_rst_n),
+        .i_hyst         (cfg.hyst),
+        .i_start        (cal_start[m]),
+        .o_done         (cal_done[m]),
+        .o_fail         (cal_fail[m]),
+        .i_track_enable (track_enable[m]),
+        .i_track_data   (i_phy_rx_track[m]),
+        .i_track_edge   (i_phy_rx_track_edge[m]),
+        .o_ccode        (o_phy_rx_ccode[m]),
+        .i_step_allow   (mod_flit_en[m]),
+        .o_drift_step   (drift_step[m]),
+        .o_drift_dir    (drift_dir[m]),
+        .o_drift_retrain(drift_retrain[m])
+    );
 
-  rd2d_eye_sweep u_eye_sweep (
-      .i_clk       (i_link_clk),
-      .i_rst_n     (i_link_rst_n),
-      .i_dwell     (cfg.dwell),
-      .i_settle    (cfg.settle),
-      .i_min_eye   (cfg.min_eye),
-      .i_start     (eye_start),
-      .o_done      (eye_done),
-      .i_rx_data   (i_phy_rx_data),
-      .i_drift_step(drift_step),
-      .i_drift_dir (drift_dir),
-      .o_dcode     (o_phy_rx_dcode),
-      .o_lane_fail (eye_fail),
-      .o_window    (eye_window)
-  );
+    rd2d_eye_sweep u_eye_sweep (
+        .i_clk       (i_link_clk),
+        .i_rst_n     (i_link_rst_n),
+        .i_dwell     (cfg.dwell),
+        .i_settle    (cfg.settle),
+        .i_min_eye   (cfg.min_eye),
+        .i_start     (eye_start[m]),
+        .o_done      (eye_done[m]),
+        .i_rx_data   (i_phy_rx_data[m]),
+        .i_drift_step(drift_step[m]),
+        .i_drift_dir (drift_dir[m]),
+        .o_dcode     (o_phy_rx_dcode[m]),
+        .o_lane_fail (eye_fail[m]),
+        .o_window    (eye_window[m])
+    );
 
-  rd2d_deskew u_deskew (
+    rd2d_lane_map u_lane_map (
+        .i_clk          (i_link_clk),
+        .i_rst_n        (i_link_rst_n),
+        .i_tx_mode      (tx_mode),
+        .i_tx_map       (tx_map[m]),
+        .i_tx_flit      (mod_tx_flit[m]),
+        .o_tx_flit_en   (mod_flit_en[m]),
+        .o_tx_slot      (mod_tx_slot[m]),
+        .o_phy_tx_data  (o_phy_tx_data[m]),
+        .o_phy_tx_track (o_phy_tx_track[m]),
+        .i_rx_map       (rx_map[m]),
+        .i_rx_word      (dsk_word[m]),
+        .i_rx_phase     (dsk_phase),
+        .o_rx_flit_valid(mod_rx_valid[m]),
+        .o_rx_slot      (mod_rx_slot[m]),
+        .o_rx_flit      (mod_rx_flit[m])
+    );
+  end
+
+  // one deskew over the lanes of every module, so that all lanes meet on one common word
+  rd2d_deskew #(
+      .NUM_LANES(MODULES * LANES)
+  ) u_deskew (
       .i_clk         (i_link_clk),
       .i_rst_n       (i_link_rst_n),
       .i_start       (dsk_start),
       .o_done        (dsk_done),
-      .i_lane_exclude(eye_fail),
+      .i_lane_exclude(dsk_exclude),
       .o_lane_fail   (dsk_fail),
       .i_rx_data     (i_phy_rx_data),
       .o_word        (dsk_word),
       .o_phase       (dsk_phase)
   );
 
-  rd2d_lane_map u_lane_map (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_tx_mode      (tx_mode),
-      .i_tx_map       (tx_map),
-      .i_tx_flit      (tx_flit),
-      .o_tx_flit_en   (flit_en),
-      .o_phy_tx_data  (o_phy_tx_data),
-      .o_phy_tx_track (o_phy_tx_track),
-      .i_rx_map       (rx_map),
-      .i_rx_word      (dsk_word),
-      .i_rx_phase     (dsk_phase),
-      .o_rx_flit_valid(rx_flit_valid),
-      .o_rx_flit      (rx_flit)
-  );
+  // stacks on modules
+  if (BONDED) begin : g_bond
+    rd2d_bond_xbar u_bond_xbar (
+        .i_clk              (i_link_clk),
+        .i_rst_n            (i_link_rst_n),
+        .i_tx_place         (tx_place),
+        .i_rx_place         (rx_place),
+        .i_mod_tx_flit_en   (mod_flit_en),
+        .i_mod_tx_slot      (mod_tx_slot),
+        .o_mod_tx_flit      (mod_tx_flit),
+        .i_mod_rx_flit_valid(mod_rx_valid),
+        .i_mod_rx_slot      (mod_rx_slot),
+        .i_mod_rx_flit      (mod_rx_flit),
+        .o_stk_flit_en      (flit_en),
+        .i_stk_tx_flit      (tx_flit),
+        .o_stk_rx_flit_valid(rx_flit_valid),
+        .o_stk_rx_flit      (rx_flit)
+    );
 
-  rd2d_flit_tx u_flit_tx (
-      .i_clk             (i_link_clk),
-      .i_rst_n           (i_link_rst_n),
-      .i_flit_en         (flit_en),
-      .i_weight_axi      (cfg.weight_axi),
-      .i_weight_stream   (cfg.weight_stream),
-      .i_b_age           (cfg.b_age),
-      .i_ll_ctrl         (ll_ctrl),
-      .i_credit_init     (credit_init),
-      .i_credit_load     (credit_load),
-      .i_credit_ret_valid(credit_ret_valid),
-      .i_credit_ret_ch   (credit_ret_ch),
-      .i_credit_ret_count(credit_ret_count),
-      .i_rxb_rdptr       (rxb_rdptr),
-      .i_aw_valid        (txq_aw_valid),
-      .i_aw              (txq_aw),
-      .o_aw_pop          (txq_aw_pop),
-      .i_w_valid         (txq_w_valid),
-      .i_w               (txq_w),
-      .o_w_pop           (txq_w_pop),
-      .i_b_valid         (txq_b_valid),
-      .i_b               (txq_b),
-      .o_b_pop           (txq_b_pop),
-      .i_ar_valid        (txq_ar_valid),
-      .i_ar              (txq_ar),
-      .o_ar_pop          (txq_ar_pop),
-      .i_r_valid         (txq_r_valid),
-      .i_r               (txq_r),
-      .o_r_pop           (txq_r_pop),
-      .i_s_valid         (txq_s_valid),
-      .i_s               (txq_s),
-      .o_s_pop           (txq_s_pop),
-      .o_pack_valid      (pack_valid),
-      .o_pack_tags       (pack_tags),
-      .o_pack_slots      (pack_slots),
-      .i_pack_ready      (pack_ready),
-      .i_body_kind       (body_kind),
-      .i_body_seq        (body_seq),
-      .i_body_tags       (body_tags),
-      .i_body_slots      (body_slots),
-      .i_hdr_ack         (hdr_ack),
-      .i_hdr_nak         (hdr_nak),
-      .i_mf_cnt          (mf_cnt),
-      .i_marker_req      (marker_req),
-      .o_marker_sent     (marker_sent),
-      .o_tx_flit         (tx_flit)
-  );
+    assign tx_half_rate = tx_place != PLACE_SPLIT;
+    assign rx_half_rate = rx_place != PLACE_SPLIT;
+  end else begin : g_single
+    // the x64 build has no slots, so its slot outputs stay unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_slots;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  rd2d_retry u_retry (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_flit_en      (flit_en),
-      .i_replay_timer (cfg.replay_timer),
-      .i_timer_retrain(cfg.timer_retrain),
-      .i_ll_ctrl      (ll_ctrl),
-      .i_pack_valid   (pack_valid),
-      .i_pack_tags    (pack_tags),
-      .i_pack_slots   (pack_slots),
-      .o_pack_ready   (pack_ready),
-      .o_body_kind    (body_kind),
-      .o_body_seq     (body_seq),
-      .o_body_tags    (body_tags),
-      .o_body_slots   (body_slots),
-      .o_hdr_ack      (hdr_ack),
-      .o_hdr_nak      (hdr_nak),
-      .i_chk_valid    (chk_valid),
-      .i_chk_crc_ok   (chk_crc_ok),
-      .i_chk_kind     (chk_kind),
-      .i_chk_seq      (chk_seq),
-      .i_chk_ack      (chk_ack),
-      .i_chk_nak      (chk_nak),
-      .i_chk_drop     (chk_drop),
-      .o_chk_accept   (chk_accept),
-      .o_exp_seq      (exp_seq),
-      .o_retrain_req  (retry_retrain_req),
-      .o_empty        (),
-      .o_ev_replay    (ev_replay),
-      .o_ev_timer     (ev_timer)
-  );
+    assign unused_slots = ^{mod_tx_slot, mod_rx_slot};
+    assign flit_en = mod_flit_en;
+    assign mod_tx_flit = tx_flit;
+    assign rx_flit_valid = mod_rx_valid;
+    assign rx_flit = mod_rx_flit;
+    assign tx_half_rate = 1'b0;
+    assign rx_half_rate = 1'b0;
+  end
 
-  rd2d_flit_rx u_flit_rx (
-      .i_clk             (i_link_clk),
-      .i_rst_n           (i_link_rst_n),
-      .i_rx_enable       (rx_enable),
-      .i_ll_ctrl         (ll_ctrl),
-      .i_lat_det         (cfg.lat_det),
-      .i_offset          (cfg.offset),
-      .i_mf_cnt          (mf_cnt),
-      .i_rx_flit_valid   (rx_flit_valid),
-      .i_rx_flit         (rx_flit),
-      .o_chk_valid       (chk_valid),
-      .o_chk_crc_ok      (chk_crc_ok),
-      .o_chk_kind        (chk_kind),
-      .o_chk_seq         (chk_seq),
-      .o_chk_ack         (chk_ack),
-      .o_chk_nak         (chk_nak),
-      .o_chk_drop        (chk_drop),
-      .i_chk_accept      (chk_accept),
-      .i_exp_seq         (exp_seq),
-      .o_credit_ret_valid(credit_ret_valid),
-      .o_credit_ret_ch   (credit_ret_ch),
-      .o_credit_ret_count(credit_ret_count),
-      .o_marker_seen     (marker_seen),
-      .o_marker_latency  (marker_latency),
-      .o_offset_small    (offset_small),
-      .o_rxb_aw_we       (rxb_aw_we),
-      .o_rxb_aw_addr     (rxb_aw_addr),
-      .o_rxb_aw_data     (rxb_aw_data),
-      .o_rxb_w_we        (rxb_w_we),
-      .o_rxb_w_addr      (rxb_w_addr),
-      .o_rxb_w_data      (rxb_w_data),
-      .o_rxb_b_we        (rxb_b_we),
-      .o_rxb_b_addr      (rxb_b_addr),
-      .o_rxb_b_data      (rxb_b_data),
-      .o_rxb_ar_we       (rxb_ar_we),
-      .o_rxb_ar_addr     (rxb_ar_addr),
-      .o_rxb_ar_data     (rxb_ar_data),
-      .o_rxb_r_we        (rxb_r_we),
-      .o_rxb_r_addr      (rxb_r_addr),
-      .o_rxb_r_data      (rxb_r_data),
-      .o_rxb_s_we        (rxb_s_we),
-      .o_rxb_s_addr      (rxb_s_addr),
-      .o_rxb_s_data      (rxb_s_data),
-      .o_rxb_commit      (rxb_commit),
-      .i_rxb_rdptr       (rxb_rdptr),
-      .i_rxb_open        (rxb_open),
-      .o_ev_crc          (ev_crc),
-      .o_ev_late         (ev_late)
-  );
+  // link layer of each stack
+  for (genvar s = 0; s < STACKS; s++) begin : g_stack
+    // packer to replay buffer to header merge
+    logic                                   pack_valid;
+    logic       [SLOTS-1:0][   TAG_W-1:0]   pack_tags;
+    flit_body_t                             pack_slots;
+    logic                                   pack_ready;
+    flit_kind_e                             body_kind;
+    logic       [SEQ_W-1:0]                 body_seq;
+    logic       [SLOTS-1:0][   TAG_W-1:0]   body_tags;
+    flit_body_t                             body_slots;
+    logic       [SEQ_W-1:0]                 hdr_ack;
+    logic                                   hdr_nak;
 
-  rd2d_proto u_proto (
+    // receive check
+    logic                                   chk_valid;
+    logic                                   chk_crc_ok;
+    flit_kind_e                             chk_kind;
+    logic       [SEQ_W-1:0]                 chk_seq;
+    logic       [SEQ_W-1:0]                 chk_ack;
+    logic                                   chk_nak;
+    logic                                   chk_drop;
+    logic                                   chk_accept;
+    logic       [SEQ_W-1:0]                 exp_seq;
+    logic                                   chk_force;
+    logic                                   lock_in;
+
+    // the partner stack's drops, in deterministic mode of the bonded build
+    assign lock_in = BONDED ? lock_drop[STACKS-1-s] : 1'b0;
+
+    rd2d_flit_tx u_flit_tx (
+        .i_clk             (i_link_clk),
+        .i_rst_n           (i_link_rst_n),
+        .i_flit_en         (flit_en[s]),
+        .i_half_rate       (tx_half_rate),
+        .i_weight_axi      (cfg.weight_axi),
+        .i_weight_stream   (cfg.weight_stream),
+        .i_b_age           (cfg.b_age),
+        .i_ll_ctrl         (ll_ctrl),
+        .i_credit_init     (credit_init),
+        .i_credit_load     (credit_load),
+        .i_credit_ret_valid(credit_ret_valid[s]),
+        .i_credit_ret_ch   (credit_ret_ch[s]),
+        .i_credit_ret_count(credit_ret_count[s]),
+        .i_rxb_rdptr       (rxb_rdptr[s]),
+        .i_aw_valid        (txq_aw_valid[s]),
+        .i_aw              (txq_aw[s]),
+        .o_aw_pop          (txq_aw_pop[s]),
+        .i_w_valid         (txq_w_valid[s]),
+        .i_w               (txq_w[s]),
+        .o_w_pop           (txq_w_pop[s]),
+        .i_b_valid         (txq_b_valid[s]),
+        .i_b               (txq_b[s]),
+        .o_b_pop           (txq_b_pop[s]),
+        .i_ar_valid        (txq_ar_valid[s]),
+        .i_ar              (txq_ar[s]),
+        .o_ar_pop          (txq_ar_pop[s]),
+        .i_r_valid         (txq_r_valid[s]),
+        .i_r               (txq_r[s]),
+        .o_r_pop           (txq_r_pop[s]),
+        .i_s_valid         (txq_s_valid[s]),
+        .i_s               (txq_s[s]),
+        .o_s_pop           (txq_s_pop[s]),
+        .o_pack_valid      (pack_valid),
+        .o_pack_tags       (pack_tags),
+        .o_pack_slots      (pack_slots),
+        .i_pack_ready      (pack_ready),
+        .i_body_kind       (body_kind),
+        .i_body_seq        (body_seq),
+        .i_body_tags       (body_tags),
+        .i_body_slots      (body_slots),
+        .i_hdr_ack         (hdr_ack),
+        .i_hdr_nak         (hdr_nak),
+        .i_mf_cnt          (mf_cnt),
+        .i_marker_req      (marker_req[s]),
+        .o_marker_sent     (marker_sent[s]),
+        .o_tx_flit         (tx_flit[s])
+    );
+
+    rd2d_retry u_retry (
+        .i_clk          (i_link_clk),
+        .i_rst_n        (i_link_rst_n),
+        .i_flit_en      (flit_en[s]),
+        .i_replay_timer (cfg.replay_timer),
+        .i_timer_retrain(cfg.timer_retrain),
+        .i_ll_ctrl      (ll_ctrl),
+        .i_pack_valid   (pack_valid),
+        .i_pack_tags    (pack_tags),
+        .i_pack_slots   (pack_slots),
+        .o_pack_ready   (pack_ready),
+        .o_body_kind    (body_kind),
+        .o_body_seq     (body_seq),
+        .o_body_tags    (body_tags),
+        .o_body_slots   (body_slots),
+        .o_hdr_ack      (hdr_ack),
+        .o_hdr_nak      (hdr_nak),
+        .i_chk_valid    (chk_valid),
+        .i_chk_crc_ok   (chk_crc_ok),
+        .i_chk_kind     (chk_kind),
+        .i_chk_seq      (chk_seq),
+        .i_chk_ack      (chk_ack),
+        .i_chk_nak      (chk_nak),
+        .i_chk_drop     (chk_drop),
+        .i_chk_force    (chk_force),
+        .o_chk_accept   (chk_accept),
+        .o_exp_seq      (exp_seq),
+        .o_retrain_req  (retry_retrain_req[s]),
+        .o_empty        (),
+        .o_ev_replay    (ev_replay[s]),
+        .o_ev_timer     (ev_timer[s])
+    );
+
+    rd2d_flit_rx #(
+        .STACK(s)
+    ) u_flit_rx (
+        .i_clk             (i_link_clk),
+        .i_rst_n           (i_link_rst_n),
+        .i_rx_enable       (rx_enable),
+        .i_ll_ctrl         (ll_ctrl),
+        .i_lat_det         (cfg.lat_det),
+        .i_offset          (cfg.offset),
+        .i_mf_cnt          (mf_cnt),
+        .i_half_rate       (rx_half_rate),
+        .i_lock_en         (1'(BONDED)),
+        .i_lock_drop       (lock_in),
+        .o_lock_drop       (lock_drop[s]),
+        .i_rx_flit_valid   (rx_flit_valid[s]),
+        .i_rx_flit         (rx_flit[s]),
+        .o_chk_valid       (chk_valid),
+        .o_chk_crc_ok      (chk_crc_ok),
+        .o_chk_kind        (chk_kind),
+        .o_chk_seq         (chk_seq),
+        .o_chk_ack         (chk_ack),
+        .o_chk_nak         (chk_nak),
+        .o_chk_drop        (chk_drop),
+        .o_chk_force       (chk_force),
+        .i_chk_accept      (chk_accept),
+        .i_exp_seq         (exp_seq),
+        .o_credit_ret_valid(credit_ret_valid[s]),
+        .o_credit_ret_ch   (credit_ret_ch[s]),
+        .o_credit_ret_count(credit_ret_count[s]),
+        .o_marker_seen     (marker_seen[s]),
+        .o_marker_latency  (marker_latency[s]),
+        .o_offset_small    (offset_small[s]),
+        .o_rxb_aw_we       (rxb_aw_we[s]),
+        .o_rxb_aw_addr     (rxb_aw_addr[s]),
+        .o_rxb_aw_data     (rxb_aw_data[s]),
+        .o_rxb_w_we        (rxb_w_we[s]),
+        .o_rxb_w_addr      (rxb_w_addr[s]),
+        .o_rxb_w_data      (rxb_w_data[s]),
+        .o_rxb_b_we        (rxb_b_we[s]),
+        .o_rxb_b_addr      (rxb_b_addr[s]),
+        .o_rxb_b_data      (rxb_b_data[s]),
+        .o_rxb_ar_we       (rxb_ar_we[s]),
+        .o_rxb_ar_addr     (rxb_ar_addr[s]),
+        .o_rxb_ar_data     (rxb_ar_data[s]),
+        .o_rxb_r_we        (rxb_r_we[s]),
+        .o_rxb_r_addr      (rxb_r_addr[s]),
+        .o_rxb_r_data      (rxb_r_data[s]),
+        .o_rxb_s_we        (rxb_s_we[s]),
+        .o_rxb_s_addr      (rxb_s_addr[s]),
+        .o_rxb_s_data      (rxb_s_data[s]),
+        .o_rxb_commit      (rxb_commit[s]),
+        .i_rxb_rdptr       (rxb_rdptr[s]),
+        .i_rxb_open        (rxb_open[s]),
+        .o_ev_crc          (ev_crc[s]),
+        .o_ev_late         (ev_late[s])
+    );
+  end
+
+  rd2d_proto #(
+      .STACKS(STACKS)
+  ) u_proto (
       .i_fab_clk        (i_fab_clk),
       .i_fab_rst_n      (i_fab_rst_n),
       .i_link_clk       (i_link_clk),
