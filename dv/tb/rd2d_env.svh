@@ -1,6 +1,10 @@
 class rd2d_env;
   rd2d_phy_cfg phy_cfg[DIES];
   rd2d_phy_model phy[DIES];
+  // one model per module and direction, module 0 being phy[d]
+  int modules = 1;
+  rd2d_phy_cfg mod_cfg[DIES][MAX_MODULES];
+  rd2d_phy_model mod_phy[DIES][MAX_MODULES];
   rd2d_link_model model;
   rd2d_scoreboard sb;
   rd2d_axi_manager mgr[DIES];
@@ -20,14 +24,26 @@ class rd2d_env;
 
   // phy[d] is the direction into die d, clocked by die d's link clock
   function new(virtual rd2d_phy_if phy_if[DIES], virtual rd2d_axi_if s_axi[DIES], virtual rd2d_axi_if m_axi[DIES],
-               virtual rd2d_axis_if s_axis[DIES], virtual rd2d_axis_if m_axis[DIES], virtual rd2d_apb_if apb_if[DIES]);
+               virtual rd2d_axis_if s_axis[DIES], virtual rd2d_axis_if m_axis[DIES], virtual rd2d_apb_if apb_if[DIES],
+               virtual rd2d_phy_if module1_if[DIES], int modules);
     rd2d_reg_map::load();
     model = new();
     sb = new(model);
+    this.modules = modules;
     for (int d = 0; d < DIES; d++) begin
       string die = die_name(d);
       phy_cfg[d] = new();
       phy[d] = new($sformatf("phy %s->%s", die_name(1 - d), die), phy_if[d], phy_cfg[d]);
+      mod_cfg[d][0] = phy_cfg[d];
+      mod_phy[d][0] = phy[d];
+      if (modules > 1) begin
+        mod_cfg[d][1] = new();
+        mod_phy[d][1] = new($sformatf("phy %s->%s module 1", die_name(1 - d), die), module1_if[d], mod_cfg[d][1]);
+        mod_phy[d][1].module_index = 1;
+        mod_phy[d][1].owner = phy[d];
+        phy[d].name = $sformatf("phy %s->%s module 0", die_name(1 - d), die);
+        for (int m = 0; m < modules; m++) mod_phy[d][m].bonded = 1'b1;
+      end
       sb.phy[d] = phy[d];
       mgr[d] = new({"axi manager ", die}, d, s_axi[d]);
       mem[d] = new({"axi memory ", die}, d, m_axi[d]);
@@ -41,6 +57,8 @@ class rd2d_env;
       active_cycle[d] = 0;
       state_since[d] = 0;
     end
+    if (modules > 1)
+      for (int d = 0; d < DIES; d++) for (int m = 0; m < modules; m++) mod_phy[d][m].reverse = phy[1-d];
   endfunction
 
   function longint unsigned link_cycle();
@@ -51,6 +69,10 @@ class rd2d_env;
     for (int d = 0; d < DIES; d++) begin
       automatic int i = d;
       apb[i].idle();
+      if (modules > 1)
+        fork
+          mod_phy[i][1].run();
+        join_none
       fork
         phy[i].run();
         mgr[i].run();
@@ -77,7 +99,7 @@ class rd2d_env;
         status[d] = value;
         if (value[rd2d_reg_map::field[RF_STATUS_ACTIVE]] === 1'b1 && !active[d]) active_cycle[d] = link_cycle();
         active[d] = value[rd2d_reg_map::field[RF_STATUS_ACTIVE]] === 1'b1;
-        phy[1-d].crc_check_en = active[d];
+        for (int m = 0; m < modules; m++) mod_phy[1-d][m].crc_check_en = active[d];
       end
       repeat (8) @(posedge apb[0].vif.clk);
     end
@@ -145,8 +167,66 @@ class rd2d_env;
 
   function int errors();
     int total = sb.errors;
-    for (int d = 0; d < DIES; d++) total += mgr[d].errors + mem[d].errors + apb[d].errors + phy[d].errors;
+    for (int d = 0; d < DIES; d++) total += mgr[d].errors + mem[d].errors + apb[d].errors;
+    for (int d = 0; d < DIES; d++) for (int m = 0; m < modules; m++) total += mod_phy[d][m].errors;
     return total;
+  endfunction
+
+  // monitor figures of the direction into die, over every module
+  function longint unsigned flits_checked(int die);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].flits_checked;
+    return total;
+  endfunction
+
+  function longint unsigned kind_flits(int die, int kind);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].kind_count[kind];
+    return total;
+  endfunction
+
+  function longint unsigned naks(int die);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].naks;
+    return total;
+  endfunction
+
+  function longint unsigned injected(int die);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].injected;
+    return total;
+  endfunction
+
+  function longint unsigned stack_flits(int die, int stack);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].stack_flits[stack];
+    return total;
+  endfunction
+
+  function longint unsigned stack_kind(int die, int stack, int kind);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].stack_kind[stack][kind];
+    return total;
+  endfunction
+
+  function longint unsigned stack_naks(int die, int stack);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].stack_naks[stack];
+    return total;
+  endfunction
+
+  function longint unsigned stack_injected(int die, int stack);
+    longint unsigned total = 0;
+    for (int m = 0; m < modules; m++) total += mod_phy[die][m].stack_injected[stack];
+    return total;
+  endfunction
+
+  // every sequence and credit history, after a link reset the test causes
+  function void forget_sequences();
+    for (int d = 0; d < DIES; d++) begin
+      phy[d].last_data_seq = -1;
+      phy[d].stack1_data_seq = -1;
+    end
   endfunction
 
   function longint unsigned transfers();

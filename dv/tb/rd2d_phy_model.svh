@@ -5,7 +5,14 @@ typedef struct {
   bit x32;
   bit corrupt;
   bit [FLIT_W-1:0] content;
+  int stack;
 } flit_launch_t;
+
+typedef struct {
+  realtime at;
+  bit x32;
+  int ack;
+} ack_seen_t;
 
 class rd2d_phy_model;
   string name;
@@ -57,6 +64,24 @@ class rd2d_phy_model;
   int last_credit_ch = -1;
   int last_data_seq = -1;
 
+  // bonded build: the module this model carries, the placement of its direction and the
+  // deskew word 0 that the slot rule counts from. Stack history lives in the module 0
+  // model of the direction (owner), so a stack keeps it when the placement changes.
+  int module_index = 0;
+  bit bonded = 1'b0;
+  rd2d_phy_model owner;
+  place_e place = PLACE_SPLIT;
+  longint unsigned head_cycle = 0;
+  int stack1_credit_ch = -1;
+  int stack1_data_seq = -1;
+  int last_flit_stack = 0;
+
+  // acks that the sender's receiver gives each stack, logged while the reverse direction logs
+  // its launches, so that the deterministic model can tell which copy of a flit was taken
+  rd2d_phy_model reverse;
+  ack_seen_t ack_log[2][$];
+  int ack_last[2] = '{-1, -1};
+
   // DATA and REPLAY flits with a good crc, logged one cycle after their last word
   bit launch_log = 1'b0;
   flit_launch_t launches[$];
@@ -78,6 +103,11 @@ class rd2d_phy_model;
   longint unsigned range_errors = 0;
   // B responses in DATA flits, and the last credit report seen for each channel
   longint unsigned b_packed = 0;
+  longint unsigned stack_flits[2];
+  longint unsigned stack_kind[2][4];
+  longint unsigned stack_naks[2];
+  longint unsigned stack_injected[2];
+  longint unsigned slot_errors = 0;
   int credit_report[NUM_CH];
   int pattern_lanes = 0;
   int error_prints = 0;
@@ -87,6 +117,13 @@ class rd2d_phy_model;
     this.name = name;
     this.vif  = vif;
     this.cfg  = cfg;
+    owner = this;
+    for (int s = 0; s < 2; s++) begin
+      stack_flits[s] = 0;
+      stack_naks[s] = 0;
+      stack_injected[s] = 0;
+      for (int k = 0; k < 4; k++) stack_kind[s][k] = 0;
+    end
     foreach (prbs_state[l]) begin
       prbs_state[l]  = '0;
       flit_lane[l]   = 1'b0;
@@ -126,10 +163,49 @@ class rd2d_phy_model;
     error_prints++;
   endfunction
 
-  task run();
+  function void update_rates();
     ber_threshold  = rate_threshold(cfg.ber * WORD_W);
     flit_threshold = rate_threshold(cfg.flit_error_rate);
     tag_threshold  = rate_threshold(cfg.tag_error_rate);
+  endfunction
+
+  // stack of the flit whose first word was seen in cycle start, k words long
+  function int stack_at(longint unsigned start, int words);
+    if (!bonded) return 0;
+    if (place == PLACE_SPLIT) return module_index;
+    return int'(((start - head_cycle) % 32) / longint'(words)) % 2;
+  endfunction
+
+  function int data_seq(int stack);
+    return stack == 0 ? owner.last_data_seq : owner.stack1_data_seq;
+  endfunction
+
+  function void set_data_seq(int stack, int value);
+    if (stack == 0) owner.last_data_seq = value;
+    else owner.stack1_data_seq = value;
+  endfunction
+
+  function int credit_ch(int stack);
+    return stack == 0 ? owner.last_credit_ch : owner.stack1_credit_ch;
+  endfunction
+
+  function void set_credit_ch(int stack, int value);
+    if (stack == 0) owner.last_credit_ch = value;
+    else owner.stack1_credit_ch = value;
+  endfunction
+
+  // only the stacks this module carries, since the other module may be carrying the rest
+  function void forget_credit_ch();
+    if (!bonded) set_credit_ch(0, -1);
+    else if (place == PLACE_SPLIT) set_credit_ch(module_index, -1);
+    else if ((place == PLACE_M0) == (module_index == 0)) begin
+      set_credit_ch(0, -1);
+      set_credit_ch(1, -1);
+    end
+  endfunction
+
+  task run();
+    update_rates();
     vif.rx_data <= '0;
     vif.rx_track <= '0;
     vif.rx_edge <= '0;
@@ -295,6 +371,7 @@ class rd2d_phy_model;
   // lane modes, flit assembly and the crc check
   function void monitor(const ref lane_word_t tx[LANES]);
     int count = 0;
+    int heads = 0;
     int lanes_now[LANES];
     bit pattern_now[LANES];
     bit clean_next = 1'b1;
@@ -304,6 +381,7 @@ class rd2d_phy_model;
       bit follows = window[PRBS_W+:WORD_W] == (window[PRBS_W-PRBS_TAP+:WORD_W] ^ window[0+:WORD_W]);
       pattern_now[l] = (tx[l] != '0 && follows) || tx[l] == LANE_HEAD[l];
       prbs_state[l]  = window[WORD_W+:PRBS_W];
+      if (tx[l] == LANE_HEAD[l]) heads++;
       if (!pattern_now[l]) begin
         pattern_run[l] = 0;
         flit_lane[l]   = 1'b1;
@@ -318,12 +396,13 @@ class rd2d_phy_model;
     end
 
     pattern_lanes = LANES - count;
+    if (bonded && heads >= LANES / 2) head_cycle = cycle;
 
     // the word after a flit must not be the first of a pattern
     if (last_flit_valid) begin
       for (int i = 0; i < last_lane_count; i++) if (pattern_now[flit_lanes[i]]) clean_next = 1'b0;
-      if (!clean_next) last_credit_ch = -1;
-      else if (check_flit(last_flit, last_half && !x32_locked) && last_half && !x32_locked) begin
+      if (!clean_next) set_credit_ch(last_flit_stack, -1);
+      else if (check_flit(last_flit, last_half && !x32_locked, last_flit_stack) && last_half && !x32_locked) begin
         x32_locked = 1'b1;
         x32_second = 1'b0;
       end
@@ -344,6 +423,7 @@ class rd2d_phy_model;
       last_lane_count = LOG_LANES;
       last_half = 1'b0;
       last_flit_valid = 1'b1;
+      last_flit_stack = stack_at(cycle, 1);
     end else if (count == HALF_LANES) begin
       // x32 halves pair up once one pair has passed its crc
       bit [HALF_FLIT_W-1:0] half;
@@ -356,6 +436,7 @@ class rd2d_phy_model;
         last_lane_count = HALF_LANES;
         last_half = 1'b1;
         last_flit_valid = 1'b1;
+        last_flit_stack = stack_at(cycle - 1, 2);
       end
       first_half = half;
       half_valid = 1'b1;
@@ -363,21 +444,23 @@ class rd2d_phy_model;
     end else begin
       half_valid = 1'b0;
       x32_locked = 1'b0;
-      last_credit_ch = -1;
+      forget_credit_ch();
     end
   endfunction
 
   // every flit in x64 flit mode is checked while the sender reports ACTIVE.
   // sequence and credit rotation are followed on every good flit, so that
   // flits sent before the status poll sees ACTIVE keep the history intact.
-  function bit check_flit(bit [FLIT_W-1:0] flit, bit probe);
+  function bit check_flit(bit [FLIT_W-1:0] flit, bit probe, int stack = 0);
     flit_hdr_t hdr = flit[HDR_W-1:0];
+    int last_credit = credit_ch(stack);
+    int last_seq = data_seq(stack);
     int unsigned expected = rd2d_flit_crc(flit[CRC_COVER_W-1:0]);
     int unsigned seen = flit[FLIT_W-1-:CRC_W];
     bit any_tag = 1'b0;
 
     if (expected != seen) begin
-      last_credit_ch = -1;
+      set_credit_ch(stack, -1);
       if (!crc_check_en || probe) return 1'b0;
       flits_checked++;
       crc_errors++;
@@ -391,12 +474,17 @@ class rd2d_phy_model;
       return 1'b0;
     end
 
-    if (crc_check_en && last_credit_ch >= 0 && int'(hdr.credit_ch) != (last_credit_ch + 1) % NUM_CH)
+    if (crc_check_en && last_credit >= 0 && int'(hdr.credit_ch) != (last_credit + 1) % NUM_CH)
       format_error($sformatf(
-                   "credit report channel expected %0d, seen %0d", (last_credit_ch + 1) % NUM_CH, hdr.credit_ch), hdr);
-    last_credit_ch = int'(hdr.credit_ch);
-    if (launch_log && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY))
-      launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt, flit});
+                   "credit report channel expected %0d, seen %0d", (last_credit + 1) % NUM_CH, hdr.credit_ch), hdr,
+                   stack);
+    set_credit_ch(stack, int'(hdr.credit_ch));
+    if (owner.launch_log && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY))
+      owner.launches.push_back('{$realtime, int'(hdr.kind), int'(hdr.seq), last_half, flit_corrupt, flit, stack});
+    if (bonded && reverse != null && reverse.launch_log && !probe && int'(hdr.ack) != owner.ack_last[stack]) begin
+      owner.ack_last[stack] = int'(hdr.ack);
+      owner.ack_log[stack].push_back('{$realtime, last_half, int'(hdr.ack)});
+    end
     if (!probe && hdr.credit_ch < NUM_CH) credit_report[hdr.credit_ch] = int'(hdr.credit_count);
     if (!probe && hdr.kind == KIND_DATA)
       for (int s = 0; s < SLOTS; s++)
@@ -405,15 +493,24 @@ class rd2d_phy_model;
           b_packed += responses.count;
         end
     if (hdr.kind == KIND_DATA) begin
-      if (crc_check_en && last_data_seq >= 0 && int'(hdr.seq) != (last_data_seq + 1) % 256)
-        format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_data_seq + 1) % 256, hdr.seq), hdr);
-      last_data_seq = int'(hdr.seq);
+      if (crc_check_en && last_seq >= 0 && int'(hdr.seq) != (last_seq + 1) % 256)
+        format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_seq + 1) % 256, hdr.seq), hdr, stack);
+      set_data_seq(stack, int'(hdr.seq));
     end
     if (!crc_check_en) return 1'b1;
+
+    // at x32 a flit starts at an even transmit word count, two cycles before this check
+    if (bonded && last_half && ((cycle - 2 - head_cycle) % 32) % 2 != 0) begin
+      slot_errors++;
+      format_error("x32 flit whose first half is at an odd transmit word count", hdr, stack);
+    end
 
     flits_checked++;
     kind_count[hdr.kind]++;
     if (hdr.nak) naks++;
+    stack_flits[stack]++;
+    stack_kind[stack][hdr.kind]++;
+    if (hdr.nak) stack_naks[stack]++;
     for (int s = 0; s < SLOTS; s++) begin
       tag_count[hdr.tags[s]]++;
       if (hdr.tags[s] != TAG_EMPTY) any_tag = 1'b1;
@@ -425,10 +522,14 @@ class rd2d_phy_model;
     return 1'b1;
   endfunction
 
-  function void format_error(string what, flit_hdr_t hdr);
+  function void format_error(string what, flit_hdr_t hdr, int stack = 0);
     format_errors++;
-    report_error($sformatf("%s (kind %0d seq %0d credit_ch %0d) at %0t", what, hdr.kind, hdr.seq, hdr.credit_ch, $time
-                 ));
+    if (bonded)
+      report_error($sformatf("stack %0d: %s (kind %0d seq %0d credit_ch %0d) at %0t", stack, what, hdr.kind, hdr.seq,
+                             hdr.credit_ch, $time));
+    else
+      report_error($sformatf("%s (kind %0d seq %0d credit_ch %0d) at %0t", what, hdr.kind, hdr.seq, hdr.credit_ch,
+                             $time));
   endfunction
 
   // the flit just assembled is one the test asked to corrupt
@@ -458,11 +559,17 @@ class rd2d_phy_model;
 
   // faults injected on flit lanes before the channel, after the monitor
   function void inject(ref lane_word_t tx[LANES]);
+    longint unsigned injected_before = injected;
+    if (!crc_check_en) return;
+    if (cfg.error_stack >= 0 && last_flit_stack != cfg.error_stack) return;
+    inject_flit(tx);
+    stack_injected[last_flit_stack] += injected - injected_before;
+  endfunction
+
+  function void inject_flit(ref lane_word_t tx[LANES]);
     bit [FLIT_W-1:0] flit;
     flit_hdr_t hdr;
     bit has_hdr_tag = 1'b0;
-
-    if (!crc_check_en) return;
 
     // at x32 a flit is hit on its second half, once the halves pair up
     if (x32_now && last_flit_valid && x32_locked) begin

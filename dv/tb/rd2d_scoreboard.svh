@@ -61,6 +61,7 @@ class rd2d_scoreboard;
 
   // deterministic release, by receiving die: phy[d] logs the flits into die d
   rd2d_phy_model phy[DIES];
+  bit bonded = 1'b0;
   bit det_on = 1'b0;
   int det_offset[DIES];
   bit det_small[DIES];
@@ -69,11 +70,15 @@ class rd2d_scoreboard;
   real det_fab_ps[DIES];
   int det_scanned[DIES] = '{0, 0};
   int det_expected[DIES] = '{-1, -1};
+  int det_expected1[DIES] = '{-1, -1};
   bit det_accepted[DIES][$];
   int det_round_base[DIES] = '{0, 0};
   longint unsigned det_late[DIES] = '{0, 0};
+  longint unsigned det_late_stack[DIES][2] = '{'{0, 0}, '{0, 0}};
   longint unsigned det_checked[DIES] = '{0, 0};
   longint unsigned det_replayed[DIES] = '{0, 0};
+  longint unsigned det_unresolved[DIES] = '{0, 0};
+  longint det_loop_seen[DIES][2][$];
   real det_latency[DIES][$];
   real det_release[DIES][$];
   bit det_taken[DIES][longint];
@@ -293,20 +298,125 @@ class rd2d_scoreboard;
   // and the expected sequence number. Every accepted REPLAY flit is late, and
   // so is every flit while OFFSET is too small.
   function void det_scan(int die);
+    if (bonded) begin
+      det_scan_bonded(die);
+      return;
+    end
     while (det_scanned[die] < phy[die].launches.size()) begin
       flit_launch_t flit = phy[die].launches[det_scanned[die]++];
-      bit accepted = !flit.corrupt && (det_expected[die] < 0 || flit.seq == det_expected[die]);
+      int expected = flit.stack == 0 ? det_expected[die] : det_expected1[die];
+      bit accepted = !flit.corrupt && (expected < 0 || flit.seq == expected);
       det_accepted[die].push_back(accepted);
       if (!accepted) continue;
-      det_expected[die] = (flit.seq + 1) % 256;
-      if (flit.kind == KIND_REPLAY || det_small[die]) det_late[die]++;
+      if (flit.stack == 0) det_expected[die] = (flit.seq + 1) % 256;
+      else det_expected1[die] = (flit.seq + 1) % 256;
+      if (flit.kind == KIND_REPLAY || det_small[die]) begin
+        det_late[die]++;
+        det_late_stack[die][flit.stack]++;
+      end
+    end
+  endfunction
+
+  // The lockstep drop can drop a good flit with the expected number, so in the bonded build the
+  // taken copy is found from the receiver's acks. It is the last copy launched at least one loop
+  // (copy to covering ack) before the first ack that covers its number, not the next one, because
+  // a replay started by a forced IDLE drop resends numbers already taken.
+  function longint det_first_cover(int die, int stack, int seq, longint launch);
+    int source = model.partner(die);
+    int low = 0;
+    int high = phy[source].ack_log[stack].size();
+    int first = -1;
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      ack_seen_t entry = phy[source].ack_log[stack][middle];
+      if (det_edge(die, entry.at, entry.x32) <= launch) low = middle + 1;
+      else high = middle;
+    end
+    for (int k = low - 1; k >= 0; k--) begin
+      if (mod(phy[source].ack_log[stack][k].ack - seq, 256) >= 128) break;
+      first = k;
+    end
+    if (first < 0)
+      for (int k = low; k < phy[source].ack_log[stack].size(); k++)
+        if (mod(phy[source].ack_log[stack][k].ack - seq, 256) < 128) begin
+          first = k;
+          break;
+        end
+    if (first < 0) return -1;
+    return det_edge(die, phy[source].ack_log[stack][first].at, phy[source].ack_log[stack][first].x32);
+  endfunction
+
+  // a lone copy before its covering ack measures the loop; acks of a stack on a shared module
+  // go out every second slot, so the least of the last few is used
+  function int det_copy_taken(int die, int index);
+    flit_launch_t flit = phy[die].launches[index];
+    int source = model.partner(die);
+    longint launch = det_launch(source, flit);
+    longint covered_at = det_first_cover(die, flit.stack, flit.seq, launch);
+    longint window = longint'(DET_COPY_WINDOW) * det_period_ps;
+    longint loop;
+    bit alone = 1'b1;
+    if (covered_at < 0) return -1;
+    if (launch >= covered_at) return 0;
+
+    for (int j = index - 1; j >= 0 && alone; j--) begin
+      flit_launch_t other = phy[die].launches[j];
+      if (det_launch(source, other) < covered_at - window) break;
+      if (other.stack == flit.stack && other.seq == flit.seq) alone = 1'b0;
+    end
+    for (int j = index + 1; j < phy[die].launches.size() && alone; j++) begin
+      flit_launch_t other = phy[die].launches[j];
+      if (det_launch(source, other) >= covered_at) break;
+      if (other.stack == flit.stack && other.seq == flit.seq) alone = 1'b0;
+    end
+    if (alone) begin
+      det_loop_seen[die][flit.stack].push_back(covered_at - launch);
+      if (det_loop_seen[die][flit.stack].size() > DET_LOOP_SAMPLES) void'(det_loop_seen[die][flit.stack].pop_front());
+    end
+    if (det_loop_seen[die][flit.stack].size() == 0) return -1;
+    loop = det_loop_seen[die][flit.stack][0];
+    for (int k = 1; k < det_loop_seen[die][flit.stack].size(); k++)
+      if (det_loop_seen[die][flit.stack][k] < loop) loop = det_loop_seen[die][flit.stack][k];
+
+    if (launch > covered_at - loop) return 0;
+    for (int j = index + 1; j < phy[die].launches.size(); j++) begin
+      flit_launch_t later = phy[die].launches[j];
+      if (det_launch(source, later) > covered_at - loop) break;
+      if (later.stack == flit.stack && later.seq == flit.seq) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void det_scan_bonded(int die);
+    while (det_scanned[die] < phy[die].launches.size()) begin
+      flit_launch_t flit = phy[die].launches[det_scanned[die]];
+      int taken = det_copy_taken(die, det_scanned[die]);
+      if (taken < 0) break;
+      det_scanned[die]++;
+      det_accepted[die].push_back(taken == 1);
+      if (taken == 1 && (flit.kind == KIND_REPLAY || det_small[die])) begin
+        det_late[die]++;
+        det_late_stack[die][flit.stack]++;
+      end
+    end
+  endfunction
+
+  // sequence numbers expected by both stacks, after a link reset
+  function void det_forget();
+    for (int d = 0; d < DIES; d++) begin
+      det_expected[d]  = -1;
+      det_expected1[d] = -1;
     end
   endfunction
 
   // the link edge of the sending die on which a flit logged at time at drove its first word
   function longint det_launch(int die, flit_launch_t flit);
+    return det_edge(die, flit.at, flit.x32);
+  endfunction
+
+  function longint det_edge(int die, realtime at, bit x32);
     longint period = det_period_ps;
-    longint sample = longint'(flit.at) - (flit.x32 ? 2 : 1) * period;
+    longint sample = longint'(at) - (x32 ? 2 : 1) * period;
     longint phase = (sample - (die == 0 ? 0 : det_phase_ps)) % period;
     if (phase <= 0) phase += period;
     return sample - phase;
@@ -315,7 +425,7 @@ class rd2d_scoreboard;
   // Position of an AW, AR or B entry among the entries of its channel in one
   // logged flit, or -1 when the flit does not carry it. An entry matched once
   // is not matched again, so equal responses in one B slot take their turns.
-  function int det_entry(int die, int index, string what, logic [AX_REQ_W-1:0] key);
+  function int det_entry(int die, int index, string what, logic [SLOT_W-1:0] key);
     flit_hdr_t hdr = phy[die].launches[index].content[HDR_W-1:0];
     slot_tag_e tag = what == "AW" ? TAG_AW : what == "AR" ? TAG_AR : TAG_B;
     int position = 0;
@@ -323,6 +433,12 @@ class rd2d_scoreboard;
       logic [SLOT_W-1:0] slot = phy[die].launches[index].content[HDR_W+SLOT_W*s+:SLOT_W];
       ax_slot_t request = slot;
       b_slot_t responses = slot;
+      if (what == "stream" || what == "R") begin
+        if (slot == key[SLOT_W-1:0] && (what == "R" ? hdr.tags[s] inside {TAG_R_DATA, TAG_R_DATA_LAST} :
+                                        hdr.tags[s] inside {TAG_S_DATA, TAG_S_DATA_LAST}))
+          return 0;
+        continue;
+      end
       if (hdr.tags[s] != tag) continue;
       if (tag == TAG_B) begin
         for (int k = 0; k < int'(responses.count) && k < B_PER_SLOT; k++) begin
@@ -332,7 +448,7 @@ class rd2d_scoreboard;
         end
         return -1;
       end
-      if (request.req == key && !det_taken[die].exists(longint'(index) * 64 + position)) begin
+      if (request.req == key[AX_REQ_W-1:0] && !det_taken[die].exists(longint'(index) * 64 + position)) begin
         det_taken[die][longint'(index) * 64 + position] = 1'b1;
         return position;
       end
@@ -348,12 +464,17 @@ class rd2d_scoreboard;
   // clocks later (0 < p <= 1), plus one fabric clock for a metastable sample.
   // The AW, AR and B crossings publish one entry per link clock, so entry k of
   // its channel in the flit is visible k link clocks after the commit cycle.
-  function void det_check(int die, realtime sent, string what, logic [AX_REQ_W-1:0] key = '0);
+  //
+  // In the bonded build the entry may travel on either stack, so the first such flit of each
+  // stack is a candidate, and the one that holds the entry (matched by its first data slot
+  // for a beat) is taken.
+  function void det_check(int die, realtime sent, string what, logic [SLOT_W-1:0] key = '0);
     int source = model.partner(die);
     longint period = det_period_ps;
     longint skew = source == 0 ? det_phase_ps : -det_phase_ps;
     real fab = det_fab_ps[die];
     int position = 0;
+    bit candidate[2] = '{1'b0, 1'b0};
     if (!det_on) return;
     det_scan(die);
     det_latency[source].push_back(($realtime - sent) / fab);
@@ -364,12 +485,33 @@ class rd2d_scoreboard;
       if (flit.kind != KIND_DATA) continue;
       launch = det_launch(source, flit);
       if (launch < longint'(sent) + (flit.x32 ? 7 : 5) * period) continue;
-      if (!det_accepted[die][i]) begin
+      if (bonded) begin
+        if (candidate[flit.stack]) continue;
+        candidate[flit.stack] = 1'b1;
+        position = det_entry(die, i, what, key);
+        if (position < 0) begin
+          if (candidate[0] && candidate[1]) break;
+          continue;
+        end
+      end
+      if (bonded && i >= det_accepted[die].size()) begin
+        int taken = det_copy_taken(die, i);
+        if (taken < 0) begin
+          det_unresolved[source]++;
+          det_release[source].push_back(-1.0);
+          return;
+        end
+        if (taken == 0) begin
+          det_replayed[source]++;
+          det_release[source].push_back(-1.0);
+          return;
+        end
+      end else if (!det_accepted[die][i]) begin
         det_replayed[source]++;
         det_release[source].push_back(-1.0);
         return;
       end
-      if (what == "AW" || what == "AR" || what == "B") begin
+      if (!bonded && (what == "AW" || what == "AR" || what == "B")) begin
         position = det_entry(die, i, what, key);
         if (position < 0) begin
           fail($sformatf("%s %s: handshaken at %0t, expected in DATA flit seq %0d launched at %0d ps, not found there",
@@ -389,7 +531,10 @@ class rd2d_scoreboard;
                        launch, position, det_offset[die]));
       return;
     end
-    fail($sformatf("%s %s: no DATA flit launched for a transfer handshaken at %0t", route(source), what, sent));
+    if (bonded && (candidate[0] || candidate[1]))
+      fail($sformatf("%s %s: handshaken at %0t, expected in the first DATA flit of either stack, found in neither",
+                     route(source), what, sent));
+    else fail($sformatf("%s %s: no DATA flit launched for a transfer handshaken at %0t", route(source), what, sent));
   endfunction
 
   // manager port
@@ -491,7 +636,7 @@ class rd2d_scoreboard;
                        die_name(die), beat.id, entry.seq, entry.tag, index < 0 ? -1 : reads[die][index].delivered,
                        index < 0 ? -1 : reads[die][index].tag));
       if (index >= 0 && ++reads[die][index].delivered > reads[die][index].len) reads[die].delete(index);
-      if (entry.seq == 0) det_check(die, entry.at, "R");
+      if (entry.seq == 0) det_check(die, entry.at, "R", beat.data[SLOT_W-1:0]);
       return;
     end
 
@@ -540,7 +685,7 @@ class rd2d_scoreboard;
       out_beat[die] = beat;
       out_packet[die] = entry.packet;
       out_at[die] = entry.at;
-      det_check(die, entry.at, "stream");
+      det_check(die, entry.at, "stream", beat.data[SLOT_W-1:0]);
       return;
     end
 

@@ -1,6 +1,10 @@
 localparam int PHY_LAT_WORDS = 2;
 localparam int HIST_WORDS = 32;
 localparam int DIES = 2;
+localparam int MAX_MODULES = 2;
+// link clocks before a covering ack in which a lone copy of a flit number is taken to be the one received
+localparam int DET_COPY_WINDOW = 128;
+localparam int DET_LOOP_SAMPLES = 8;
 localparam int BEAT_BYTES = DATA_W / 8;
 
 // link clock periods by rate_e, picoseconds
@@ -80,6 +84,8 @@ class rd2d_phy_cfg;
   int unsigned corrupt_skip = 0;
   int corrupt_kind = -1;
   bit corrupt_nak_only = 1'b0;
+  // stack whose flits take the injected errors, -1 for any
+  int error_stack = -1;
 
   function new();
     foreach (skew[l]) begin

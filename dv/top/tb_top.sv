@@ -4,6 +4,19 @@ module tb_top;
   import rd2d_pkg::*;
   import rd2d_tb_pkg::*;
 
+  // bonded build, and a bonded die A beside an x64 die B
+`ifdef RD2D_X128
+  localparam int MODULES = 2;
+`ifdef RD2D_X128_X64
+  localparam int DIE_MODULES[DIES] = '{2, 1};
+`else
+  localparam int DIE_MODULES[DIES] = '{2, 2};
+`endif
+`else
+  localparam int MODULES = 1;
+  localparam int DIE_MODULES[DIES] = '{1, 1};
+`endif
+
   localparam int FAB_PERIOD_PS[DIES] = '{1874, 1879};
   localparam int SB_PERIOD_PS[DIES] = '{7500, 7508};
   localparam int LINKUP_LIMIT = 90000;
@@ -35,6 +48,7 @@ module tb_top;
   string expectation = "the test to start";
   int test_errors = 0;
   logic [31:0] crc_at_linkup[DIES];
+  logic [31:0] crc1_at_linkup[DIES];
   bit expect_clean = 1'b1;
 
   function automatic void fail(string text);
@@ -42,8 +56,9 @@ module tb_top;
     $error("%s", text);
   endfunction
 
-  // phy_if[d] carries the direction into die d
+  // phy_if[d] carries the direction into die d, phy1_if[d] its module 1 in the bonded build
   rd2d_phy_if phy_if[DIES] ();
+  rd2d_phy_if phy1_if[DIES] ();
 
   for (genvar d = 0; d < DIES; d++) begin : g_die
     rd2d_axi_if s_axi (.clk(fab_clk[d]));
@@ -59,6 +74,51 @@ module tb_top;
     assign apb.rst_n = sb_rst_n[d];
     assign phy_if[d].rx_clk = link_clk[d];
     assign phy_if[1-d].tx_clk = link_clk[d];
+    assign phy1_if[d].rx_clk = link_clk[d];
+    assign phy1_if[1-d].tx_clk = link_clk[d];
+
+    // phy ports of the modules
+    localparam int M = DIE_MODULES[d];
+    logic [M-1:0][LANES-1:0][WORD_W-1:0] tx_data;
+    logic [M-1:0][WORD_W-1:0] tx_track;
+    logic [M-1:0][LANES-1:0][WORD_W-1:0] rx_data;
+    logic [M-1:0][WORD_W-1:0] rx_track;
+    logic [M-1:0][WORD_W-1:0] rx_edge;
+    logic [M-1:0][LANES-1:0][DCODE_W-1:0] dcode;
+    logic [M-1:0][CCODE_W-1:0] ccode;
+    logic [M-1:0] cal_req;
+    logic [M-1:0] cal_done;
+    logic [M-1:0] ready;
+
+    assign phy_if[1-d].tx_data = tx_data[0];
+    assign phy_if[1-d].tx_track = tx_track[0];
+    assign rx_data[0] = phy_if[d].rx_data;
+    assign rx_track[0] = phy_if[d].rx_track;
+    assign rx_edge[0] = phy_if[d].rx_edge;
+    assign phy_if[d].dcode = dcode[0];
+    assign phy_if[d].ccode = ccode[0];
+    assign phy_if[d].cal_req = cal_req[0];
+    assign cal_done[0] = phy_if[d].cal_done;
+    assign ready[0] = phy_if[d].ready;
+
+    if (M > 1) begin : g_module1
+      assign phy1_if[1-d].tx_data = tx_data[1];
+      assign phy1_if[1-d].tx_track = tx_track[1];
+      assign rx_data[1] = phy1_if[d].rx_data;
+      assign rx_track[1] = phy1_if[d].rx_track;
+      assign rx_edge[1] = phy1_if[d].rx_edge;
+      assign phy1_if[d].dcode = dcode[1];
+      assign phy1_if[d].ccode = ccode[1];
+      assign phy1_if[d].cal_req = cal_req[1];
+      assign phy1_if[d].rate = phy_if[d].rate;
+      assign cal_done[1] = phy1_if[d].cal_done;
+      assign ready[1] = phy1_if[d].ready;
+    end
+
+    // placement of the direction into the sender, from its SBM_MAP and SBM_MAP1
+    if (MODULES > 1) begin : g_placement
+      always @(u_sb.frames) note_map(1 - d, u_sb.shift);
+    end
 
     // clocks, edges on a grid fixed in absolute time so the phase survives a rate change
     always begin : link_clock
@@ -102,7 +162,13 @@ module tb_top;
         .out_data(sb_rx_data[d])
     );
 
+`ifdef RD2D_X128
+    rd2d_top #(
+        .MODULES(M)
+    ) u_dut (
+`else
     rd2d_top u_dut (
+`endif
         .i_link_clk         (link_clk[d]),
         .i_link_rst_n       (link_rst_n[d]),
         .i_fab_clk          (fab_clk[d]),
@@ -110,17 +176,17 @@ module tb_top;
         .i_sb_clk           (sb_clk[d]),
         .i_sb_rst_n         (sb_rst_n[d]),
         .i_ref_pulse        (ref_pulse[d]),
-        .o_phy_tx_data      (phy_if[1-d].tx_data),
-        .o_phy_tx_track     (phy_if[1-d].tx_track),
-        .i_phy_rx_data      (phy_if[d].rx_data),
-        .i_phy_rx_track     (phy_if[d].rx_track),
-        .i_phy_rx_track_edge(phy_if[d].rx_edge),
-        .o_phy_rx_dcode     (phy_if[d].dcode),
-        .o_phy_rx_ccode     (phy_if[d].ccode),
+        .o_phy_tx_data      (tx_data),
+        .o_phy_tx_track     (tx_track),
+        .i_phy_rx_data      (rx_data),
+        .i_phy_rx_track     (rx_track),
+        .i_phy_rx_track_edge(rx_edge),
+        .o_phy_rx_dcode     (dcode),
+        .o_phy_rx_ccode     (ccode),
         .o_phy_rate         (phy_if[d].rate),
-        .o_phy_cal_req      (phy_if[d].cal_req),
-        .i_phy_cal_done     (phy_if[d].cal_done),
-        .i_phy_ready        (phy_if[d].ready),
+        .o_phy_cal_req      (cal_req),
+        .i_phy_cal_done     (cal_done),
+        .i_phy_ready        (ready),
         .o_sb_tx_clk        (sb_wire_clk[d]),
         .o_sb_tx_data       (sb_wire_data[d]),
         .i_sb_rx_clk        (sb_rx_clk[d]),
@@ -457,9 +523,13 @@ module tb_top;
       cycles[d] = env.active_cycle[d] - env.reset_cycle;
       read_reg(d, RI_LINKUP_CYCLES, reported[d]);
       read_reg(d, RI_CNT_CRC, crc_at_linkup[d]);
+      if (DIE_MODULES[d] > 1) read_addr(d, REG_S1_CNT_CRC, crc1_at_linkup[d]);
     end
     $display("%s: flits with a bad CRC counted during training, die A %0d and die B %0d", test_name, crc_at_linkup[0],
              crc_at_linkup[1]);
+    if (MODULES > 1)
+      $display("%s: stack 1 flits with a bad CRC counted during training, die A %0d and die B %0d", test_name,
+               crc1_at_linkup[0], crc1_at_linkup[1]);
     $display(
         "%s: link-up from reset, die A %0d and die B %0d link cycles (REG_LINKUP_CYCLES %0d and %0d), requirement at most %0d (make test)",
         test_name, cycles[0], cycles[1], reported[0], reported[1], LINKUP_LIMIT);
@@ -508,19 +578,23 @@ module tb_top;
     int misses = 0;
     int lanes = 0;
     for (int d = 0; d < DIES; d++) begin
-      for (int l = 0; l < LANES; l++) begin
-        logic [31:0] value;
-        int code;
-        int centre = env.phy[d].true_centre(l);
-        read_reg(d, RI_LANE_BASE, value, 4 * l);
-        code = int'(value[rd2d_reg_map::field[RF_LANE_CODE]+:DCODE_W]);
-        lanes++;
-        if (circ_dist(code, centre, DCODES) > 1) misses++;
-        $display("%s: die %s lane %2d code %2d centre %2d width %2d window %2d%s%s%s", test_name, dies[d], l, code,
-                 centre, env.phy_cfg[d].width[l], value[rd2d_reg_map::field[RF_LANE_WINDOW]+:EYE_W],
-                 value[rd2d_reg_map::field[RF_LANE_FAIL_SWEEP]] ? " fail_sweep" : "",
-                 value[rd2d_reg_map::field[RF_LANE_FAIL_CORR]] ? " fail_corr" : "", circ_dist(code, centre, DCODES
-                 ) > 1 ? " MISS" : "");
+      for (int m = 0; m < MODULES; m++) begin
+        for (int l = 0; l < LANES; l++) begin
+          logic [31:0] value;
+          int code;
+          int centre = env.mod_phy[d][m].true_centre(l);
+          if (m == 0) read_reg(d, RI_LANE_BASE, value, 4 * l);
+          else read_addr(d, REG_M1_LANE_BASE + APB_ADDR_W'(4 * l), value);
+          code = int'(value[rd2d_reg_map::field[RF_LANE_CODE]+:DCODE_W]);
+          lanes++;
+          if (circ_dist(code, centre, DCODES) > 1) misses++;
+          $display("%s: die %s%s lane %2d code %2d centre %2d width %2d window %2d%s%s%s", test_name, dies[d],
+                   MODULES > 1 ? $sformatf(" module %0d", m) : "", l, code, centre, env.mod_cfg[d][m].width[l],
+                   value[rd2d_reg_map::field[RF_LANE_WINDOW]+:EYE_W],
+                   value[rd2d_reg_map::field[RF_LANE_FAIL_SWEEP]] ? " fail_sweep" : "",
+                   value[rd2d_reg_map::field[RF_LANE_FAIL_CORR]] ? " fail_corr" : "",
+                   circ_dist(code, centre, DCODES) > 1 ? " MISS" : "");
+        end
       end
     end
     $display(
@@ -570,11 +644,12 @@ module tb_top;
           env.sb.count[MC_B][d],
           env.sb.count[MC_R][d],
           env.sb.count[MC_S][d],
-          env.phy[1-d].flits_checked,
-          env.phy[1-d].kind_count[KIND_REPLAY],
-          env.phy[1-d].naks,
-          env.phy[1-d].injected
+          env.flits_checked(1 - d),
+          env.kind_flits(1 - d, KIND_REPLAY),
+          env.naks(1 - d),
+          env.injected(1 - d)
       );
+    if (MODULES > 1) summary_stacks();
     for (int d = 0; d < DIES; d++)
       $display(
           "%s: die %s counters crc %0d replay %0d retrain %0d, sideband frames in %0d dropped %0d flipped %0d",
@@ -608,6 +683,104 @@ module tb_top;
       $display("%s: %s %s beats %0d in %0d link cycles, %.3f beats per link cycle (make test)", test_name, route[d],
                what, beats, cycles, real'(beats) / real'(cycles));
     end
+  endtask
+
+  // bonded build: modules, stacks and their registers
+
+  place_e map_place[DIES] = '{PLACE_SPLIT, PLACE_SPLIT};
+  width_e map_width[DIES][MAX_MODULES];
+  int unsigned map_faults = 0;
+
+  // A die names the placement of its receive direction in SBM_MAP and again in SBM_MAP1,
+  // and the models of that direction take it before its first flit.
+  function automatic void note_map(int sender, logic [SB_FRAME_W-1:0] bits);
+    logic [SB_CODE_W-1:0] code = bits[2+:SB_CODE_W];
+    map_payload_t payload = bits[2+SB_CODE_W+:SB_PAYLOAD_W];
+    width_e width = payload.body.width;
+    place_e place = payload.body.place;
+    if (bits[0] || !(code inside {SBM_MAP, SBM_MAP1})) return;
+    if (code == SBM_MAP) map_width[sender][0] = width;
+    else begin
+      place_e expected = map_width[sender][0] == WIDTH_NONE ? PLACE_M1 : width == WIDTH_NONE ? PLACE_M0 : PLACE_SPLIT;
+      map_width[sender][1] = width;
+      if (place != map_place[sender] || (place != expected && !(width == WIDTH_NONE &&
+                                                                 map_width[sender][0] == WIDTH_NONE))) begin
+        map_faults++;
+        fail($sformatf("die %s: SBM_MAP1 placement %0d expected equal to SBM_MAP's %0d and to %0d from the widths %0d and %0d",
+                       dies[sender], place, map_place[sender], expected, map_width[sender][0], width));
+      end
+    end
+    map_place[sender] = place;
+    if (env != null) for (int m = 0; m < MODULES; m++) env.mod_phy[sender][m].place = place;
+  endfunction
+
+  function automatic void randomize_modules(int unsigned max_skew = SKEW_MAX_BITS);
+    for (int d = 0; d < DIES; d++) for (int m = 0; m < MODULES; m++) env.mod_cfg[d][m].randomize_lanes(max_skew);
+  endfunction
+
+  // every lane of one module into die dead, and with clock its track lane stuck as well
+  function automatic void kill_module(int die, int module_index, bit clock = 1'b0);
+    for (int l = 0; l < LANES; l++) env.mod_cfg[die][module_index].dead[l] = 1'b1;
+    env.mod_cfg[die][module_index].track_stuck = clock;
+  endfunction
+
+  function automatic void revive_module(int die, int module_index);
+    for (int l = 0; l < LANES; l++) env.mod_cfg[die][module_index].dead[l] = 1'b0;
+    env.mod_cfg[die][module_index].track_stuck = 1'b0;
+  endfunction
+
+  function automatic void set_module_skew(int die, int module_index, int unsigned bits);
+    for (int l = 0; l < LANES; l++) env.mod_cfg[die][module_index].skew[l] = bits;
+  endfunction
+
+  task automatic read_addr(int die, logic [APB_ADDR_W-1:0] addr, output logic [31:0] value);
+    bit slverr;
+    env.apb[die].access(1'b0, addr, '0, value, slverr);
+    if (slverr) fail($sformatf("%s: die %s read of %03h expected OKAY, seen PSLVERR", test_name, dies[die], addr));
+  endtask
+
+  task automatic read_bond_status(int die, output place_e rx_place, output place_e tx_place, output width_e m1_rx,
+                                  output width_e m1_tx);
+    logic [31:0] value;
+    read_addr(die, REG_BOND_STATUS, value);
+    rx_place = place_e'(value[1:0]);
+    tx_place = place_e'(value[3:2]);
+    m1_rx = width_e'(value[5:4]);
+    m1_tx = width_e'(value[7:6]);
+  endtask
+
+  // event counters of one stack: crc, replay, timer or late
+  task automatic read_stack_counter(int die, int stack, string what, output logic [31:0] value);
+    case (what)
+      "crc": if (stack == 0) read_reg(die, RI_CNT_CRC, value); else read_addr(die, REG_S1_CNT_CRC, value);
+      "replay": if (stack == 0) read_reg(die, RI_CNT_REPLAY, value); else read_addr(die, REG_S1_CNT_REPLAY, value);
+      "timer": if (stack == 0) read_reg(die, RI_CNT_TIMER, value); else read_addr(die, REG_S1_CNT_TIMER, value);
+      "late": if (stack == 0) read_reg(die, RI_CNT_LATE, value); else read_addr(die, REG_S1_CNT_LATE, value);
+      default: $fatal(1, "%s: unknown stack counter %s", test_name, what);
+    endcase
+  endtask
+
+  task automatic forget_sequences();
+    env.forget_sequences();
+  endtask
+
+  // receiving die counts the bad CRCs of a direction, the sending die its replays
+  task automatic summary_stacks();
+    for (int d = 0; d < DIES; d++)
+      for (int s = 0; s < 2; s++) begin
+        logic [31:0] crc = '0;
+        logic [31:0] replay = '0;
+        if (s < DIE_MODULES[1-d]) read_stack_counter(1 - d, s, "crc", crc);
+        if (s < DIE_MODULES[d]) read_stack_counter(d, s, "replay", replay);
+        if (s == 1 && expect_clean && crc != crc1_at_linkup[1-d])
+          fail($sformatf("%s: die %s REG_S1_CNT_CRC expected to stay at %0d with no fault injected, seen %0d",
+                         test_name, dies[1-d], crc1_at_linkup[1-d], crc));
+        $display(
+            "%s: %s stack %0d placement %0d, flits checked %0d, replay flits %0d, naks %0d, injected %0d, crc at die %s %0d, replays at die %s %0d",
+            test_name, route[d], s, env.mod_phy[1-d][0].place, env.stack_flits(1 - d, s),
+            env.stack_kind(1 - d, s, KIND_REPLAY), env.stack_naks(1 - d, s), env.stack_injected(1 - d, s),
+            dies[1-d], crc, dies[d], replay);
+      end
   endtask
 
   // tests
@@ -1223,6 +1396,8 @@ module tb_top;
   `include "top_tests_gaps.svh"
   `include "top_tests_fail.svh"
   `include "top_tests_close.svh"
+  `include "top_tests_bond.svh"
+  `include "top_tests_bond_targets.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1232,8 +1407,11 @@ module tb_top;
         '{g_die[0].m_axi, g_die[1].m_axi},
         '{g_die[0].s_axis, g_die[1].s_axis},
         '{g_die[0].m_axis, g_die[1].m_axis},
-        '{g_die[0].apb, g_die[1].apb}
+        '{g_die[0].apb, g_die[1].apb},
+        '{phy1_if[0], phy1_if[1]},
+        MODULES
     );
+    env.sb.bonded = MODULES > 1;
 
     case (test_name)
       "linkup": test_linkup();
@@ -1269,6 +1447,8 @@ module tb_top;
         if (!found) run_gaps_test(test_name, found);
         if (!found) run_fail_test(test_name, found);
         if (!found) run_close_test(test_name, found);
+        if (!found) run_bond_test(test_name, found);
+        if (!found) run_bond_target_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
@@ -1277,7 +1457,7 @@ module tb_top;
     test_errors += env.errors();
     if (test_errors != 0) $error("%s: %0d errors", test_name, test_errors);
     $display("%s: %s, %0d transfers and %0d flits checked, link cycle %0d", test_name,
-             test_errors == 0 ? "PASS" : "FAIL", env.transfers(), env.phy[0].flits_checked + env.phy[1].flits_checked,
+             test_errors == 0 ? "PASS" : "FAIL", env.transfers(), env.flits_checked(0) + env.flits_checked(1),
              env.link_cycle());
     $finish;
   end
