@@ -1,36 +1,34 @@
 module rd2d_top_cov
   import rd2d_pkg::*;
-(
-    input logic                                   i_clk,
-    input logic                                   i_link_rst_n,
-    input logic                                   i_fab_rst_n,
-    input logic                                   i_sb_rst_n,
-    input train_state_e                           i_state,
-    input rate_e                                  i_rate,
-    input lane_map_t                              i_tx_map,
-    input lane_map_t                              i_rx_map,
-    input link_cfg_t                              i_cfg,
-    input logic                                   i_sb_msg_valid,
-    input logic                                   i_sb_msg_ready,
-    input sb_msg_t                                i_sb_msg,
-    input logic                                   i_pack_valid,
-    input logic                                   i_pack_ready,
-    input logic         [SLOTS-1:0][  TAG_W-1:0] i_pack_tags,
-    input logic                                   i_chk_valid,
-    input logic                                   i_chk_crc_ok,
-    input flit_kind_e                             i_chk_kind,
-    input logic         [SEQ_W-1:0]               i_chk_seq,
-    input logic         [SEQ_W-1:0]               i_exp_seq,
-    input logic                                   i_chk_nak,
-    input logic                                   i_hdr_nak,
-    input logic                                   i_ev_timer,
-    input logic                                   i_ev_late,
-    input logic         [LANES-1:0][DCODE_W-1:0] i_dcode
+#(
+    parameter int unsigned MODULES = 1
+) (
+    input logic                                                i_clk,
+    input logic                                                i_fab_clk,
+    input logic                                                i_link_rst_n,
+    input logic                                                i_fab_rst_n,
+    input logic                                                i_sb_rst_n,
+    input train_state_e                                        i_state,
+    input rate_e                                               i_rate,
+    input lane_map_t    [MODULES-1:0]                          i_tx_map,
+    input lane_map_t    [MODULES-1:0]                          i_rx_map,
+    input place_e                                              i_tx_place,
+    input place_e                                              i_rx_place,
+    input link_cfg_t                                           i_cfg,
+    input logic                                                i_sb_msg_valid,
+    input logic                                                i_sb_msg_ready,
+    input sb_msg_t                                             i_sb_msg,
+    input logic         [MODULES-1:0]                          i_ev_timer,
+    input logic         [MODULES-1:0]                          i_ev_late,
+    input logic         [MODULES-1:0][  LANES-1:0][DCODE_W-1:0] i_dcode
 );
 
-  // Every cover point is a cover property of its own. Covergroups of a module bound into both
-  // dies were seen to count samples of one instance in the other under the coverage build, and
-  // the points of a generate loop are merged there into one.
+  localparam int unsigned STACKS = MODULES;
+
+  // Every cover point is a cover property of its own, outside any generate loop. Covergroups
+  // of a module bound into both dies were seen to count samples of one instance in the other
+  // under the coverage build, and the points of a generate loop are merged there into one
+  // whose name differs between the builds.
   train_state_e state_r;
   logic         entered;
   logic         linked;
@@ -39,6 +37,35 @@ module rd2d_top_cov
 
   assign entered = i_state != state_r;
   assign linked  = i_state == TS_ACTIVE && state_r != TS_ACTIVE;
+
+  // link layer of each stack
+  // The stacks sit in generate blocks whose count follows MODULES, which a bind port list
+  // cannot follow, so their signals are read by name from the bound rd2d_top.
+  logic       [STACKS-1:0]                       pack_valid;
+  logic       [STACKS-1:0]                       pack_ready;
+  logic       [STACKS-1:0][SLOTS-1:0][TAG_W-1:0] pack_tags;
+  logic       [STACKS-1:0]                       chk_valid;
+  logic       [STACKS-1:0]                       chk_crc_ok;
+  flit_kind_e [STACKS-1:0]                       chk_kind;
+  logic       [STACKS-1:0][SEQ_W-1:0]            chk_seq;
+  logic       [STACKS-1:0][SEQ_W-1:0]            exp_seq;
+  logic       [STACKS-1:0]                       chk_nak;
+  logic       [STACKS-1:0]                       hdr_nak;
+  logic       [STACKS-1:0]                       chk_force;
+
+  for (genvar s = 0; s < STACKS; s++) begin : g_stack
+    assign pack_valid[s] = rd2d_top.g_stack[s].pack_valid;
+    assign pack_ready[s] = rd2d_top.g_stack[s].pack_ready;
+    assign pack_tags[s]  = rd2d_top.g_stack[s].pack_tags;
+    assign chk_valid[s]  = rd2d_top.g_stack[s].chk_valid;
+    assign chk_crc_ok[s] = rd2d_top.g_stack[s].chk_crc_ok;
+    assign chk_kind[s]   = rd2d_top.g_stack[s].chk_kind;
+    assign chk_seq[s]    = rd2d_top.g_stack[s].chk_seq;
+    assign exp_seq[s]    = rd2d_top.g_stack[s].exp_seq;
+    assign chk_nak[s]    = rd2d_top.g_stack[s].chk_nak;
+    assign hdr_nak[s]    = rd2d_top.g_stack[s].hdr_nak;
+    assign chk_force[s]  = rd2d_top.g_stack[s].chk_force;
+  end
 
   // training states entered
   c_state_reset :
@@ -90,6 +117,19 @@ module rd2d_top_cov
   c_fail_final :
   cover property (@(posedge i_clk) fail_sent && fail_final);
 
+  // widths at link-up, on any module
+  logic [WIDTH_NONE:0] tx_width;
+  logic [WIDTH_NONE:0] rx_width;
+
+  always_comb begin
+    tx_width = '0;
+    rx_width = '0;
+    for (int module_index = 0; module_index < MODULES; module_index++) begin
+      tx_width[i_tx_map[module_index].width] = 1'b1;
+      rx_width[i_rx_map[module_index].width] = 1'b1;
+    end
+  end
+
   // rate and width at link-up
   c_linkup_4g27 :
   cover property (@(posedge i_clk) linked && i_rate == RATE_4G27);
@@ -100,36 +140,47 @@ module rd2d_top_cov
   c_linkup_17g07 :
   cover property (@(posedge i_clk) linked && i_rate == RATE_17G07);
   c_tx_linkup_x64 :
-  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X64);
+  cover property (@(posedge i_clk) linked && tx_width[WIDTH_X64]);
   c_rx_linkup_x64 :
-  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X64);
+  cover property (@(posedge i_clk) linked && rx_width[WIDTH_X64]);
   c_tx_linkup_x32_lo :
-  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X32_LO);
+  cover property (@(posedge i_clk) linked && tx_width[WIDTH_X32_LO]);
   c_rx_linkup_x32_lo :
-  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X32_LO);
+  cover property (@(posedge i_clk) linked && rx_width[WIDTH_X32_LO]);
   c_tx_linkup_x32_hi :
-  cover property (@(posedge i_clk) linked && i_tx_map.width == WIDTH_X32_HI);
+  cover property (@(posedge i_clk) linked && tx_width[WIDTH_X32_HI]);
   c_rx_linkup_x32_hi :
-  cover property (@(posedge i_clk) linked && i_rx_map.width == WIDTH_X32_HI);
+  cover property (@(posedge i_clk) linked && rx_width[WIDTH_X32_HI]);
 
-  // flit kinds checked
+  // flit kinds checked, on any stack
+  logic [KIND_MARKER:0] kind_checked;
+
+  always_comb begin
+    kind_checked = '0;
+    for (int s = 0; s < STACKS; s++) begin
+      if (chk_valid[s] && chk_crc_ok[s]) kind_checked[chk_kind[s]] = 1'b1;
+    end
+  end
+
   c_checked_idle :
-  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_IDLE);
+  cover property (@(posedge i_clk) kind_checked[KIND_IDLE]);
   c_checked_data :
-  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_DATA);
+  cover property (@(posedge i_clk) kind_checked[KIND_DATA]);
   c_checked_replay :
-  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_REPLAY);
+  cover property (@(posedge i_clk) kind_checked[KIND_REPLAY]);
   c_checked_marker :
-  cover property (@(posedge i_clk) i_chk_valid && i_chk_crc_ok && i_chk_kind == KIND_MARKER);
+  cover property (@(posedge i_clk) kind_checked[KIND_MARKER]);
 
   // slot tags packed
   logic [TAG_S_DATA_LAST:0] tag_packed;
 
   always_comb begin
     tag_packed = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int tag = 0; tag <= TAG_S_DATA_LAST; tag++) begin
-        if (i_pack_valid && i_pack_ready && i_pack_tags[slot] == TAG_W'(tag)) tag_packed[tag] = 1'b1;
+    for (int s = 0; s < STACKS; s++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int tag = 0; tag <= TAG_S_DATA_LAST; tag++) begin
+          if (pack_valid[s] && pack_ready[s] && pack_tags[s][slot] == TAG_W'(tag)) tag_packed[tag] = 1'b1;
+        end
       end
     end
   end
@@ -162,36 +213,52 @@ module rd2d_top_cov
   cover property (@(posedge i_clk) tag_packed[TAG_S_DATA_LAST]);
 
   // replay cases
-  logic [SEQ_W-1:0] behind;
-  assign behind = i_exp_seq - i_chk_seq;
+  logic [STACKS-1:0]            hdr_nak_r;
+  logic [STACKS-1:0][SEQ_W-1:0] behind;
+  logic                         nak_received;
+  logic                         duplicate;
+
+  always @(posedge i_clk) hdr_nak_r <= hdr_nak;
+
+  always_comb begin
+    nak_received = 1'b0;
+    duplicate    = 1'b0;
+    for (int s = 0; s < STACKS; s++) begin
+      behind[s] = exp_seq[s] - chk_seq[s];
+      if (chk_valid[s] && chk_crc_ok[s] && chk_nak[s]) nak_received = 1'b1;
+      if (chk_valid[s] && chk_crc_ok[s] && chk_kind[s] inside {KIND_DATA, KIND_REPLAY}
+          && behind[s] >= SEQ_W'(1) && behind[s] <= SEQ_W'(REPLAY_DEPTH)) begin
+        duplicate = 1'b1;
+      end
+    end
+  end
 
   c_nak_sent :
-  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) $rose(i_hdr_nak));
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |(hdr_nak & ~hdr_nak_r));
   c_nak_received :
-  cover property (@(posedge i_clk) disable iff (!i_link_rst_n)
-    i_chk_valid && i_chk_crc_ok && i_chk_nak);
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) nak_received);
   c_replay_timer :
-  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_ev_timer);
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |i_ev_timer);
   c_duplicate :
-  cover property (@(posedge i_clk) disable iff (!i_link_rst_n)
-    i_chk_valid && i_chk_crc_ok && i_chk_kind inside {KIND_DATA, KIND_REPLAY}
-      && behind >= SEQ_W'(1) && behind <= SEQ_W'(REPLAY_DEPTH));
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) duplicate);
 
   // late flits count only in deterministic mode
   c_late_deterministic :
-  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) i_ev_late && i_cfg.lat_det);
+  cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |i_ev_late && i_cfg.lat_det);
 
   // lane code wraps
-  logic [LANES-1:0][DCODE_W-1:0] dcode_r;
-  logic                          wrap_up;
-  logic                          wrap_down;
+  logic [MODULES-1:0][LANES-1:0][DCODE_W-1:0] dcode_r;
+  logic                                       wrap_up;
+  logic                                       wrap_down;
 
   always_comb begin
     wrap_up   = 1'b0;
     wrap_down = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (dcode_r[lane] == '1 && i_dcode[lane] == '0) wrap_up = 1'b1;
-      if (dcode_r[lane] == '0 && i_dcode[lane] == '1) wrap_down = 1'b1;
+    for (int module_index = 0; module_index < MODULES; module_index++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (dcode_r[module_index][lane] == '1 && i_dcode[module_index][lane] == '0) wrap_up = 1'b1;
+        if (dcode_r[module_index][lane] == '0 && i_dcode[module_index][lane] == '1) wrap_down = 1'b1;
+      end
     end
   end
 
@@ -212,6 +279,150 @@ module rd2d_top_cov
   c_sb_reset_alone :
   cover property (@(posedge i_clk)
     state_r == TS_ACTIVE && $fell(i_sb_rst_n) && i_link_rst_n && i_fab_rst_n);
+
+  if (MODULES > 1) begin : g_bond
+    // placement of each direction at link-up
+    c_tx_place_split :
+    cover property (@(posedge i_clk) linked && i_tx_place == PLACE_SPLIT);
+    c_tx_place_m0 :
+    cover property (@(posedge i_clk) linked && i_tx_place == PLACE_M0);
+    c_tx_place_m1 :
+    cover property (@(posedge i_clk) linked && i_tx_place == PLACE_M1);
+    c_rx_place_split :
+    cover property (@(posedge i_clk) linked && i_rx_place == PLACE_SPLIT);
+    c_rx_place_m0 :
+    cover property (@(posedge i_clk) linked && i_rx_place == PLACE_M0);
+    c_rx_place_m1 :
+    cover property (@(posedge i_clk) linked && i_rx_place == PLACE_M1);
+
+    // both stacks on one module, by its width
+    logic   rx_shared;
+    width_e rx_shared_width;
+
+    assign rx_shared = i_rx_place != PLACE_SPLIT;
+    assign rx_shared_width = i_rx_map[i_rx_place == PLACE_M1].width;
+
+    c_shared_x64 :
+    cover property (@(posedge i_clk) linked && rx_shared && rx_shared_width == WIDTH_X64);
+    c_shared_x32 :
+    cover property (@(posedge i_clk)
+      linked && rx_shared && rx_shared_width inside {WIDTH_X32_LO, WIDTH_X32_HI});
+
+    // split stacks at different widths
+    c_split_mixed_widths :
+    cover property (@(posedge i_clk)
+      linked && !rx_shared && i_rx_map[0].width != i_rx_map[1].width);
+
+    // D check passed, with the stacks apart and on one module
+    c_d_check_split :
+    cover property (@(posedge i_clk) linked && state_r == TS_MARKER && !rx_shared);
+    c_d_check_shared :
+    cover property (@(posedge i_clk) linked && state_r == TS_MARKER && rx_shared);
+
+    // failures of the bonded build
+    c_fail_d_unequal :
+    cover property (@(posedge i_clk) fail_sent && fail_reason == FAIL_D_UNEQUAL);
+    c_fail_build :
+    cover property (@(posedge i_clk) fail_sent && fail_reason == FAIL_BUILD);
+
+    // forced drops in lockstep
+    c_force_split :
+    cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |chk_force && !rx_shared);
+    c_force_shared :
+    cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |chk_force && rx_shared);
+
+    // retrains that move the stacks of the receive direction
+    logic   active_seen_r;
+    place_e rx_place_r;
+
+    always @(posedge i_clk) begin
+      if (!i_link_rst_n) begin
+        active_seen_r <= 1'b0;
+      end else if (linked) begin
+        active_seen_r <= 1'b1;
+        rx_place_r    <= i_rx_place;
+      end
+    end
+
+    c_retrain_to_shared :
+    cover property (@(posedge i_clk) linked && active_seen_r && rx_place_r == PLACE_SPLIT && rx_shared);
+    c_retrain_to_split :
+    cover property (@(posedge i_clk) linked && active_seen_r && rx_place_r != PLACE_SPLIT && !rx_shared);
+
+    // deal and merge turns of every channel
+    logic [NUM_CH-1:0]              deal_turn;
+    logic [NUM_CH-1:0]              merge_turn;
+    logic [NUM_CH-1:0][STACKS-1:0] queue_ready;
+    logic [NUM_CH-1:0][STACKS-1:0] buffer_valid;
+    logic [NUM_CH-1:0]              offered;
+    logic                           restart;
+
+    assign deal_turn[CH_AW] = rd2d_top.u_proto.u_bond.u_deal_aw.g_turn.turn;
+    assign deal_turn[CH_W]  = rd2d_top.u_proto.u_bond.u_deal_w.g_turn.turn;
+    assign deal_turn[CH_B]  = rd2d_top.u_proto.u_bond.u_deal_b.g_turn.turn;
+    assign deal_turn[CH_AR] = rd2d_top.u_proto.u_bond.u_deal_ar.g_turn.turn;
+    assign deal_turn[CH_R]  = rd2d_top.u_proto.u_bond.u_deal_r.g_turn.turn;
+    assign deal_turn[CH_S]  = rd2d_top.u_proto.u_bond.u_deal_s.g_turn.turn;
+
+    assign merge_turn[CH_AW] = rd2d_top.u_proto.u_bond.u_merge_aw.g_turn.turn;
+    assign merge_turn[CH_W]  = rd2d_top.u_proto.u_bond.u_merge_w.g_turn.turn;
+    assign merge_turn[CH_B]  = rd2d_top.u_proto.u_bond.u_merge_b.g_turn.turn;
+    assign merge_turn[CH_AR] = rd2d_top.u_proto.u_bond.u_merge_ar.g_turn.turn;
+    assign merge_turn[CH_R]  = rd2d_top.u_proto.u_bond.u_merge_r.g_turn.turn;
+    assign merge_turn[CH_S]  = rd2d_top.u_proto.u_bond.u_merge_s.g_turn.turn;
+
+    assign queue_ready[CH_AW] = rd2d_top.u_proto.u_bond.stack_tx_aw_ready;
+    assign queue_ready[CH_W]  = rd2d_top.u_proto.u_bond.stack_tx_w_ready;
+    assign queue_ready[CH_B]  = rd2d_top.u_proto.u_bond.stack_tx_b_ready;
+    assign queue_ready[CH_AR] = rd2d_top.u_proto.u_bond.stack_tx_ar_ready;
+    assign queue_ready[CH_R]  = rd2d_top.u_proto.u_bond.stack_tx_r_ready;
+    assign queue_ready[CH_S]  = rd2d_top.u_proto.u_bond.stack_tx_s_ready;
+
+    assign buffer_valid[CH_AW] = rd2d_top.u_proto.u_bond.stack_rx_aw_valid;
+    assign buffer_valid[CH_W]  = rd2d_top.u_proto.u_bond.stack_rx_w_valid;
+    assign buffer_valid[CH_B]  = rd2d_top.u_proto.u_bond.stack_rx_b_valid;
+    assign buffer_valid[CH_AR] = rd2d_top.u_proto.u_bond.stack_rx_ar_valid;
+    assign buffer_valid[CH_R]  = rd2d_top.u_proto.u_bond.stack_rx_r_valid;
+    assign buffer_valid[CH_S]  = rd2d_top.u_proto.u_bond.stack_rx_s_valid;
+
+    // an entry waits at the fabric port of each dealt channel
+    assign offered[CH_AW] = rd2d_top.i_s_axi_awvalid;
+    assign offered[CH_W]  = rd2d_top.i_s_axi_wvalid;
+    assign offered[CH_B]  = rd2d_top.i_m_axi_bvalid;
+    assign offered[CH_AR] = rd2d_top.i_s_axi_arvalid;
+    assign offered[CH_R]  = rd2d_top.i_m_axi_rvalid;
+    assign offered[CH_S]  = rd2d_top.i_s_axis_tvalid;
+
+    assign restart = rd2d_top.u_proto.turn_restart;
+
+    logic deal_held;
+    logic merge_held;
+    logic turn_away;
+
+    always_comb begin
+      deal_held  = 1'b0;
+      merge_held = 1'b0;
+      turn_away  = 1'b0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (offered[ch] && !queue_ready[ch][deal_turn[ch]] && queue_ready[ch][!deal_turn[ch]]) begin
+          deal_held = 1'b1;
+        end
+        if (!buffer_valid[ch][merge_turn[ch]] && buffer_valid[ch][!merge_turn[ch]]) begin
+          merge_held = 1'b1;
+        end
+        if (deal_turn[ch] || merge_turn[ch]) turn_away = 1'b1;
+      end
+    end
+
+    c_deal_held_full :
+    cover property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) !restart && deal_held);
+    c_merge_held_empty :
+    cover property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) !restart && merge_held);
+
+    // a link reset that brings a turn back from stack 1
+    c_turn_restart :
+    cover property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) $rose(restart) && turn_away);
+  end
 
 endmodule
 
@@ -246,8 +457,11 @@ module rd2d_credit_cov
 
 endmodule
 
-bind rd2d_top rd2d_top_cov u_cov (
+bind rd2d_top rd2d_top_cov #(
+    .MODULES(MODULES)
+) u_cov (
     .i_clk         (i_link_clk),
+    .i_fab_clk     (i_fab_clk),
     .i_link_rst_n  (i_link_rst_n),
     .i_fab_rst_n   (i_fab_rst_n),
     .i_sb_rst_n    (i_sb_rst_n),
@@ -255,20 +469,12 @@ bind rd2d_top rd2d_top_cov u_cov (
     .i_rate        (link_rate),
     .i_tx_map      (tx_map),
     .i_rx_map      (rx_map),
+    .i_tx_place    (tx_place),
+    .i_rx_place    (rx_place),
     .i_cfg         (cfg),
     .i_sb_msg_valid(sbm_tx_valid),
     .i_sb_msg_ready(sbm_tx_ready),
     .i_sb_msg      (sbm_tx),
-    .i_pack_valid  (pack_valid),
-    .i_pack_ready  (pack_ready),
-    .i_pack_tags   (pack_tags),
-    .i_chk_valid   (chk_valid),
-    .i_chk_crc_ok  (chk_crc_ok),
-    .i_chk_kind    (chk_kind),
-    .i_chk_seq     (chk_seq),
-    .i_exp_seq     (exp_seq),
-    .i_chk_nak     (chk_nak),
-    .i_hdr_nak     (hdr_nak),
     .i_ev_timer    (ev_timer),
     .i_ev_late     (ev_late),
     .i_dcode       (o_phy_rx_dcode)

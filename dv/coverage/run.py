@@ -3,6 +3,7 @@
 import argparse
 import collections
 import concurrent.futures
+import contextlib
 import os
 import re
 import resource
@@ -10,6 +11,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -19,6 +21,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 HERE = Path(__file__).resolve().parent
 COVER_FILE = "dv/coverage/rd2d_cov.sv"
+TWO_DIE_BENCH = "dv/top/tb_top.sv"
 TARGET = 90.0
 DURATIONS = HERE / "durations.txt"
 PLURAL = {"line": "lines", "branch": "branches", "cover point": "cover points"}
@@ -47,24 +50,49 @@ def flatten(filelist, sources, cfiles):
             sources.append(line)
 
 
-def build(filelist, top, outdir, jobs, options):
+class Budget:
+    """Compile jobs shared by the builds that run side by side outside make."""
+
+    def __init__(self, size):
+        self.size = size
+        self.free = size
+        self.ready = threading.Condition()
+
+    @contextlib.contextmanager
+    def hold(self, wanted):
+        wanted = min(wanted, self.size)
+        with self.ready:
+            self.ready.wait_for(lambda: self.free >= wanted)
+            self.free -= wanted
+        try:
+            yield wanted
+        finally:
+            with self.ready:
+                self.free += wanted
+                self.ready.notify_all()
+
+
+def build(filelist, top, outdir, jobs, options, budget, reuse):
     name = Path(filelist).stem
     bench = outdir / "bench" / name
     bench.mkdir(parents=True, exist_ok=True)
+    log = bench / "build.log"
+    if reuse and (bench / "sim").exists():
+        return filelist, 0, 0.0, 0.0, log
     sources, cfiles = [], []
     flatten(filelist, sources, cfiles)
-    if filelist == "dv/top/tb_top.f":
+    if TWO_DIE_BENCH in sources:
         sources.append(COVER_FILE)
     (bench / "files.f").write_text("\n".join(sources) + "\n")
 
     # C files are built apart, because Verilator would compile them as C++ and mangle the DPI names
     cfiles += [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "c").glob("*.c"))]
     library = bench / "libdpi.so"
-    log = bench / "build.log"
     # Under make the build's own make takes its further slots from the jobserver as they free.
     under_make = run_tests.SLOTS.fifo is not None
     start = time.time()
-    with run_tests.SLOTS.hold(1 if under_make else jobs) as held, open(log, "w") as out:
+    with budget.hold(1 if under_make else jobs) as allowed, \
+            run_tests.SLOTS.hold(1 if under_make else allowed) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
         cpu = 0.0
@@ -150,8 +178,8 @@ def save_durations(durations):
 def points(paths):
     """Merged hit counts by source point, over every instance of a module.
 
-    A cover point is named by its path below the bound instance, so the two dies merge and
-    the channels of a generate loop stay apart.
+    A cover point is named by its module and its path below the bound instance, so the two
+    dies and the builds merge.
     """
     merged = collections.Counter()
     for path in paths:
@@ -165,8 +193,9 @@ def points(paths):
                 key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), page,
                        fields.get("o", ""), fields.get("S", ""))
             else:
-                key = (fields.get("f", ""), int(fields.get("l", 0)), "", page,
-                       fields.get("h", "").split("u_cov.")[-1], "")
+                # the page names the module with its parameters, which differ between the builds
+                key = (fields.get("f", ""), int(fields.get("l", 0)), "", page.split("__")[0],
+                       fields.get("h", "").split("u_cov.")[-1].replace("__DOT__", "."), "")
             merged[key] += int(match.group(2))
     return merged
 
@@ -210,6 +239,46 @@ def load_exclusions():
     return excluded
 
 
+def changed_lines(revision):
+    """Lines of rtl/ that differ from revision, by file; a new file counts whole."""
+    diff = subprocess.run(["git", "diff", "--unified=0", "--no-renames", revision, "--", "rtl/"], cwd=ROOT,
+                          check=True, capture_output=True, text=True).stdout
+    changed = collections.defaultdict(set)
+    name = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[6:] if line.startswith("+++ b/") else None
+            continue
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match and name:
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed[name].update(range(first, first + count))
+    return changed
+
+
+def tally(lines, branches, excluded, selected=None):
+    """Hit, total and excluded counts of lines and branches, and the missed ones, within the
+    selected lines by file (every line when None)."""
+    figures = {}
+    missed = collections.defaultdict(list)
+    for kind, table in (("line", lines), ("branch", branches)):
+        total = hit = skipped = 0
+        for key, count in sorted(table.items()):
+            path, line = key[0], key[1]
+            if selected is not None and line not in selected.get(path, ()):
+                continue
+            if line in excluded[path]:
+                skipped += 1
+                continue
+            total += 1
+            if count:
+                hit += 1
+            else:
+                missed[kind].append(f"{path}:{line}" + (f" {key[3]}" if kind == "branch" else ""))
+        figures[kind] = (hit, total, skipped)
+    return figures, missed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*", help="regular expressions of test names")
@@ -218,17 +287,21 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="processor seconds a test may take")
     parser.add_argument("--wall-timeout", type=int, default=7200, help="seconds a test may take")
     parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
     parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# cov:' or '# ci cov:'")
     parser.add_argument("--record", action="store_true",
                         help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
+    parser.add_argument("--reuse", action="store_true", help="keep the benches already built in --out")
+    parser.add_argument("--changed", metavar="REV",
+                        help="also give the figures of the rtl/ lines added or changed since REV")
     args = parser.parse_args()
 
     outdir = ROOT / args.out
     for folder in ("bench", "data", "log"):
         (outdir / folder).mkdir(parents=True, exist_ok=True)
-    tests = run_tests.parse_tests(args.tests, ci=args.ci)
+    tests = run_tests.parse_tests(args.tests, args.list, ci=args.ci)
     issues = run_tests.known_issues(coverage=True)
     failed = 0
 
@@ -244,16 +317,20 @@ def main():
     if not args.all:
         tests = [test for test in tests if test[0] not in skipped]
 
-    # The top bench is built first and split finer, because a few of its default groups take most of the time.
+    # The two-die benches are built first, each on every build job and split finer, because a
+    # few of their default groups take most of the time. The bonded one is the largest.
     benches = sorted({(filelist, top) for _, filelist, top, _, _ in tests},
-                     key=lambda bench: bench[0] != "dv/top/tb_top.f")
+                     key=lambda bench: (not bench[0].startswith("dv/top/"), "x128" not in bench[0], bench[0]))
     broken = set()
     if args.report:
         benches = []
+    budget = Budget(args.build_jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        jobs = [pool.submit(build, filelist, top, outdir, args.build_jobs if index == 0 else 2,
-                            ["--output-groups", "32"] if index == 0 else [])
-                for index, (filelist, top) in enumerate(benches)]
+        jobs = [pool.submit(build, filelist, top, outdir,
+                            args.build_jobs if filelist.startswith("dv/top/") else 1,
+                            ["--output-groups", "32"] if filelist.startswith("dv/top/") else [],
+                            budget, args.reuse)
+                for filelist, top in benches]
         for job in concurrent.futures.as_completed(jobs):
             filelist, code, seconds, cpu, log = job.result()
             if code != 0:
@@ -323,21 +400,10 @@ def main():
             key = (path, line, column, comment)
             branches[key] = branches.get(key, 0) + count
 
-    figures = {}
-    missed = collections.defaultdict(list)
-    for kind, table in (("line", lines), ("branch", branches)):
-        total = hit = skipped = 0
-        for key, count in sorted(table.items()):
-            path, line = key[0], key[1]
-            if line in excluded[path]:
-                skipped += 1
-                continue
-            total += 1
-            if count:
-                hit += 1
-            else:
-                missed[kind].append(f"{path}:{line}" + (f" {key[3]}" if kind == "branch" else ""))
-        figures[kind] = (hit, total, skipped)
+    figures, missed = tally(lines, branches, excluded)
+    if args.changed:
+        changed_figures, changed_missed = tally(lines, branches, excluded, changed_lines(args.changed))
+        missed.update(changed_missed)
 
     # cover points of the test plan; a missed one listed in the known issues is reported, not counted
     cover_total = cover_hit = cover_known = 0
@@ -354,7 +420,8 @@ def main():
             missed["cover point"].append(f"{path}:{line} {page} {comment}")
 
     for kind, items in missed.items():
-        print(f"missed {PLURAL[kind]}: {len(items)}")
+        scope = f" (lines changed since {args.changed})" if args.changed and kind != "cover point" else ""
+        print(f"missed {PLURAL[kind]}{scope}: {len(items)}")
         for item in items:
             print(f"  {item}")
     if not args.report:
@@ -365,6 +432,12 @@ def main():
         percent = 100.0 * hit / total if total else 0.0
         print(f"{kind} coverage: {hit}/{total} = {percent:.1f}% ({skipped} excluded), target {TARGET:.0f}%")
         short |= total == 0 or percent < TARGET
+    if args.changed:
+        for kind, (hit, total, skipped) in changed_figures.items():
+            percent = 100.0 * hit / total if total else 0.0
+            print(f"{kind} coverage of the lines changed since {args.changed}: {hit}/{total} = {percent:.1f}% "
+                  f"({skipped} excluded), target {TARGET:.0f}%")
+            short |= total == 0 or percent < TARGET
     print(f"cover points: {cover_hit}/{cover_total} hit, {cover_known} missed and listed as known issues")
     short |= cover_total == 0 or cover_hit + cover_known < cover_total
     print("coverage " + ("short" if short else "met"))
