@@ -6,7 +6,8 @@ logic (conditions, state and handshake updates) and half from data-path
 assignments. Each drawn line gets the first operator from OPERATORS that
 changes it. Rows already in the table are kept; later draws only add rows. With
 --relocate, a row whose line moved within its file is pointed at the nearest
-line that still holds its text, and no row is drawn.
+line that still holds its text, and no row is drawn. With --changed REV, only
+lines added or changed since the git revision REV are drawn.
 """
 import argparse
 import csv
@@ -43,12 +44,38 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|state|_r\b|valid|ready|accept|drop|commit|credit|ack|nak|done|start)")
 
 
-def candidates(unit_files):
+def changed_lines(revision, unit_files):
+    """Line numbers of the working tree that git diff shows as added or changed since revision."""
+    names = [str(path.relative_to(ROOT)) for path in unit_files]
+    out = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", revision, "--", *names],
+                         cwd=ROOT, capture_output=True, text=True, check=True)
+    lines = {}
+    current = None
+    for text in out.stdout.splitlines():
+        if text.startswith("+++ "):
+            current = None if text == "+++ /dev/null" else ROOT / text[len("+++ b/"):]
+            lines.setdefault(current, set())
+        elif text.startswith("@@") and current is not None:
+            match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            lines[current].update(range(start, start + count))
+    return lines
+
+
+def candidates(unit_files, only=None):
     control, data = [], []
     for path in unit_files:
+        # a fault in the checks kept from synthesis would test the checks, not the design
+        blocks = []
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
             stripped = code.strip()
+            if stripped.startswith(("`ifdef", "`ifndef")):
+                blocks.append(stripped.split()[:2] == ["`ifndef", "SYNTHESIS"])
+            elif stripped.startswith("`endif") and blocks:
+                blocks.pop()
+            if any(blocks) or (only is not None and number not in only.get(path, ())):
+                continue
             if not stripped or stripped.startswith(("`", "assert", "a_", "property", "input", "output",
                                                     "logic", "localparam", "parameter", "module",
                                                     "import", "typedef", "end")):
@@ -115,6 +142,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tests", help="file with one 'unit test-name' pair per line")
     parser.add_argument("--relocate", action="store_true")
+    parser.add_argument("--changed", metavar="REV", help="draw only from lines added or changed since REV")
     args = parser.parse_args()
 
     if args.relocate:
@@ -128,7 +156,8 @@ def main():
     unit_test = dict(line.split() for line in Path(args.tests).read_text().splitlines() if line.strip())
     files = sorted(p for p in (ROOT / "rtl").glob("rd2d_*.sv")
                    if any(p.stem == u or p.stem.startswith(u + "_") for u in unit_test))
-    control, data = candidates(files)
+    only = changed_lines(args.changed, files) if args.changed else None
+    control, data = candidates(files, only)
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
     taken = {(r["file"], r["line"]) for r in rows}
     picks = [("control", e) for e in shuf(control, args.count // 2, args.seed)]
@@ -142,7 +171,9 @@ def main():
         new = mutate(old)
         if new is None:
             continue
-        unit = next(u for u in unit_test if Path(file).stem == u or Path(file).stem.startswith(u + "_"))
+        # the longest name wins, so that rd2d_flit_rx_release is not taken for rd2d_flit_rx
+        unit = max((u for u in unit_test if Path(file).stem == u or Path(file).stem.startswith(u + "_")),
+                   key=len)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": line, "kind": kind,
                      "old": old.strip(), "new": new.strip(), "test": unit_test[unit]})
         next_id += 1
