@@ -8,11 +8,16 @@ PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_CORES  ?= $(shell nproc)
 PNR_INPUTS := $(shell sed 's://.*::' $(FLIST)) syn/unit.sdc $(SYNTH_SCRIPT)
 
+# A unit named MODULE_x128 is MODULE laid out with the bonded build's parameters,
+# PNR_PARAMS_MODULE_x128 (name=value words), in a folder of its own.
+pnr_module = $(patsubst %_x128,%,$(1))
+
 # The stock flow writes some constraint files as side effects of other
 # targets, so each unit runs it serially even under make -j.
 PNR_FLOW = $(MAKE) -j1 --no-keep-going --no-print-directory -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) NUM_CORES=$(PNR_CORES) \
-	OPENROAD_EXE=$$(command -v $(LAYOUT_BIN))
+	DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(call pnr_module,$(1)) DESIGN_NICKNAME=$(1) \
+	SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD)/$(1)/synth/$(call pnr_module,$(1)).v) \
+	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYOUT_BIN))
 
 # the stamps of a unit's steps are kept, so that a rerun redoes only what changed
 .PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
@@ -21,9 +26,10 @@ PNR_FLOW = $(MAKE) -j1 --no-keep-going --no-print-directory -C $(PNR_BUILD)/$(1)
 $(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
 	rm -rf $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv
 	mkdir -p $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv/in
-	SYNTH_STAGES=$(PNR_BUILD)/$*/equiv/in/stages $(SYNTH_BIN) $(SYNTH_SCRIPT) $* syn/unit.sdc \
-		$(PNR_BUILD)/$*/synth $(FLIST) > $(PNR_BUILD)/$*/synth/$*.log 2>&1 \
-		|| { tail -20 $(PNR_BUILD)/$*/synth/$*.log; exit 1; }
+	SYNTH_PARAMS="$(PNR_PARAMS_$*)" SYNTH_STAGES=$(PNR_BUILD)/$*/equiv/in/stages \
+		$(SYNTH_BIN) $(SYNTH_SCRIPT) $(call pnr_module,$*) syn/unit.sdc \
+		$(PNR_BUILD)/$*/synth $(FLIST) > $(PNR_BUILD)/$*/synth/synth.log 2>&1 \
+		|| { tail -20 $(PNR_BUILD)/$*/synth/synth.log; exit 1; }
 	touch $@
 
 # stock flow to the final layout, then the sign-off figures of both corners
@@ -36,7 +42,8 @@ $(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $(wildcard syn/pnr/*.mk sy
 	touch $@
 
 $(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done tools/pnr_equiv.sh
-	EQUIV_BIN=$(EQUIV_BIN) SYNTH_BIN=$(SYNTH_BIN) tools/pnr_equiv.sh $* $(PNR_BUILD)/$* $(FLIST)
+	EQUIV_BIN=$(EQUIV_BIN) SYNTH_BIN=$(SYNTH_BIN) PNR_PARAMS="$(PNR_PARAMS_$*)" \
+		tools/pnr_equiv.sh $* $(PNR_BUILD)/$* $(FLIST)
 	touch $@
 
 # netlist of the whole top for the gate-level runs

@@ -2,6 +2,7 @@
 # routed netlist of one unit against its source: pnr_equiv.sh UNIT UNIT_DIR FILELIST..
 set -u
 unit=$1
+module=${unit%_x128}
 dir=$(realpath "$2")
 shift 2
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -37,7 +38,11 @@ list_args=()
 for list in "$@"; do
   list_args+=(-f "$list")
 done
-"$SYNTH_BIN" ref --top "$unit" "${lib_args[@]}" -D RD2D_MACROS -o "$work/in/ref.v" \
+param_args=()
+for word in ${PNR_PARAMS:-}; do
+  param_args+=(-G "$word")
+done
+"$SYNTH_BIN" ref --top "$module" "${param_args[@]}" "${lib_args[@]}" -D RD2D_MACROS -o "$work/in/ref.v" \
   --findings "$work/in/ref.findings" "${list_args[@]}" > "$work/ref.log" 2>&1 \
   || fail 4 "reference not written, see $work/ref.log"
 
@@ -63,8 +68,8 @@ quoted_libs=$(printf "'%s', " "${libs[@]}")
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
+  echo "verilog_design1_top: '$module'"
+  echo "verilog_design2_top: '$module'"
   echo "liberty_files: [${quoted_libs%, }]"
   echo "mode: replace"
   echo "golden_x: $golden_x"

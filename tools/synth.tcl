@@ -49,7 +49,14 @@ set sources {}
 foreach path $file_lists {
   lappend sources {*}[list_sources $path]
 }
-read_rtl -top $top -define RD2D_MACROS {*}$sources
+# parameters of the top, such as MODULES=2 for the bonded build, as name=value words
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach word $::env(SYNTH_PARAMS) {
+    lappend parameters -parameter $word
+  }
+}
+read_rtl -top $top -define RD2D_MACROS {*}$parameters {*}$sources
 
 set_design_rules -same_polarity
 

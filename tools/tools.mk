@@ -9,6 +9,7 @@ export SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 export SIM_TOOL        = $(SIM_BIN)
 
 ELAB_RUN = $(SYNTH_BIN) lint --top rd2d_top --rules chip --no-latches -f rtl/rd2d.f
+ELAB_RUN_BONDED = $(SYNTH_BIN) lint --top rd2d_top -G MODULES=2 --rules chip --no-latches -f rtl/rd2d.f
 ELAB_TOOL = $(SYNTH_BIN)
 
 # compile only, used to tell a mutant that does not build from one that is caught
