@@ -21,10 +21,12 @@ lint-verilator:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FLIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
+	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
 	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
+	slang --top $(TOP) -G MODULES=2 -f $(FLIST)
 
 test:
 	python3 dv/run_tests.py $(TESTS)
@@ -32,7 +34,8 @@ test:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(ELAB_TOOL) >/dev/null || { echo "synthesis tool not found"; exit 1; }
-	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
+	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; \
+	$(ELAB_RUN_BONDED) > $(BUILD)/elab/elab_bonded.log 2>&1 || status=1; cat $(BUILD)/elab/elab_bonded.log; exit $$status
 
 # line and branch coverage of rtl/ and the cover points, from every test rebuilt with Verilator
 coverage:
@@ -42,26 +45,43 @@ coverage:
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)
 
-# slow-corner synthesis and timing of each unit and of the top, outside continuous integration
+# slow-corner synthesis and timing of each unit and of both builds of the top, outside continuous
+# integration; the bonded build's top and its parameterized units go to their own folder
 SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_sweep rd2d_deskew \
 	rd2d_lane_map rd2d_flit_tx rd2d_retry rd2d_flit_rx rd2d_proto
+SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
+	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth
-synth:
+.PHONY: synth synth-bonded
+synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
 	$(call SYNTH_RUN,$(TOP),syn/rd2d.sdc)
 	cat $(BUILD)/synth/*.summary.txt
 
-# link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs
+synth-bonded:
+	@mkdir -p $(BUILD)/synth_bonded
+	$(foreach pair,$(SYNTH_BONDED),SYNTH_PARAMS="$(word 2,$(subst :, ,$(pair)))" \
+		$(call SYNTH_RUN_IN,$(word 1,$(subst :, ,$(pair))),syn/unit.sdc,$(BUILD)/synth_bonded);)
+	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
+	cat $(BUILD)/synth_bonded/*.summary.txt
+
+# link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
+# and SWEEP_ARGS=--bonded sweeps the bonded build
 SWEEP_JOBS = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
 
 .PHONY: sweep
 sweep:
 	python3 dv/sweep.py --jobs $(SWEEP_JOBS) $(SWEEP_ARGS)
 
-# place and route of each unit at both corners, outside continuous integration
-PNR_UNITS ?= $(SYNTH_UNITS)
+# place and route of each unit at both corners, outside continuous integration; a unit named
+# MODULE_x128 is laid out with the bonded build's parameters below
+PNR_PARAMS_rd2d_regs_x128 := MODULES=2
+PNR_PARAMS_rd2d_train_seq_x128 := MODULES=2
+PNR_PARAMS_rd2d_deskew_x128 := NUM_LANES=136
+PNR_PARAMS_rd2d_proto_x128 := STACKS=2
+PNR_UNITS ?= $(SYNTH_UNITS) rd2d_bond_xbar rd2d_regs_x128 rd2d_train_seq_x128 rd2d_deskew_x128 \
+	rd2d_proto_x128
 PNR_JOBS ?= 2
 
 .PHONY: pnr

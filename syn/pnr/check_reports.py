@@ -79,7 +79,8 @@ def check_unit(build, unit):
     unit_dir = build / unit
     reports = unit_dir / "reports" / "asap7" / unit / "base"
     figures = read_signoff(reports / "7_signoff.rpt")
-    if figures["design"] != unit:
+    # a bonded-build layout of a module is named for the module with _x128 added
+    if figures["design"] != unit.removesuffix("_x128"):
         raise ReportError(f"{reports / '7_signoff.rpt'}: design {figures['design']}, expected {unit}")
     figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     figures["equivalence"] = read_equivalence(unit_dir / "equiv" / "result")

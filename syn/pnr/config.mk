@@ -26,7 +26,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# The crossbar selects between four 2,048-bit flits with few cells, so its
+# 16,402 ports set its die, whose edge must reach about 790 um.
+ifeq ($(DESIGN_NAME),rd2d_bond_xbar)
+export DIE_AREA = 0 0 210 210
+export CORE_AREA = 2 2 208 208
+else
 export CORE_UTILIZATION ?= 40
+endif
 # At 40% the router left end-of-line faults between neighbouring pins on M6 of
 # rd2d_proto's edges, whose ports fill nearly every track, so its die is larger.
 ifeq ($(DESIGN_NAME),rd2d_proto)
