@@ -8,8 +8,9 @@ and resets in mid-operation. Each finding below was shown with a failing case
 and the plan was fixed. Rows DR1 to DR10 come from the first reading, rows
 A to D from a second reading of the fixed plan, rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
-deterministic release and the split sequencer), and row H from a failing
-two-die test. Every covering test named
+deterministic release and the split sequencer), row H from a failing
+two-die test, and rows DR11 to DR15 from a reading of the bonded build's
+plan. Every covering test named
 below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -119,6 +120,69 @@ under ``make model``.
        are offset by its accumulated moves during the settle time.
      - ``top_drift`` with drift from reset, ``eye_sweep`` and the eye-centre
        figure of ``make sweep``
+   * - DR11
+     - Bonded build, deterministic mode. W beat k travels on stack 0's flit
+       and beat k+1 on stack 1's flit of the same clock. Stack 0's flit fails
+       its CRC and is replayed about 35 clocks later. Stack 1's flit commits
+       on time, but the merge holds beat k+1 behind beat k, so a beat that
+       was never replayed reaches the fabric 34 clocks late and uncounted.
+     - missed requirement
+     - In deterministic mode a drop by either stack's own rules drops the
+       other stack's DATA flit of the same arrival clock (on a shared module,
+       its next flit) and that stack sends its NAK, so both stacks replay
+       together. Cross-module deskew makes the arrival clocks equal. Only a
+       DATA flit is forced, because forcing replays made two stacks whose
+       replays arrive a clock apart keep dropping each other's.
+     - ``top_bond_stack_errors_det``, ``top_bond_stack_errors_shared``,
+       ``top_bond_det_latency_*`` (errors on stack 0) and ``flit_rx_lock``
+   * - DR12
+     - 64 writes and 64 reads are outstanding, software requests a rate
+       change, and at the new rate one direction of module 1 no longer
+       trains. Treating the changed module set as a link reset completes all
+       128 with SLVERR, although a requested retrain must lose no
+       transaction.
+     - loss
+     - The bonded build always runs two link stacks. Each training places
+       them per direction, one per module or both on one module in alternate
+       flits, and a retrain may change the placement while both stacks keep
+       their state.
+     - ``top_bond_dr12``, ``top_bond_module_drop`` and
+       ``train_seq_bond_place_change``
+   * - DR13
+     - Die B resets. Die A completes its old transactions and takes writes X
+       then Y with one ID while the link trains, dealing X to stack 1 and Y
+       to stack 0. At link-layer init the turn restarts at 0, so die B
+       delivers Y before X and the W beats join the wrong bursts.
+     - corruption
+     - Each channel's deal turn restarts in the handshake that empties its
+       send queues at the link reset, and its merge turn in the one that
+       empties its receive buffers. Requests taken later are dealt from
+       stack 0.
+     - ``top_bond_dr13``, ``top_bond_partner_reset``,
+       ``proto_x2_dealt_after_reset``, the bonded model and the
+       ``rd2d_bond_turns`` proof
+   * - DR14
+     - 256-byte reads with changing RIDs dealt beat by beat put each read's
+       two beats on different stacks, so each costs two R_HDR slots: 54.1
+       slots per 48 data slots, 83.2% of raw bytes at 12.8 GT/s, below the
+       85% target.
+     - missed requirement
+     - W, R and stream beats change stack after two beats or after a beat
+       with LAST. The 85% and 78% figures hold for the bonded build at
+       12.8 GT/s, where the ports can fill the bond, and a port-rate figure
+       is added at 17.07 GT/s, where they cannot.
+     - ``top_bond_efficiency_12g8``, ``top_bond_efficiency_12g8_err``,
+       ``top_bond_port_rate`` and ``top_bond_port_rate_err``
+   * - DR15
+     - Module 0 is dead in one direction, so only module 1 is active, and
+       dealing entry k to module k mod M with M = 1 sends every entry to
+       module 0, whose queue fills and hangs every channel.
+     - hang
+     - Removed with DR12: entries are dealt to stacks, not modules, and a
+       stack is always placed on a module that trained.
+     - ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_dead_m0``,
+       ``top_bond_dead_m1`` and ``train_seq_bond_dead_m0``,
+       ``train_seq_bond_dead_m1``
    * - A
      - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
        sequence) is dropped and the speculative contexts are reloaded,

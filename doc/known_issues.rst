@@ -11,18 +11,21 @@ Features not yet built
 ======================
 
 Every feature of the requirements is built. Of the later work, the bonded
-build (``MODULES`` of 2) is specified in the interface document, section
-Bonded build, and its deal and merge turns are checked by the bonded
-protocol model, but the RTL builds only the x64 build and no test runs x128.
+build (``MODULES`` of 2) is built and tested. The other items of the later
+work are not built.
 
 Missed targets and weaknesses
 =============================
 
-- Timing margin: the full-size top meets the link clock at the slow corner
-  with 65 ps (``make synth``), the fabric clock with 81 ps and the sideband
-  clock with 2,321 ps. Earlier trees moved by up to 100 ps between small
-  changes, because synthesis trades slack for area against its own estimate,
-  so 65 ps does not prove that the next change keeps the link clock met.
+- Timing margin: the full-size x64 top meets the link clock at the slow
+  corner with 115 ps (``make synth``), the fabric clock with 61 ps and the
+  sideband clock with 2,235 ps. The bonded top (``make synth-bonded``) misses
+  the fabric clock by 2 ps on this tree (link +59 ps, sideband +1,934 ps).
+  Its best figure was +159 ps fabric and +59 ps link on the tree before the
+  lockstep hold, after several register-stage changes for timing. Earlier
+  trees moved by up to 100 ps between small changes, because synthesis trades
+  slack for area against its own estimate, so neither margin is proven
+  against the next change.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
@@ -48,11 +51,47 @@ Missed targets and weaknesses
   arrays.
 - The transmit FIFO rows are written every cycle to keep the fabric push off
   the row enables, which costs dynamic power on the AW, AR and B queues.
-- In the specified bonded build, deterministic mode makes every drop of a
-  recovering stack drop the other stack's flit too, so a stack that has
-  recovered advances about one flit per NAK round trip until the other
-  recovers. The cost has not been measured, because the bonded build is not
-  built.
+- Bonded build, deterministic mode: a stack that has dropped a flit holds
+  the other stack's DATA flits off until it accepts a flit again, so the two
+  stacks replay together. The hold ends at the first flit of the replay. When
+  a later flit of that replay arrives more than ``OFFSET`` - D - 3 link clocks
+  after an on-time DATA flit of the other stack, the merge can still hold
+  that flit, which then reaches the fabric late without being counted
+  (``flit_rx_lock``, seed 1: 484 of 6,992 on-time flits held, at a small
+  ``OFFSET`` - D and heavy errors). Holding the other stack through the whole
+  replay made two stacks with unequal replays force each other's new flits
+  for as long as traffic lasted. The throughput cost of the hold in
+  deterministic mode was not measured; the efficiency and port-rate figures
+  are taken in low-latency mode.
+- Bonded build with the modules at different widths: ``REG_LATENCY`` holds
+  stack 0's D, which is one below the D of a stack on an x32 module, and in
+  deterministic mode the merge can hold an on-time entry behind the slower
+  stack, as the interface document allows.
+- Continuous integration on this tree: the one ``.ci/run`` on a clean clone
+  ran on a machine shared at a load of about 40 with a sweep and layouts. The
+  lane-map proof did not decide within its 1,500 s time-out (it took 578 s
+  on an idle eight-core run of the tree before the bonded build, whose lane
+  map had no slot outputs, and a rerun on the shared machine timed out
+  again), and the equivalence proof of mutant ``M20`` did
+  not decide within 1,800 s (620 s in an earlier run). Both count as
+  failures. The coverage step was stopped by mistake during the run, and its
+  rerun did not finish before the release. The simulator subset passed 159
+  of 160 tests, the one failure being ``top_bond_stack_errors_shared``. The
+  two-core run time with the bonded tests was not measured.
+- The deterministic bonded tests at 4.27, 8.53 and 12.8 GT/s were not run
+  again after the lockstep hold and the test's replay-timer allowance; at
+  17.07 GT/s the test passes with both.
+- Bonded build, not measured on the final tree: line and branch coverage
+  of its new RTL and its cover points (the cover points are written and
+  bound into both builds, but the coverage run over the bonded tests did not
+  finish before the release), the layout of ``rd2d_proto`` with two stacks
+  (its layout run did not finish), and the layouts of ``rd2d_flit_rx``,
+  ``rd2d_flit_tx``, ``rd2d_retry`` and ``rd2d_proto`` after the last timing
+  and lockstep changes. ``make regress`` was not run on the final tree.
+- The training unit testbench checks only that the calibrate request and
+  done are low when the rate step ends, not that a handshake took place, so
+  mutant ``M35`` (the request never rises) is caught only by the two-die
+  test ``top_drift_headroom``, which its row names.
 - The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
   it runs outside continuous integration. It was last run on the netlist
   before this release's timing and reset fixes and was not repeated on the
@@ -64,7 +103,18 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-Every test of ``dv/tests.txt`` passes in the simulator.
+- ``top_bond_stack_errors_shared``: after the lockstep hold was added to
+  the receiver, die A's late counts in deterministic mode read 587 (stack 0)
+  and 534 (stack 1) where the testbench's late-flit model, which finds the
+  taken copy of each flit from the receiver's acks, predicts 0. Not analysed,
+  so either the model or the design's late count may be wrong. The test
+  passed before the hold was added.
+
+- ``top_bond_latency_shared``: with both stacks on one module the
+  low-latency adapter latency is 18.5 to 20.5 link cycles each way, against
+  the bound of 16. Each stack on a shared module sends and receives in every
+  second flit slot, as at x32. With one stack per module at x64 the bonded
+  build takes 14.5 to 15.5 link cycles (``top_bond_latency``).
 
 Failing in the coverage build
 =============================
@@ -85,8 +135,8 @@ excuse a failure under ``make test``.
 Mutants that cannot be caught
 =============================
 
-Five rows of the mutant table change no behaviour at the ports, so no test
-can catch them. Three were proved equivalent and two are waived.
+Eight rows of the mutant table change no behaviour at the ports of the top,
+so no test can catch them. Four were proved equivalent and four are waived.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
@@ -98,6 +148,20 @@ can catch them. Three were proved equivalent and two are waived.
 - ``M25``: proved equivalent by ``dv/mutants/M25.eqy``, which ``make
   mutants`` runs. The fault changes the reset value of the sideband engine's
   stored-reply flag, which is written before any read that needs it.
+- ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
+  mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
+  whose LAST input is tied high, so the turn still changes stack after every
+  entry.
+- ``M44``: waived as equivalent. The fault loads the sent-map register of
+  ``rd2d_train_seq_maps`` in every clock but the one in which the receive
+  maps are set. That clock also sends the step message, so the register is
+  first read at least one clock later, after it has been loaded again, and
+  the maps do not change from then until the attempt leaves ``TS_AGREE``.
+- ``M45``: waived as benign. The fault sets the crossbar's shared-transmit
+  flag at reset, so in the clock after a link-domain reset both stacks are
+  routed through module 0's slots. In that clock the sequencer names
+  ``PLACE_SPLIT`` and the lane maps send PRBS, so no flit reaches a lane.
+  ``top_bond_linkup`` and ``top_bond_traffic`` pass with it.
 - ``M21``: waived as equivalent. The fault changes the reset value of
   ``b_drop_r`` in ``rd2d_flit_rx``, which is read only together with
   ``b_valid_r``. Both are cleared by the same reset and loaded again in the

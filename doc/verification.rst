@@ -85,8 +85,9 @@ progress. With the turns restarted at link-layer init instead of in the
 flush handshakes it delivers requests X and Y, accepted while the link is
 down, in the wrong order. Restarting only the merge turn at link-layer init
 passes, because no entry reaches a receive buffer between its flush and
-link-layer init. The bonded build's RTL is not built, so the model is the
-only check of it.
+link-layer init. The bonded build's RTL restarts the deal turn in the
+send-queue flush and the merge turn in the receive-buffer flush, as the model
+requires, and the turn proof below and the unit and two-die tests check it.
 
 Proofs
 ======
@@ -127,13 +128,33 @@ step is one less than the depth.
        (64 x STEP_TIMEOUT + 1) link clocks of its start whatever the partner
        does (step timeout 1 to 31)
      - unbounded (induction, 4 steps)
-     - passes (36 s)
+     - passes (36 to 46 s)
+   * - ``rd2d_train_seq_x128``
+     - the same two properties in the bonded build (``MODULES`` of 2)
+     - unbounded (induction, 4 steps)
+     - passes (39 to 50 s)
+   * - ``rd2d_bond_turns``
+     - deal and merge turns of an entry channel and a beat channel, each over
+       two stacks with send queues, links and receive buffers of 2 entries,
+       free stalls, retrains and link resets: the output is the accepted
+       sequence with a gap only for entries accepted before the last
+       send-queue flush, every beat stays in its burst, the turns are equal
+       on an idle link, and an entry is output at least every third clock
+       when nothing stalls
+     - unbounded (induction, 4 steps)
+     - passes (22 s)
 
 A planted fault in the lane-map decode fails its proof at step 4.
 Restarting the step timer when a die goes back to ``TS_SB_UP`` makes the
-training proof fail. Each property is also bound into the unit testbenches as
-concurrent SVA (``retry_props``, ``retry_props_small``, ``lane_map_props``,
-``flit_tx_props_x64``, ``flit_tx_props_x32`` and the ``train_seq`` tests).
+training proof fail. The turn proof numbers the entries that the sending port
+accepts, and its induction invariant is that the entries held by both stacks,
+read in merge order from the merge turn, are the accepted sequence.
+Restarting the deal turn at link-layer init instead of in the send-queue
+flush makes it fail at step 8, with the reorder that the bonded model found.
+Each property is also bound into the unit testbenches as concurrent SVA
+(``retry_props``, ``retry_props_small``, ``lane_map_props``,
+``flit_tx_props_x64``, ``flit_tx_props_x32``, ``flit_tx_props_half_x32``,
+``bond_turns``, and the ``train_seq`` and ``train_seq_bond`` tests).
 
 Two-die tests
 =============
@@ -172,6 +193,53 @@ saturation, workload and retrain tests, the two-die suite covers:
   of a flit, where every code move must follow a first half;
 * deterministic release over 20 retrains at each rate and at x32, a small
   ``OFFSET``, and a link-domain reset in deterministic mode.
+
+Bonded build
+------------
+
+The bonded build runs on the same testbench from ``dv/top/tb_top_x128.f``,
+which sets ``MODULES`` to 2. Each direction has one PHY model per module,
+seeded on its own (skew, eye, jitter, bit errors, drift, dead and crossed
+lanes), each with its own forwarded clock, and the reference model and
+scoreboard check every delivery as for x64, because the bond does not show at
+the fabric ports. The flit monitor learns each direction's placement from the
+receiver's ``SBM_MAP`` and checks sequence numbers and credit rotation per
+stack, splitting the flits of a shared module by the slot rule. In
+deterministic mode the copy of each flit that the receiver took is found from
+its acks, because a lockstep drop can discard a good flit, and the late counts
+of both stacks must equal ``REG_CNT_LATE`` and ``REG_S1_CNT_LATE``.
+``dv/top/tb_top_x128_x64.f`` pairs a bonded die with an x64 die for the
+other-build failure. The tests (``top_bond_*``) cover link-up at every rate,
+traffic with backpressure, flit errors, retrains under traffic, module 1 at
+8 words plus 31 bits of skew beside module 0 at zero, a module dead in one
+direction (each in turn), x32 beside x64, errors on one stack in both latency
+modes and on a shared module, a retrain after which a module no longer trains
+and a later one after which it trains again, link and partner resets under
+traffic with requests taken while the link is down, a lost ``SBM_MAP1`` and
+``SBM_MAP1_ECHO``, drift of one step per 10,000 cycles in opposite signs on
+the two modules, the bonded registers, and the targets.
+
+``make sweep SWEEP_ARGS=--bonded`` trains the bonded build over the same
+200 seeds, with skew up to the limit across all 136 lanes of both modules, and
+prints each miss with its module. On this tree it brought every seed up
+within 67,838 to 68,675 link cycles, with 54,400 of 54,400 lanes within one
+step of the true centre.
+
+In the flit-error rounds of the bonded deterministic test a beat on a flit
+that was hit or replayed is only counted. The first beat of each transfer
+must keep its latency exactly. A later beat can wait on the sending side
+behind the replay, so it is measured from the on-time commit of its own flits
+and must reach the fabric within one fabric clock of the first round, which is
+how the x64 test checks the release under errors.
+
+Unit benches of the bonded units: the protocol testbench and its case tests
+with two stacks of different and changing flight times (``proto_x2`` and its
+variants, and the bonded model's counterexample as ``dealt_after_reset``),
+two cross-wired receivers for the lockstep drop (``flit_rx_lock``), a stack
+on a shared module (``flit_tx_half_*``), the deskew over 136 lanes
+(``deskew_bond``), the crossbar in both placements (``bond_xbar``), the
+sequencer back to back with two modules (``train_seq_bond_*``), and the
+register file with two modules (``regs_x128*``).
 
 A partner that follows the specification always echoes the map it
 received, and a corrupted echo fails the sideband CRC. The echo test
@@ -492,6 +560,17 @@ where ``top_reset_first_access`` failed in the coverage build (listed in the
 known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
+
+On the tree with the bonded build, ``.ci/run`` was run once on a clean clone
+with eight job slots, on a machine shared at a load of about 40 with the
+bonded sweep and two layouts, so its times are not those of an idle machine.
+Lint, elaboration and five of the six proofs passed (turns 122 s, bonded
+training 195 s, training 235 s, replay 334 s, credits 814 s). The lane-map
+proof did not decide within its 1,500 s time-out, the mutant step passed 42
+rows and left the ``M20`` proof undecided at 1,800 s, and the simulator subset
+(160 tests) passed 159 in 3,767 s, failing ``top_bond_stack_errors_shared``.
+The coverage step was stopped by mistake during the run. All of this is in
+the known issues.
 
 ``make regress`` was run on a clean clone of the tree before the last
 send-queue and packer timing changes, pinned to six cores while a layout and
