@@ -346,34 +346,61 @@ class rd2d_scoreboard;
     return det_edge(die, phy[source].ack_log[stack][first].at, phy[source].ack_log[stack][first].x32);
   endfunction
 
-  // a lone copy before its covering ack measures the loop; acks of a stack on a shared module
-  // go out every second slot, so the least of the last few is used
-  function int det_copy_taken(int die, int index);
+  // A copy with no other copy of its stack and number from one window before its covering ack
+  // up to that ack measures the loop, launch to covering ack. Returns -1 while the copy is not
+  // yet covered, or when it is not alone.
+  function longint det_loop_sample(int die, int index);
     flit_launch_t flit = phy[die].launches[index];
     int source = model.partner(die);
     longint launch = det_launch(source, flit);
     longint covered_at = det_first_cover(die, flit.stack, flit.seq, launch);
     longint window = longint'(DET_COPY_WINDOW) * det_period_ps;
+    if (covered_at < 0 || launch >= covered_at) return -1;
+    for (int j = index - 1; j >= 0; j--) begin
+      flit_launch_t other = phy[die].launches[j];
+      if (det_launch(source, other) < covered_at - window) break;
+      if (other.stack == flit.stack && other.seq == flit.seq) return -1;
+    end
+    for (int j = index + 1; j < phy[die].launches.size(); j++) begin
+      flit_launch_t other = phy[die].launches[j];
+      if (det_launch(source, other) >= covered_at) break;
+      if (other.stack == flit.stack && other.seq == flit.seq) return -1;
+    end
+    return covered_at - launch;
+  endfunction
+
+  function void det_loop_push(int die, int stack, longint sample);
+    det_loop_seen[die][stack].push_back(sample);
+    if (det_loop_seen[die][stack].size() > DET_LOOP_SAMPLES) void'(det_loop_seen[die][stack].pop_front());
+  endfunction
+
+  // Acks of a stack on a shared module go out every second slot, so the loop varies by a clock
+  // and the least of the last few is used. The first copies of a stack after the log starts may
+  // all be resent, as when the lockstep drop forces them, so the first samples are then taken
+  // from later lone copies, a full set of them, because one sample may be the longer loop.
+  function int det_copy_taken(int die, int index);
+    flit_launch_t flit = phy[die].launches[index];
+    int source = model.partner(die);
+    longint launch = det_launch(source, flit);
+    longint covered_at = det_first_cover(die, flit.stack, flit.seq, launch);
+    longint sample;
     longint loop;
-    bit alone = 1'b1;
     if (covered_at < 0) return -1;
     if (launch >= covered_at) return 0;
 
-    for (int j = index - 1; j >= 0 && alone; j--) begin
-      flit_launch_t other = phy[die].launches[j];
-      if (det_launch(source, other) < covered_at - window) break;
-      if (other.stack == flit.stack && other.seq == flit.seq) alone = 1'b0;
+    if (det_loop_seen[die][flit.stack].size() == 0) begin
+      longint seed[$];
+      for (int j = index; j < phy[die].launches.size() && seed.size() < DET_LOOP_SAMPLES; j++) begin
+        if (phy[die].launches[j].stack != flit.stack) continue;
+        sample = det_loop_sample(die, j);
+        if (sample >= 0) seed.push_back(sample);
+      end
+      if (seed.size() < DET_LOOP_SAMPLES) return -1;
+      foreach (seed[k]) det_loop_push(die, flit.stack, seed[k]);
+    end else begin
+      sample = det_loop_sample(die, index);
+      if (sample >= 0) det_loop_push(die, flit.stack, sample);
     end
-    for (int j = index + 1; j < phy[die].launches.size() && alone; j++) begin
-      flit_launch_t other = phy[die].launches[j];
-      if (det_launch(source, other) >= covered_at) break;
-      if (other.stack == flit.stack && other.seq == flit.seq) alone = 1'b0;
-    end
-    if (alone) begin
-      det_loop_seen[die][flit.stack].push_back(covered_at - launch);
-      if (det_loop_seen[die][flit.stack].size() > DET_LOOP_SAMPLES) void'(det_loop_seen[die][flit.stack].pop_front());
-    end
-    if (det_loop_seen[die][flit.stack].size() == 0) return -1;
     loop = det_loop_seen[die][flit.stack][0];
     for (int k = 1; k < det_loop_seen[die][flit.stack].size(); k++)
       if (det_loop_seen[die][flit.stack][k] < loop) loop = det_loop_seen[die][flit.stack][k];
@@ -399,6 +426,11 @@ class rd2d_scoreboard;
         det_late_stack[die][flit.stack]++;
       end
     end
+  endfunction
+
+  // logged flits that the bonded scan has not yet resolved
+  function int det_unscanned(int die);
+    return phy[die].launches.size() - det_scanned[die];
   endfunction
 
   // sequence numbers expected by both stacks, after a link reset

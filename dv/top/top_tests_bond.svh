@@ -509,6 +509,9 @@ task automatic test_bond_stack_errors(bit det, bit shared);
     if (det && (seen[0][2] == 0 || seen[1][2] == 0))
       fail($sformatf("%s: die %s late flits expected on both stacks in deterministic mode, seen %0d and %0d", test_name,
                      dies[d], seen[0][2], seen[1][2]));
+    if (det && env.sb.det_unscanned(d) != 0)
+      fail($sformatf("%s: %s %0d of %0d logged flits left unresolved by the scoreboard, so its late count is incomplete",
+                     test_name, route[1-d], env.sb.det_unscanned(d), env.phy[d].launches.size()));
     for (int s = 0; s < 2 && det; s++) begin
       longint unsigned expected = env.sb.det_late_stack[d][s] - late_start[d][s];
       $display("%s: %s stack %0d late flits %0d counted, %0d taken REPLAY copies found by the scoreboard", test_name,

@@ -541,6 +541,9 @@ task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_l
   end
   for (int d = 0; d < DIES; d++) begin
     env.sb.det_scan(d);
+    if (env.sb.det_unscanned(d) != 0)
+      fail($sformatf("%s: %s %s %0d of %0d logged flits left unresolved by the scoreboard, so its late count is incomplete",
+                     test_name, phase, route[1-d], env.sb.det_unscanned(d), env.phy[d].launches.size()));
     for (int s = 0; s < 2; s++) begin
       logic [31:0] value;
       logic [31:0] timers;
