@@ -103,13 +103,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_bond_stack_errors_shared``: after the lockstep hold was added to
-  the receiver, die A's late counts in deterministic mode read 587 (stack 0)
-  and 534 (stack 1) where the testbench's late-flit model, which finds the
-  taken copy of each flit from the receiver's acks, predicts 0. Not analysed,
-  so either the model or the design's late count may be wrong. The test
-  passed before the hold was added.
-
 - ``top_bond_latency_shared``: with both stacks on one module the
   low-latency adapter latency is 18.5 to 20.5 link cycles each way, against
   the bound of 16. Each stack on a shared module sends and receives in every

@@ -207,7 +207,13 @@ receiver's ``SBM_MAP`` and checks sequence numbers and credit rotation per
 stack, splitting the flits of a shared module by the slot rule. In
 deterministic mode the copy of each flit that the receiver took is found from
 its acks, because a lockstep drop can discard a good flit, and the late counts
-of both stacks must equal ``REG_CNT_LATE`` and ``REG_S1_CNT_LATE``.
+of both stacks must equal ``REG_CNT_LATE`` and ``REG_S1_CNT_LATE``. The model
+measures the loop from a copy to its covering ack on copies that were sent
+once. Before its first decision on a stack it takes eight such samples and
+uses the least, because the lockstep drop can resend the first copies after
+the log starts, and the ack slot of a shared module makes the loop vary by a
+link clock. A test fails when a logged flit is left undecided at its final
+scan.
 ``dv/top/tb_top_x128_x64.f`` pairs a bonded die with an x64 die for the
 other-build failure. The tests (``top_bond_*``) cover link-up at every rate,
 traffic with backpressure, flit errors, retrains under traffic, module 1 at
