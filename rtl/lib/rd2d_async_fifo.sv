@@ -75,6 +75,8 @@ module rd2d_async_fifo #(
     logic [BANKS-1:0][PTR_W-1:0] wr_ptr_r;
     logic [BANKS-1:0][PTR_W-1:0] wr_ptr_nxt;
     logic [BANKS-1:0][PTR_W-1:0] wr_seen_rd;
+    logic [BANKS-1:0][PTR_W-1:0] wr_seen_gray;
+    logic [BANKS-1:0][PTR_W-1:0] wr_gray_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_nxt;
     logic [BANKS-1:0][PTR_W-1:0] rd_after_r;
@@ -93,10 +95,14 @@ module rd2d_async_fifo #(
     logic [PORTS-1:0][BANKS-1:0] rd_pick_r;
     logic [PORTS-1:0][BANKS-1:0] rd_pick_nxt;
 
+    // Full is tested on Gray codes, the read pointer one lap behind, so that the
+    // Gray-to-binary chain stays off the fabric's ready paths.
+    localparam logic [PTR_W-1:0] LAP_GRAY = PTR_W'(BANK_DEPTH) ^ (PTR_W'(BANK_DEPTH) >> 1);
+
     // write side
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
-        bank_not_full[b] = PTR_W'(wr_ptr_r[b] - wr_seen_rd[b]) != PTR_W'(BANK_DEPTH);
+        bank_not_full[b] = wr_gray_r[b] != (wr_seen_gray[b] ^ LAP_GRAY);
         bank_we[b] = 1'b0;
         bank_wdata[b] = i_wr_data[0];
       end
@@ -118,10 +124,14 @@ module rd2d_async_fifo #(
     // Pointers clear through the reset handshake so that the peer never sees them jump.
     always_ff @(posedge i_wr_clk) begin
       if (wr_clear) begin
-        wr_ptr_r <= '0;
-        wr_sel_r <= 1'b0;
+        wr_ptr_r  <= '0;
+        wr_gray_r <= '0;
+        wr_sel_r  <= 1'b0;
       end else begin
         wr_ptr_r <= wr_ptr_nxt;
+        for (int b = 0; b < BANKS; b++) begin
+          wr_gray_r[b] <= wr_ptr_nxt[b] ^ (wr_ptr_nxt[b] >> 1);
+        end
         if (BANKS > 1 && push_count[0]) begin
           wr_sel_r <= !wr_sel_r;
         end
@@ -245,12 +255,15 @@ module rd2d_async_fifo #(
           .i_dst_clk  (i_wr_clk),
           .i_dst_rst_n(i_wr_rst_n),
           .o_dst_ptr  (wr_seen_rd[b]),
-          .o_dst_gray ()
+          .o_dst_gray (wr_seen_gray[b])
       );
     end
 
 `ifndef SYNTHESIS
     for (genvar b = 0; b < BANKS; b++) begin : g_rd_checks
+      a_wr_full_binary :
+      assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+        wr_up |-> bank_not_full[b] == (PTR_W'(wr_ptr_r[b] - wr_seen_rd[b]) != PTR_W'(BANK_DEPTH)));
       a_rd_after_step :
       assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
         rd_up |-> rd_after_r[b] == rd_ptr_r[b] + PTR_W'(1));
@@ -274,6 +287,8 @@ module rd2d_async_fifo #(
     logic [PTR_W-1:0] wr_ptr_r;
     logic [PTR_W-1:0] wr_ptr_nxt;
     logic [PTR_W-1:0] wr_seen_rd;
+    logic [PTR_W-1:0] wr_seen_gray;
+    logic [PTR_W-1:0] wr_gray_r;
     logic [PTR_W-1:0] wr_free;
     logic [PTR_W-1:0] rd_ptr_r;
     logic [PTR_W-1:0] rd_ptr_nxt;
@@ -283,8 +298,13 @@ module rd2d_async_fifo #(
     assign wr_free = PTR_W'(DEPTH) - PTR_W'(wr_ptr_r - wr_seen_rd);
     assign wr_ptr_nxt = wr_ptr_r + PTR_W'(push_count);
 
+    // The first port's ready compares Gray codes, full being the read pointer one lap
+    // behind, which keeps the Gray-to-binary chain off the fabric's ready paths.
+    localparam logic [PTR_W-1:0] LAP_GRAY = PTR_W'(DEPTH) ^ (PTR_W'(DEPTH) >> 1);
+
     always_comb begin
-      for (int k = 0; k < PORTS; k++) begin
+      o_wr_ready[0] = wr_open && (wr_gray_r != (wr_seen_gray ^ LAP_GRAY));
+      for (int k = 1; k < PORTS; k++) begin
         o_wr_ready[k] = wr_open && (32'(wr_free) > k);
       end
     end
@@ -301,9 +321,11 @@ module rd2d_async_fifo #(
 
     always_ff @(posedge i_wr_clk) begin
       if (wr_clear) begin
-        wr_ptr_r <= '0;
+        wr_ptr_r  <= '0;
+        wr_gray_r <= '0;
       end else begin
-        wr_ptr_r <= wr_ptr_nxt;
+        wr_ptr_r  <= wr_ptr_nxt;
+        wr_gray_r <= wr_ptr_nxt ^ (wr_ptr_nxt >> 1);
       end
     end
 
@@ -380,7 +402,7 @@ module rd2d_async_fifo #(
         .i_dst_clk  (i_wr_clk),
         .i_dst_rst_n(i_wr_rst_n),
         .o_dst_ptr  (wr_seen_rd),
-        .o_dst_gray ()
+        .o_dst_gray (wr_seen_gray)
     );
 
 `ifndef SYNTHESIS
@@ -406,6 +428,12 @@ module rd2d_async_fifo #(
     a_wr_count_bound :
     assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
       wr_up |-> wr_free <= PTR_W'(DEPTH));
+    a_wr_gray_copy :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      wr_up |-> wr_gray_r == (wr_ptr_r ^ (wr_ptr_r >> 1)));
+    a_wr_ready_free :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      o_wr_ready[0] == (wr_open && wr_free != '0));
 `endif
   end
 
