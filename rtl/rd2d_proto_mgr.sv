@@ -158,6 +158,8 @@ module rd2d_proto_mgr
   // still being presented at the loss counts as old when its handshake comes late.
   logic b_drop;
   logic b_done;
+  logic [OUT_W-1:0] wr_out_kept;
+  logic [OUT_W-1:0] wr_out_less;
   logic [OUT_W-1:0] wr_out_nxt;
 
   assign b_drop = wr_stale_r != '0;
@@ -165,7 +167,12 @@ module rd2d_proto_mgr
   assign o_b_push = i_m_axi_bvalid && !b_drop && i_b_ready;
   assign o_b_rsp = '{id: i_m_axi_bid, resp: i_m_axi_bresp};
   assign b_done = i_m_axi_bvalid && o_m_axi_bready;
-  assign wr_out_nxt = wr_out_r + OUT_W'(aw_done) - OUT_W'(b_done);
+
+  // The send queue's ready reaches b_done late, so both counts are formed ahead and
+  // b_done only selects. A dropped response is counted from the valid alone.
+  assign wr_out_kept = wr_out_r + OUT_W'(aw_done);
+  assign wr_out_less = wr_out_r - OUT_W'(!aw_done);
+  assign wr_out_nxt = b_done ? wr_out_less : wr_out_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -176,7 +183,7 @@ module rd2d_proto_mgr
       if (!i_up) begin
         wr_stale_r <= wr_out_nxt;
       end else begin
-        wr_stale_r <= wr_stale_r + OUT_W'(aw_done && loss_r) - OUT_W'(b_done && b_drop);
+        wr_stale_r <= wr_stale_r + OUT_W'(aw_done && loss_r) - OUT_W'(i_m_axi_bvalid && b_drop);
       end
     end
   end
@@ -200,7 +207,10 @@ module rd2d_proto_mgr
 
   // read data
   logic r_drop;
+  logic r_end;
   logic r_done;
+  logic [OUT_W-1:0] rd_out_kept;
+  logic [OUT_W-1:0] rd_out_less;
   logic [OUT_W-1:0] rd_out_nxt;
 
   assign r_drop = rd_stale_r != '0;
@@ -212,8 +222,11 @@ module rd2d_proto_mgr
           id: i_m_axi_rid,
           data: i_m_axi_rdata
       };
-  assign r_done = i_m_axi_rvalid && o_m_axi_rready && i_m_axi_rlast;
-  assign rd_out_nxt = rd_out_r + OUT_W'(ar_done) - OUT_W'(r_done);
+  assign r_end = i_m_axi_rvalid && i_m_axi_rlast;
+  assign r_done = r_end && o_m_axi_rready;
+  assign rd_out_kept = rd_out_r + OUT_W'(ar_done);
+  assign rd_out_less = rd_out_r - OUT_W'(!ar_done);
+  assign rd_out_nxt = r_done ? rd_out_less : rd_out_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -224,7 +237,7 @@ module rd2d_proto_mgr
       if (!i_up) begin
         rd_stale_r <= rd_out_nxt;
       end else begin
-        rd_stale_r <= rd_stale_r + OUT_W'(ar_done && loss_r) - OUT_W'(r_done && r_drop);
+        rd_stale_r <= rd_stale_r + OUT_W'(ar_done && loss_r) - OUT_W'(r_end && r_drop);
       end
     end
   end
