@@ -150,6 +150,12 @@ module rd2d_eye_lane
   // lane code
   logic [DCODE_W-1:0] code_r, code_nxt;
   logic signed [DIST_W-1:0] remaining_r, remaining_nxt;
+  logic signed [DIST_W-1:0] remaining_step;
+
+  // The step towards zero is chosen by the sign alone, because the drift moves
+  // reach every lane late and must only select the result.
+  assign remaining_step = remaining_r[DIST_W-1] ? remaining_r + DIST_W'(1)
+      : remaining_r - DIST_W'(1);
 
   always_comb begin
     code_nxt = code_r;
@@ -161,10 +167,10 @@ module rd2d_eye_lane
       code_nxt = code_r - DCODE_W'(1);
     end else if (i_centre && !remaining_r[DIST_W-1] && remaining_r != '0) begin
       code_nxt = code_r + DCODE_W'(1);
-      remaining_nxt = remaining_r - DIST_W'(1);
+      remaining_nxt = remaining_step;
     end else if (i_centre && remaining_r[DIST_W-1]) begin
       code_nxt = code_r - DCODE_W'(1);
-      remaining_nxt = remaining_r + DIST_W'(1);
+      remaining_nxt = remaining_step;
     end
 
     // the load lands after the sweep's last code, at relative index 63
