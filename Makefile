@@ -120,7 +120,7 @@ formal:
 	@for proof in $(PROOFS); do \
 		name=$$(basename $$proof .sby); \
 		rm -f $(BUILD)/formal/$$name.rc; \
-		( sby -f $$proof -d $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
+		( sby -f $$proof --prefix $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
 		  echo $$? > $(BUILD)/formal/$$name.rc ) & \
 	done; wait; \
 	status=0; for proof in $(PROOFS); do \
@@ -135,11 +135,13 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-# one proof on its own, so that continuous integration can schedule the proofs with its other steps
+# One proof on its own, so that continuous integration can schedule the proofs with its other
+# steps. The tasks of a proof run one after another, each in its own folder, because a task
+# that waits for a job slot already counts that wait against its time-out.
 
 proof-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
-	sby -f $< -d $(BUILD)/formal/$*
+	sby --sequential -f $< --prefix $(BUILD)/formal/$*
 
 # the continuous-integration subset, marked in dv/tests.txt
 .PHONY: ci-test ci-coverage

@@ -1,7 +1,9 @@
 module rd2d_lane_map_props
   import rd2d_pkg::*;
 #(
-    parameter int unsigned SETTLE = 3
+    parameter int unsigned SETTLE   = 3,
+    parameter bit          CHECK_TX = 1'b1,
+    parameter bit          CHECK_RX = 1'b1
 ) (
     input logic                          i_clk,
     input logic  [LANES-1:0]             i_failed,
@@ -94,21 +96,34 @@ module rd2d_lane_map_props
   // lanes onto the first 64 good lanes. The receive decode takes each logical lane from
   // the lane that the transmit decode drives with it, so both dies use the same map.
   // Each lane word then follows its decode one clock later.
-  always_comb begin
-    if (rst_n && 32'(settle_r) >= SETTLE) begin
-      for (int p = 0; p < LANES; p++) begin
-        assert (u_map.tx_use_r[p] == (!i_failed[p] && 32'(rank[p]) < LOG_LANES));
-        if (u_map.tx_use_r[p]) begin
-          assert (32'(p) - 32'(u_map.tx_shift_r[p]) == 32'(rank[p]));
-          assert (tx_data[p] == flit_d1_r[p-u_map.tx_shift_r[p]]);
+  logic settled;
+
+  assign settled = rst_n && 32'(settle_r) >= SETTLE;
+
+  if (CHECK_TX) begin : g_tx
+    always_comb begin
+      if (settled) begin
+        for (int p = 0; p < LANES; p++) begin
+          assert (u_map.tx_use_r[p] == (!i_failed[p] && 32'(rank[p]) < LOG_LANES));
+          if (u_map.tx_use_r[p]) begin
+            assert (32'(p) - 32'(u_map.tx_shift_r[p]) == 32'(rank[p]));
+            assert (tx_data[p] == flit_d1_r[p-u_map.tx_shift_r[p]]);
+          end
         end
       end
-      for (int i = 0; i < LOG_LANES; i++) begin
-        assert (!i_failed[i+u_map.rx_shift_r[i]]);
-        assert (32'(rank[i+u_map.rx_shift_r[i]]) == i);
-        assert (rx_words[i] == rx_word_d1_r[i+u_map.rx_shift_r[i]]);
+    end
+  end
+
+  if (CHECK_RX) begin : g_rx
+    always_comb begin
+      if (settled) begin
+        for (int i = 0; i < LOG_LANES; i++) begin
+          assert (!i_failed[i+u_map.rx_shift_r[i]]);
+          assert (32'(rank[i+u_map.rx_shift_r[i]]) == i);
+          assert (rx_words[i] == rx_word_d1_r[i+u_map.rx_shift_r[i]]);
+        end
+        assert (rx_valid);
       end
-      assert (rx_valid);
     end
   end
 
