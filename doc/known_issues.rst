@@ -18,14 +18,17 @@ Missed targets and weaknesses
 =============================
 
 - Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 115 ps (``make synth``), the fabric clock with 61 ps and the
-  sideband clock with 2,235 ps. The bonded top (``make synth-bonded``) misses
-  the fabric clock by 2 ps on this tree (link +59 ps, sideband +1,934 ps).
-  Its best figure was +159 ps fabric and +59 ps link on the tree before the
-  lockstep hold, after several register-stage changes for timing. Earlier
-  trees moved by up to 100 ps between small changes, because synthesis trades
-  slack for area against its own estimate, so neither margin is proven
-  against the next change.
+  corner with 68 ps (``make synth``), the fabric clock with 106 ps and the
+  sideband clock with 1,820 ps. The bonded top (``make synth-bonded``) meets
+  the link clock with 44 ps, the fabric clock with 113 ps and the sideband
+  clock with 2,028 ps. Synthesis trades slack for area against its own
+  estimate, so these figures move by up to 140 ps between small changes. A
+  change confined to link-clock logic left the bonded fabric clock 28 ps
+  short, on the per-id counters of the subordinate port, which are reached
+  from the merged receive buffers and from the fabric reset port through the
+  buffers' open gating. Neither margin is proven against the next change.
+  The bonded top's worst link path (+44 ps) ends in the training
+  sequencer's step timer.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
@@ -78,9 +81,6 @@ Missed targets and weaknesses
   rerun did not finish before the release. The simulator subset passed 159
   of 160 tests, the one failure being ``top_bond_stack_errors_shared``. The
   two-core run time with the bonded tests was not measured.
-- The deterministic bonded tests at 4.27, 8.53 and 12.8 GT/s were not run
-  again after the lockstep hold and the test's replay-timer allowance; at
-  17.07 GT/s the test passes with both.
 - Bonded build, not measured on the final tree: line and branch coverage
   of its new RTL and its cover points (the cover points are written and
   bound into both builds, but the coverage run over the bonded tests did not

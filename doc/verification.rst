@@ -120,8 +120,8 @@ step is one less than the depth.
      - the transmit and receive decode of the map against reference ranks:
        every logical lane goes to a good lane and back for up to four
        failures, and both directions agree for the same map
-     - bounded, 5
-     - passes
+     - bounded, 5, as two tasks (transmit, receive)
+     - passes (264 s and 259 s)
    * - ``rd2d_train_seq``
      - no training step outlives its step timeout (every input free), and
        training reaches ``TS_ACTIVE`` or ``TS_FAILED`` within ATTEMPTS x 20 x
@@ -144,7 +144,12 @@ step is one less than the depth.
      - unbounded (induction, 4 steps)
      - passes (22 s)
 
-A planted fault in the lane-map decode fails its proof at step 4.
+A planted fault in the lane-map decode fails its proof at step 4. The
+lane-map proof checks the transmit and receive directions as separate tasks,
+each with its own time-out, which ``make proof-rd2d_lane_map`` runs one after
+the other. The slot outputs of the bonded build are checked only by the
+unit's own assertions in simulation, and the proof holds the mode at flit
+transfer and the width at x64.
 Restarting the step timer when a die goes back to ``TS_SB_UP`` makes the
 training proof fail. The turn proof numbers the entries that the sending port
 accepts, and its induction invariant is that the entries held by both stacks,
