@@ -255,11 +255,21 @@ module rd2d_proto_stack
 
   // assertions
 `ifndef SYNTHESIS
+  // The link-side reset comes from a register, so the pointer checks wait until
+  // it has been low at a clock edge.
+  logic link_reset_seen;
+
+  rd2d_reset_seen u_link_seen (
+      .i_clk  (i_link_clk),
+      .i_rst_n(i_link_rst_n),
+      .o_seen (link_reset_seen)
+  );
+
   // At 4.27 GT/s the fabric clock runs four times the link clock, so the
   // synchronized read pointer can advance by up to five entries per link clock.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_rdptr_checks
     a_rdptr_step :
-    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n) $past(
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !link_reset_seen) $past(
         i_link_rst_n
     ) |-> RXB_PTR_W'(o_rxb_rdptr[ch] - $past(
         o_rxb_rdptr[ch]
