@@ -390,6 +390,60 @@
       $display("tb_train_seq: PASS placements that do not fit, frame drops %0d", drops);
     end
 
+    // A software retrain waits behind a held step message, then fabric resets of die 0
+    // come while active and after the flits of a retrain started.
+    if (test == "resets") begin
+      int cycles;
+      wait_active("bonded start", 300000);
+      @(posedge link_clk[1]);
+      hold_armed = 1'b1;
+      sw_retrain[1] = 1'b1;
+      @(posedge link_clk[1]);
+      sw_retrain[1] = 1'b0;
+      wait (active != 2'b11);
+      wait_active("held step message", 300000);
+      if (!hold_r || !msg_tx_valid[0]) $fatal(1, "die 0 active with no message waiting");
+      resets_before   = link_resets;
+      retrains_before = retrains;
+      software_retrain(0);
+      repeat (100) @(posedge link_clk[0]);
+      if (!active[0]) $error("die 0 left TS_ACTIVE before its message was taken");
+      hold_release = 1'b1;
+      for (cycles = 0; active[0] && cycles < 5000; cycles++) @(posedge link_clk[0]);
+      if (active[0]) $fatal(1, "software retrain made while a message waited was lost");
+      retrain_done("retrain after the held message");
+      expect_kept("retrain after the held message", resets_before, retrains_before);
+      expect_places("retrain after the held message", PLACE_SPLIT, PLACE_SPLIT);
+
+      resets_before   = link_resets;
+      retrains_before = retrains;
+      @(posedge link_clk[0]);
+      fab_reset[0] = 1'b1;
+      @(posedge link_clk[0]);
+      fab_reset[0] = 1'b0;
+      wait (!active[0]);
+      wait_active("fabric reset", 300000);
+      if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+        $error("fabric reset while active kept a link layer");
+      if (retrains != retrains_before) $error("fabric reset counted as a retrain");
+      if (fab_down[0]) $error("fabric reset not cleared by a link reset");
+
+      resets_before = link_resets;
+      software_retrain(1);
+      wait (state[0] == TS_MARKER);
+      @(posedge link_clk[0]);
+      fab_reset[0] = 1'b1;
+      @(posedge link_clk[0]);
+      fab_reset[0] = 1'b0;
+      wait_active("fabric reset in training", 300000);
+      if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+        $error("fabric reset in training kept a link layer");
+      expect_places("fabric reset in training", PLACE_SPLIT, PLACE_SPLIT);
+      no_fails("resets");
+      check_clean("resets");
+      $display("tb_train_seq: PASS bonded held retrain and fabric resets, frame drops %0d", drops);
+    end
+
     // the first SBM_MAP1 of die 0 and the first SBM_MAP1_ECHO of die 1 are lost on the wire
     if (test == "lost_message") begin
       cut_code[0]  = SBM_MAP1;
