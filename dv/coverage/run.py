@@ -279,6 +279,25 @@ def tally(lines, branches, excluded, selected=None):
     return figures, missed
 
 
+def print_by_file(lines, branches, excluded, changed):
+    """One row per file: lines and branches of the whole file, and of its changed lines."""
+    def cell(hit, total):
+        return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
+
+    names = sorted({key[0] for key in lines} | {key[0] for key in branches})
+    if changed is not None:
+        names = [name for name in names if name in changed]
+    print(f"{'file':34} {'lines':>16} {'branches':>16}" + (f" {'changed lines':>16} {'changed branches':>16}"
+                                                          if changed is not None else ""))
+    for name in names:
+        whole, _ = tally(lines, branches, excluded, {name: range(1, 1 << 20)})
+        row = f"{name:34} {cell(*whole['line'][:2]):>16} {cell(*whole['branch'][:2]):>16}"
+        if changed is not None:
+            part, _ = tally(lines, branches, excluded, {name: changed[name]})
+            row += f" {cell(*part['line'][:2]):>16} {cell(*part['branch'][:2]):>16}"
+        print(row)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*", help="regular expressions of test names")
@@ -296,6 +315,8 @@ def main():
     parser.add_argument("--reuse", action="store_true", help="keep the benches already built in --out")
     parser.add_argument("--changed", metavar="REV",
                         help="also give the figures of the rtl/ lines added or changed since REV")
+    parser.add_argument("--by-file", action="store_true",
+                        help="give the figures of each rtl/ file, and with --changed those of its changed lines")
     args = parser.parse_args()
 
     outdir = ROOT / args.out
@@ -438,6 +459,8 @@ def main():
             print(f"{kind} coverage of the lines changed since {args.changed}: {hit}/{total} = {percent:.1f}% "
                   f"({skipped} excluded), target {TARGET:.0f}%")
             short |= total == 0 or percent < TARGET
+    if args.by_file:
+        print_by_file(lines, branches, excluded, changed_lines(args.changed) if args.changed else None)
     print(f"cover points: {cover_hit}/{cover_total} hit, {cover_known} missed and listed as known issues")
     short |= cover_total == 0 or cover_hit + cover_known < cover_total
     print("coverage " + ("short" if short else "met"))
