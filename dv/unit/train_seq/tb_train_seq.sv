@@ -148,25 +148,31 @@ module tb_train_seq;
   assign tx_payload[0] = msg_tx[0].payload;
   assign tx_payload[1] = msg_tx[1].payload;
 
-  // A test can rewrite the placement of the next map messages a die sends.
+  // A test can rewrite the placement of the next map messages a die sends, or flip
+  // bit 0 of its next SBM_MAP1_ECHO.
   sb_msg_t [1:0] msg_to_sb;
   int tamper_left[2];
   logic [1:0] tamper_map0;
   place_e [1:0] tamper_place;
+  int echo_flip_left[2];
 
   for (genvar die = 0; die < 2; die++) begin : g_tamper
     logic hit;
+    logic echo_hit;
     assign hit = tamper_left[die] > 0 && (msg_tx[die].code == SBM_MAP1
         || (tamper_map0[die] && msg_tx[die].code == SBM_MAP));
+    assign echo_hit = echo_flip_left[die] > 0 && msg_tx[die].code == SBM_MAP1_ECHO;
     always_comb begin
       map_payload_t map;
       map = msg_tx[die].payload;
       map.body.place = tamper_place[die];
       msg_to_sb[die] = msg_tx[die];
       if (hit) msg_to_sb[die].payload = map;
+      if (echo_hit) msg_to_sb[die].payload[0] = !msg_tx[die].payload[0];
     end
     always @(posedge link_clk[die]) begin
       if (hit && msg_tx_valid[die] && msg_tx_ready[die]) tamper_left[die]--;
+      if (echo_hit && msg_tx_valid[die] && msg_tx_ready[die]) echo_flip_left[die]--;
     end
   end
 
@@ -743,6 +749,7 @@ module tb_train_seq;
     cal_fail_plan = '0;
     drift_retrain = '0;
     tamper_left = '{0, 0};
+    echo_flip_left = '{0, 0};
     tamper_map0 = '0;
     tamper_place = '{PLACE_SPLIT, PLACE_SPLIT};
     for (int die = 0; die < 2; die++) begin

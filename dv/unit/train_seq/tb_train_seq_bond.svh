@@ -444,6 +444,23 @@
       $display("tb_train_seq: PASS bonded held retrain and fabric resets, frame drops %0d", drops);
     end
 
+    // Die 1 answers the first SBM_MAP1 with a wrong echo. Die 0 fails that attempt with
+    // reason 4, and the next attempt comes up.
+    if (test == "bad_echo") begin
+      for (int die = 0; die < 2; die++) cfg_pending[die].attempts = 4'd4;
+      echo_flip_left[1] = 1;
+      wait_fails(0, 1, "wrong module 1 echo");
+      wait_active("echo again", 300000);
+      expect_places("echo again", PLACE_SPLIT, PLACE_SPLIT);
+      if (bond_fails[0].size() != 1 || bond_fails[0][0].reason != FAIL_ECHO || bond_fails[0][0].last)
+        $error("die 0 sent %0d SBM_FAIL, the first with reason %0d, expected one with reason %0d",
+               bond_fails[0].size(), bond_fails[0][0].reason, FAIL_ECHO);
+      if (bond_fails[1].size() != 0) $error("die 1 sent SBM_FAIL %0d times", bond_fails[1].size());
+      if (echo_flip_left[1] != 0) $error("the wrong echo was never sent");
+      check_clean("wrong echo");
+      $display("tb_train_seq: PASS wrong module 1 echo, frame drops %0d", drops);
+    end
+
     // the first SBM_MAP1 of die 0 and the first SBM_MAP1_ECHO of die 1 are lost on the wire
     if (test == "lost_message") begin
       cut_code[0]  = SBM_MAP1;
