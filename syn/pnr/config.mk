@@ -50,6 +50,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # timing repair
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
+# With 10 ps the two-stack protocol unit ended 0.3 ps short of hold at WC on
+# an output (o_txq_w) after detailed routing, though the repair on global-route
+# wires had left it 10 ps, so that unit is repaired to 25 ps.
+ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
+export HOLD_SLACK_MARGIN = 25
+endif
 export TNS_END_PERCENT = 100
 # The stock repair after the clock tree is skipped, because it would run
 # before the port delays are moved to the tree. The hook repairs instead.
