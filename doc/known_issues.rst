@@ -81,13 +81,25 @@ Missed targets and weaknesses
   rerun did not finish before the release. The simulator subset passed 159
   of 160 tests, the one failure being ``top_bond_stack_errors_shared``. The
   two-core run time with the bonded tests was not measured.
-- Bonded build, not measured on the final tree: line and branch coverage
-  of its new RTL and its cover points (the cover points are written and
-  bound into both builds, but the coverage run over the bonded tests did not
-  finish before the release), the layout of ``rd2d_proto`` with two stacks
-  (its layout run did not finish), and the layouts of ``rd2d_flit_rx``,
-  ``rd2d_flit_tx``, ``rd2d_retry`` and ``rd2d_proto`` after the last timing
-  and lockstep changes. ``make regress`` was not run on the final tree.
+- Coverage of the bonded build was measured over its unit tests and 18 of
+  its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
+  every test. The new files with line or branch points
+  (``rd2d_bond_xbar``, ``rd2d_proto_turn``, ``rd2d_train_seq_maps`` and
+  ``rd2d_train_seq_restart``) reached 100% of lines and branches, and the
+  lines changed for the bonded build 196 of 196 (23 excluded) and their
+  branches 129 of 130. The missed branch is the x64 arm of a ``BONDED``
+  select in ``rd2d_top``, which only the x64 tests reach. ``rd2d_proto_stack``,
+  ``rd2d_proto_deal``, ``rd2d_proto_merge`` and ``rd2d_proto_bond`` hold only
+  assignments and instances, which carry no line or branch points, so the
+  target cannot be measured on them. 19 of the 20 bonded cover points were
+  hit. ``c_fail_build`` was not measured, because the coverage build of the
+  bench that pairs a bonded die with an x64 die was not run, and neither were
+  ``deskew_bond`` and ``deskew_bond_init``.
+- Layout: ``rd2d_proto`` with two stacks (``rd2d_proto_x128``) missed hold at
+  WC by 0.3 ps on one output after detailed routing with a hold repair
+  margin of 10 ps. Its margin is now 25 ps, and a layout with that margin
+  was not run to the end. The laid-out units come from the tree before the
+  last fabric-clock changes (``syn/pnr/README.rst`` says which rows).
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
