@@ -31,10 +31,16 @@ VERILATOR = [
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
-    # -O2 runs a two-die test about nine times faster than -O0, and large_files.mk keeps it off the
-    # one file whose compile would otherwise take most of the build
-    "-MAKEFLAGS", f"OPT_FAST=-O2 -f {HERE / 'large_files.mk'}",
 ]
+
+
+def make_flags(filelist):
+    # -O2 runs a two-die test about nine times faster than -O0, and large_files.mk keeps it off the
+    # one file whose compile would otherwise take most of the build. The bonded top splits into
+    # dozens of files that each hold one function of some 18,000 lines, which take 10 to 16
+    # minutes each at -O2, so its benches take -O1.
+    level = "-O1" if "x128" in Path(filelist).stem else "-O2"
+    return ["-MAKEFLAGS", f"OPT_FAST={level} -f {HERE / 'large_files.mk'}"]
 
 
 def flatten(filelist, sources, cfiles):
@@ -97,7 +103,7 @@ def build(filelist, top, outdir, jobs, options, budget, reuse):
                               + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
         cpu = 0.0
         if code == 0:
-            process = subprocess.Popen(VERILATOR + [
+            process = subprocess.Popen(VERILATOR + make_flags(filelist) + [
                 "--top-module", top, "-f", str(bench / "files.f"), "--Mdir", str(bench / "obj"),
                 "-o", str(bench / "sim"), *([] if under_make else ["-j", str(held)]), *options,
                 "-LDFLAGS", f"-Wl,-rpath,{bench} {library}"], cwd=ROOT, stdout=out,
