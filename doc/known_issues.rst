@@ -142,6 +142,11 @@ Mutants that cannot be caught
 
 Eight rows of the mutant table change no behaviour at the ports of the top,
 so no test can catch them. Four were proved equivalent and four are waived.
+The requirements allow at most two waived rows, so ``M44`` and ``M45``, drawn
+for the bonded build, are over that limit. ``M44`` needs an equivalence proof
+in the context of the sequencer, because the maps unit alone shows the
+difference, and ``M45`` a proof or a unit check of the crossbar's routing
+during reset, which the specification does not state. Neither was made.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its

@@ -476,12 +476,14 @@ now, and ``dv/coverage/skipped_tests.txt`` is kept for a test that must be.
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 32 deliberate test bugs, one-line faults
-drawn across the units, half in control logic. Two rows whose lines were
-rewritten left the table, and rows were drawn for the release queue and the
-split sequencer. ``make mutants`` applies each to a copy of ``rtl/`` and runs
-its unit test. Three rows are proved equivalent by the eqy scripts beside the
-table, which ``make mutants`` runs, and two are waived with their reasons in
+``dv/mutants/mutants.tsv`` holds 47 deliberate test bugs, one-line faults
+drawn across the units, half in control logic. Rows whose lines were
+rewritten or removed left the table, and later rows were drawn for the
+release queue, the split sequencer and the lines that the bonded build added
+or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
+``rtl/`` and runs its test, a unit test except where the unit's bench cannot
+reach the line. Four rows are proved equivalent by the eqy scripts beside the
+table, which ``make mutants`` runs, and four are waived with their reasons in
 the known issues.
 
 Continuous integration
