@@ -780,25 +780,24 @@ endtask
 // the first link-reset completion the port gives, and the requests each manager
 // port issues.
 task automatic watch_requests(int die);
-  virtual rd2d_axi_if s_axi = env.mgr[die].vif;
-  virtual rd2d_axi_if m_axi = env.mem[die].vif;
+  // Read the ports through env on every edge, never through task locals. Verilator 5.052 shares
+  // the locals of the two forked calls, so die A's copy would watch die B's ports.
   forever begin
     bit completed;
     die_edges("fab", die);
-    if (s_axi.rst_n !== 1'b1) continue;
+    if (env.mgr[die].vif.rst_n !== 1'b1) continue;
     completed = target_completion_at[die] >= 0.0;
-    if (target_hold_on[die] && s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) begin
-      if (completed) target_held[die].push_back($sformatf("AW %h", s_axi.aw));
+    if (target_hold_on[die] && env.mgr[die].vif.awvalid === 1'b1 && env.mgr[die].vif.awready === 1'b1) begin
+      if (completed) target_held[die].push_back($sformatf("AW %h", env.mgr[die].vif.aw));
       else target_early[die]++;
     end
-    if (target_hold_on[die] && s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) begin
-      if (completed) target_held[die].push_back($sformatf("AR %h", s_axi.ar));
+    if (target_hold_on[die] && env.mgr[die].vif.arvalid === 1'b1 && env.mgr[die].vif.arready === 1'b1) begin
+      if (completed) target_held[die].push_back($sformatf("AR %h", env.mgr[die].vif.ar));
       else target_early[die]++;
     end
-    if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) target_taken[die][0]++;
-    if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) target_taken[die][1]++;
-    if ((s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1 && s_axi.b.resp == RESP_SLVERR) ||
-        (s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1 && s_axi.r.resp == RESP_SLVERR)) begin
+    if (env.mgr[die].vif.awvalid === 1'b1 && env.mgr[die].vif.awready === 1'b1) target_taken[die][0]++;
+    if (env.mgr[die].vif.arvalid === 1'b1 && env.mgr[die].vif.arready === 1'b1) target_taken[die][1]++;
+    if (slverr_taken(die)) begin
       if (target_slverr_at[die] < 0.0 || $realtime - target_slverr_at[die] > TARGET_BURST_GAP * fabric_period_ps(die))
         for (int c = 0; c < 2; c++) begin
           target_stale_turn[die][c] = target_taken[die][c] % 2;
@@ -806,14 +805,21 @@ task automatic watch_requests(int die);
         end
       target_slverr_at[die] = $realtime;
     end
-    if (m_axi.awvalid === 1'b1 && m_axi.awready === 1'b1) target_issued[die].push_back($sformatf("AW %h", m_axi.aw));
-    if (m_axi.arvalid === 1'b1 && m_axi.arready === 1'b1) target_issued[die].push_back($sformatf("AR %h", m_axi.ar));
-    if (target_hold_on[die] && !completed &&
-        ((s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1 && s_axi.b.resp == RESP_SLVERR) ||
-         (s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1 && s_axi.r.resp == RESP_SLVERR)))
-      target_completion_at[die] = $realtime;
+    if (env.mem[die].vif.awvalid === 1'b1 && env.mem[die].vif.awready === 1'b1)
+      target_issued[die].push_back($sformatf("AW %h", env.mem[die].vif.aw));
+    if (env.mem[die].vif.arvalid === 1'b1 && env.mem[die].vif.arready === 1'b1)
+      target_issued[die].push_back($sformatf("AR %h", env.mem[die].vif.ar));
+    if (target_hold_on[die] && !completed && slverr_taken(die)) target_completion_at[die] = $realtime;
   end
 endtask
+
+// an SLVERR response taken at the subordinate port of die
+function automatic bit slverr_taken(int die);
+  return (env.mgr[die].vif.bvalid === 1'b1 && env.mgr[die].vif.bready === 1'b1 &&
+          env.mgr[die].vif.b.resp == RESP_SLVERR) ||
+         (env.mgr[die].vif.rvalid === 1'b1 && env.mgr[die].vif.rready === 1'b1 &&
+          env.mgr[die].vif.r.resp == RESP_SLVERR);
+endfunction
 
 // Link-domain reset of die reset under traffic that goes on while the link is
 // down. Requests the partner accepts before its own link reset may be lost
