@@ -108,6 +108,14 @@ Missed targets and weaknesses
   it runs outside continuous integration. It was last run on the netlist
   before this release's timing and reset fixes and was not repeated on the
   current one (``make xstart`` was, and passes).
+- ``top_bond_dr13`` failed in the coverage build because Verilator shares
+  the locals of an automatic task between forked calls, so the request watch
+  of die A read die B's ports. The watch now reads the ports through the
+  environment and passes in the simulator on seeds 212 and 2 to 6, but it
+  was not run again in the coverage build. ``watch_beats`` of the bonded
+  target tests and ``bond_watch_codes`` of the bonded drift test keep per-die
+  locals in forked tasks in the same way and can misread in the coverage
+  build, where neither test runs in continuous integration.
 - ``top_reset_sideband_a`` and ``top_reset_sideband_b`` do not check that the
   sideband comes back up after the reset. ``top_reset_first_access`` checks
   it (within 6,400 sideband clocks, about 3,140 seen).

@@ -347,7 +347,10 @@ other reset of the testbenches is driven low from time zero, so no
 testbench holds its assertions off at start.
 Verilator also evaluates the index of a compound assignment (``x[i] ^= 1``)
 once for the read and again for the write, so a random index is drawn into a
-variable before the flip in every fault injector of the testbenches. The regs and sideband benches read every status and counter register in the
+variable before the flip in every fault injector of the testbenches.
+Verilator 5.052 also shares the local variables of an automatic task between
+its forked calls, so a per-die watcher of the two-die bench reads its ports
+through the environment on every edge, not through a task local. The regs and sideband benches read every status and counter register in the
 first cycle after a sideband, a link and a whole-die reset
 (``regs_reset_reads``, ``regs_reset_reads_533``, ``sideband_reset_reads``),
 so a register that shows its random start value fails there. The
@@ -420,11 +423,22 @@ counts when it is hit on either die.
        active
    * - late flits
      - a late flit is counted in deterministic mode
+   * - bonded build
+     - each placement code is in use at link-up in each direction, both
+       stacks share an x64 or an x32 module, split stacks run at different
+       widths, the D check passes split and shared, ``SBM_FAIL`` is sent with
+       reasons 5 and 6, a forced drop happens split and shared, a retrain
+       moves the stacks onto one module and back, a deal or merge turn holds
+       its channel, and a link reset brings a turn back from stack 1
 
 Run time
 --------
 
-The coverage benches are compiled with ``OPT_FAST=-O2``. The initial blocks
+The coverage benches are compiled with ``OPT_FAST=-O2``, except the bonded
+build's, which take ``-O1``. The bonded top splits into dozens of files that
+each hold one function of some 18,000 lines, and at ``-O2`` each took 10 to
+16 minutes to compile. At ``-O1`` the bonded two-die bench was built in
+2,086 s of processor time, and ``top_bond_linkup`` ran in 138 s. The initial blocks
 of the two-die testbench become one coroutine of 7.6 MB, which Verilator
 cannot split over files, and ``dv/coverage/large_files.mk`` compiles every
 such file over 4 MB without optimization, so the build does not wait minutes
