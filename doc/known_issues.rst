@@ -111,8 +111,9 @@ Missed targets and weaknesses
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
   of die A read die B's ports. The watch now reads the ports through the
-  environment and passes in the simulator on seeds 212 and 2 to 6, but it
-  was not run again in the coverage build. ``watch_beats`` of the bonded
+  environment and passes in the simulator with seed 212 (seeds 2 to 6
+  passed before the change), but it was not run again in the coverage
+  build. ``watch_beats`` of the bonded
   target tests and ``bond_watch_codes`` of the bonded drift test keep per-die
   locals in forked tasks in the same way and can misread in the coverage
   build, where neither test runs in continuous integration.
