@@ -588,16 +588,23 @@ known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
 
-On the tree with the bonded build, ``.ci/run`` was run once on a clean clone
-with eight job slots, on a machine shared at a load of about 40 with the
-bonded sweep and two layouts, so its times are not those of an idle machine.
-Lint, elaboration and five of the six proofs passed (turns 122 s, bonded
-training 195 s, training 235 s, replay 334 s, credits 814 s). The lane-map
-proof did not decide within its 1,500 s time-out, the mutant step passed 42
-rows and left the ``M20`` proof undecided at 1,800 s, and the simulator subset
-(160 tests) passed 159 in 3,767 s, failing ``top_bond_stack_errors_shared``.
-The coverage step was stopped by mistake during the run. All of this is in
-the known issues.
+On the tree with the bonded build, ``.ci/run`` was run on a clean clone with
+eight job slots while a layout took two of the cores. It passed every step
+and closed with 164 passed and 0 failed in 4,484 s (75 minutes), using 380
+minutes of processor time. The proofs took 70 s (turns), 119 s (bonded
+training), 133 s (training), 167 s (replay), 452 s (credits) and 937 s (lane
+map, two tasks), the mutants 1,882 s and the simulator subset (153 tests)
+2,596 s. The coverage subset built three benches (x64, bonded and mixed,
+7,528 s of processor time together), ran 24 tests with the one known
+failure, and reached 1,726 of 1,811 lines (95.3%, 121 excluded), 1,087 of
+1,142 branches (95.2%, 20 excluded) and all 82 cover points.
+
+The two-die tests outside the simulator subset (12 bonded and 34 x64) were
+run in the simulator on the tree before the last fabric-clock changes,
+pinned to two cores, and all passed but ``top_bond_latency_shared``, which
+the known issues list. The drift tests among them passed again after those
+changes. ``top_bond_stack_errors_det`` and ``top_bond_det_latency_17g07``
+also pass on seeds 2 and 3.
 
 ``make regress`` was run on a clean clone of the tree before the last
 send-queue and packer timing changes, pinned to six cores while a layout and
