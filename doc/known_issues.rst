@@ -96,8 +96,10 @@ Missed targets and weaknesses
   did not run in the coverage build.
 - Layout: ``rd2d_proto`` with two stacks (``rd2d_proto_x128``) missed hold at
   WC by 0.3 ps on one output after detailed routing with a hold repair
-  margin of 10 ps. Its margin is now 25 ps, and a layout with that margin
-  was not run to the end. The laid-out units come from the tree before the
+  margin of 10 ps. Its margin is now 25 ps. A layout with that margin had
+  25.0 ps of hold and 10.4 ps of setup after the clock tree, and its
+  detailed routing was ended by signal 9 (peak memory 6 GB) while the
+  shared machine ran continuous integration, so it has no sign-off figures. The laid-out units come from the tree before the
   last fabric-clock changes (``syn/pnr/README.rst`` says which rows).
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
