@@ -6,7 +6,7 @@ module rd2d_flit_rx
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic                                         i_rx_enable,
-    input  logic                                         i_half_rate = 1'b0,
+    input  logic                                         i_half_rate,
     /* verilator lint_off UNUSEDSIGNAL */
     // only link_reset concerns the receiver
     input  ll_ctrl_t                                     i_ll_ctrl,
@@ -26,8 +26,8 @@ module rd2d_flit_rx
     output logic                                         o_chk_force,
     input  logic                                         i_chk_accept,
     input  logic       [       SEQ_W-1:0]                i_exp_seq,
-    input  logic                                         i_lock_en = 1'b0,
-    input  logic                                         i_lock_drop = 1'b0,
+    input  logic                                         i_lock_en,
+    input  logic                                         i_lock_drop,
     output logic                                         o_lock_drop,
     output logic                                         o_credit_ret_valid,
     output chan_e                                        o_credit_ret_ch,

@@ -4,7 +4,7 @@ module rd2d_flit_tx
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_flit_en,
-    input  logic                                          i_half_rate = 1'b0,
+    input  logic                                          i_half_rate,
     input  logic        [             7:0]                i_weight_axi,
     input  logic        [             7:0]                i_weight_stream,
     input  logic        [             7:0]                i_b_age,

@@ -30,7 +30,7 @@ module rd2d_retry
     input  logic       [SEQ_W-1:0]            i_chk_ack,
     input  logic                              i_chk_nak,
     input  logic                              i_chk_drop,
-    input  logic                              i_chk_force = 1'b0,
+    input  logic                              i_chk_force,
     output logic                              o_chk_accept,
     output logic       [SEQ_W-1:0]            o_exp_seq,
     output logic                              o_retrain_req,

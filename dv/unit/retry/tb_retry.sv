@@ -105,6 +105,7 @@ module tb_retry_env
       .i_chk_ack      (chk_ack),
       .i_chk_nak      (chk_nak),
       .i_chk_drop     (chk_drop),
+      .i_chk_force    (1'b0),
       .o_chk_accept   (chk_accept),
       .o_exp_seq      (exp_seq),
       .o_retrain_req  (retrain_req),
