@@ -1451,7 +1451,7 @@ receiving fabric port is at most 16 link clocks, excluding the PHY.
        the entry
      - 2.05 to 2.91 link clocks (both clocks at 533 MHz)
    * - pop to the first word on ``o_phy_tx_data``
-     - 5 link clocks at x64, 8 at x32 for the first half
+     - 5 link clocks
    * - arrival of a flit at the receive check pipeline to its commit
      - 3 link clocks
    * - commit in the link domain to the first fabric edge at which the
@@ -1474,6 +1474,78 @@ published a link clock after the first.
 
 A metastable synchronizer sample can add one clock of the destination domain
 to each crossing.
+
+A link stack whose flit enable is asserted only in every ``k``-th link clock
+has a longer path and a higher bound. This is the case at x32 (``k`` = 2,
+see `Send rate`_) and for a stack that shares its module in the bonded build
+(``k`` = 2 at x64 and 4 at x32, see `Placement of the stacks`_). With one
+stack per module, each stack of the bonded build has the figures of its
+module's width. The crossing into the link domain, the receive check
+pipeline, the release and the crossing to the fabric do not wait for the flit
+enable and keep the figures of the table above. Three stages change.
+
+* The packer pops only in a clock of its stack's flit enable, so the pop
+  comes 0 to ``k`` - 1 link clocks after the first link clock at which the
+  entry could be popped. A fabric handshake has no fixed phase to the flit
+  enable, so every wait in that range occurs.
+* The packer's flit register, the replay unit's flit register and the two
+  CRC stages each load once per flit enable, the first in the clock of the
+  pop, so the finished flit is presented to the lane map from the clock after
+  the stack's third flit enable after the pop. The lane map takes a whole
+  flit in the clock of the fourth, 4 x ``k`` link clocks after the pop, and
+  drives its word a link clock later (4 x ``k`` + 1). It takes the first
+  half of an x32 flit one link clock earlier and drives it in the clock of
+  that enable (4 x ``k``).
+* An x32 flit reaches the receive check pipeline with its second half, one
+  link clock later than an x64 flit whose first word is driven in the same
+  clock. On a shared module the crossbar passes each stack's flit straight
+  from the lane map's registers, so a stack's flit arrives as it would on a
+  module of its own.
+
+The bound of each case is the x64 bound plus the link clocks that these
+stages add in the worst slot phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Stage, in link clocks
+     - x64
+     - x32
+     - shared module, x64
+     - shared module, x32
+   * - flit enables of the stack, one in every ``k``
+     - 1
+     - 2
+     - 2
+     - 4
+   * - wait from the first link clock at which the packer can pop the entry
+       to the pop
+     - 0
+     - 0 or 1
+     - 0 or 1
+     - 0 to 3
+   * - pop to the first word (x32: first half) on ``o_phy_tx_data``
+     - 5
+     - 8
+     - 9
+     - 16
+   * - arrival at the receive check pipeline, beyond that of an x64 flit
+       driven in the same clock
+     - 0
+     - 1
+     - 0
+     - 1
+   * - added to the x64 latency, over the slot phase
+     - 0
+     - 4 to 5
+     - 4 to 5
+     - 12 to 15
+   * - adapter latency, at most
+     - 16
+     - 21
+     - 21
+     - 31
 
 Deterministic mode
 ------------------
@@ -2663,9 +2735,9 @@ counted modulo 32 from the start of the deskew pattern (as in `Lane
 mapping`_) and ``k`` is the flit length in words (1 at x64, 2 at x32). The
 receiver knows the same count from deskew. Each stack's flit enable is
 therefore asserted in every second link clock at x64 and in every fourth at
-x32, and every stage of the stack's send pipeline advances only on it. An
-entry popped from a send queue then reaches the lanes with the first word
-of its flit 9 link clocks later at x64 and 16 at x32. A replay of the full
+x32, and every stage of the stack's send pipeline advances only on it, so
+a stack that shares its module has a longer send path and a higher
+low-latency bound (see `Low-latency mode`_). A replay of the full
 buffer takes 2 x 64 link clocks at x64 and 4 x 64 at x32, and
 ``REPLAY_TIMER`` should be longer than that plus the round trip. A stack
 with nothing to send sends an IDLE flit in its own slot, which carries its
@@ -2871,11 +2943,9 @@ widths, the merge can also hold an on-time entry behind an entry of the
 slower stack. Both waits are among those that `End to end`_ says the block
 cannot hold constant.
 
-In low-latency mode the stacks replay independently. When each module
-carries one stack at x64, the bound of 16 link clocks each way of
-`Low-latency mode`_ holds, and the merge adds no link clock to it. A stack
-that shares its module sends at half rate (see `Placement of the stacks`_),
-and the bound does not hold for it.
+In low-latency mode the stacks replay independently. Each stack has the
+low-latency bound that `Low-latency mode`_ gives for its width and for a
+module of its own or a shared one, and the merge adds no link clock to it.
 
 Bonded sideband messages
 ------------------------
