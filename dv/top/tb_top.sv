@@ -945,19 +945,13 @@ module tb_top;
     if (value == 0) fail($sformatf("%s: REG_CNT_RETRAIN expected at least 1 on die A, seen 0", test_name));
   endtask
 
-  task automatic test_latency();
-    real period = link_period_ps();
-    for (int d = 0; d < DIES; d++) begin
-      rd2d_random_workload workload = new(d);
-      zero_skew(env.phy_cfg[d]);
-      workload.min_beats = 1;
-      workload.max_beats = 1;
-      env.src[d].workload = workload;
-      env.mgr[d].item.min_beats = 1;
-      env.mgr[d].item.max_beats = 1;
-    end
-    bring_up();
-    repeat (2000) @(posedge link_clk[0]);
+  // low-latency limits in link cycles: the requirement's at x64 with one stack per module,
+  // and the specification's for a stack that sends in every second link clock
+  localparam int LATENCY_LIMIT = 16;
+  localparam int LATENCY_LIMIT_HALF_RATE = 21;
+
+  // single transfers, one at a time, so each crosses an idle link
+  task automatic measure_single_transfers();
     env.sb.latency_on = 1'b1;
     for (int i = 0; i < 20; i++) begin
       for (int d = 0; d < DIES; d++) begin
@@ -970,22 +964,61 @@ module tb_top;
       end
     end
     env.sb.latency_on = 1'b0;
+  endtask
+
+  // The 16-cycle requirement is printed beside any other limit for comparison.
+  function automatic void report_adapter_latency(string where, int limit);
+    real period = link_period_ps();
+    string bound = limit == LATENCY_LIMIT ? $sformatf("requirement at most %0d", LATENCY_LIMIT) :
+        $sformatf("specification's bound at most %0d (requirement at most %0d at x64 with one stack per module)",
+                  limit, LATENCY_LIMIT);
     for (int d = 0; d < DIES; d++) begin
       real phy_ps = PHY_LAT_WORDS * period + (d == 0 ? real'(link_phase_ps) : period - real'(link_phase_ps));
       real worst = (env.sb.latency_max[d] - phy_ps) / period;
       real best = (env.sb.latency_min[d] - phy_ps) / period;
-      $display(
-          "%s: adapter latency %s %.1f to %.1f link cycles over %0d transfers, PHY model excluded, requirement at most 16 (make test)",
-          test_name, route[d], best, worst, env.sb.latency_samples[d]);
-      if (env.sb.latency_samples[d] == 0 || worst > 16.0)
-        fail($sformatf(
-             "%s: adapter latency %s expected at most 16 link cycles, seen %.1f over %0d transfers",
-             test_name,
-             route[d],
-             worst,
-             env.sb.latency_samples[d]
-             ));
+      $display("%s: adapter latency %s %.1f to %.1f link cycles over %0d transfers%s, PHY model excluded, %s (make test)",
+               test_name, route[d], best, worst, env.sb.latency_samples[d], where, bound);
+      if (env.sb.latency_samples[d] == 0 || worst > real'(limit))
+        fail($sformatf("%s: adapter latency %s%s expected at most %0d link cycles, seen %.1f over %0d transfers",
+                       test_name, route[d], where, limit, worst, env.sb.latency_samples[d]));
     end
+  endfunction
+
+  task automatic test_latency(bit x32);
+    for (int d = 0; d < DIES; d++) begin
+      rd2d_random_workload workload = new(d);
+      zero_skew(env.phy_cfg[d]);
+      workload.min_beats = 1;
+      workload.max_beats = 1;
+      env.src[d].workload = workload;
+      env.mgr[d].item.min_beats = 1;
+      env.mgr[d].item.max_beats = 1;
+    end
+    bring_up();
+
+    // forced x32 from a retrain, lanes 0 to 31 both ways
+    if (x32) begin
+      logic [31:0] value;
+      read_reg(0, RI_CFG_LINK, value);
+      env.apb[0].write(RI_CFG_LINK, value | (32'h1 << rd2d_reg_map::field[RF_CFG_LINK_FORCE_X32]));
+      env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
+      expect_within("die A to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
+      env.wait_not_active(0);
+      expect_within("both dies back in TS_ACTIVE after the retrain", 2 * LINKUP_LIMIT);
+      env.wait_active();
+      for (int d = 0; d < DIES; d++) begin
+        read_reg(d, RI_STATUS, value);
+        if (value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2] != WIDTH_X32_LO ||
+            value[rd2d_reg_map::field[RF_STATUS_TX_WIDTH]+:2] != WIDTH_X32_LO)
+          fail($sformatf("%s: die %s widths expected x32 on lanes 0 to 31 both ways, seen receive %0d transmit %0d",
+                         test_name, dies[d], value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2],
+                         value[rd2d_reg_map::field[RF_STATUS_TX_WIDTH]+:2]));
+      end
+    end
+
+    repeat (2000) @(posedge link_clk[0]);
+    measure_single_transfers();
+    report_adapter_latency(x32 ? " at x32" : "", x32 ? LATENCY_LIMIT_HALF_RATE : LATENCY_LIMIT);
   endtask
 
   task automatic test_efficiency(real flit_error_rate, real requirement);
@@ -1425,7 +1458,8 @@ module tb_top;
       "sat_s": test_saturate("s");
       "sideband_loss": test_sideband_loss();
       "retrain": test_retrain();
-      "latency": test_latency();
+      "latency": test_latency(1'b0);
+      "latency_x32": test_latency(1'b1);
       "efficiency": test_efficiency(0.0, 85.0);
       "efficiency_err": test_efficiency(1.0e-3, 78.0);
       "sat_s_12g8": test_saturate_rate(RATE_12G8);

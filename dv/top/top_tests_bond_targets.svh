@@ -223,9 +223,8 @@ function automatic string rate_text(rate_e rate);
 endfunction
 
 // Low-latency mode at zero skew. With shared set, module 1 is dead both ways and
-// both stacks take turns on module 0.
+// both stacks take turns on module 0, each sending in every second link clock.
 task automatic test_bond_latency(bit shared);
-  real period = link_period_ps();
   place_e place = shared ? PLACE_M0 : PLACE_SPLIT;
   width_e width1 = shared ? WIDTH_NONE : WIDTH_X64;
   target_guard();
@@ -242,31 +241,9 @@ task automatic test_bond_latency(bit shared);
   bring_up(!shared);
   for (int d = 0; d < DIES; d++) expect_direction(d, place, WIDTH_X64, width1, "after link-up");
   repeat (2000) @(posedge link_clk[0]);
-
-  // single transfers, one at a time, so each crosses an idle link
-  env.sb.latency_on = 1'b1;
-  for (int i = 0; i < 20; i++) begin
-    for (int d = 0; d < DIES; d++) begin
-      env.src[d].packets_left = 1;
-      drain(5000);
-      repeat ($urandom_range(40, 20)) @(posedge link_clk[0]);
-      env.mgr[d].writes_left = 1;
-      drain(5000);
-      repeat ($urandom_range(40, 20)) @(posedge link_clk[0]);
-    end
-  end
-  env.sb.latency_on = 1'b0;
-
-  for (int d = 0; d < DIES; d++) begin
-    real phy_ps = PHY_LAT_WORDS * period + (d == 0 ? real'(link_phase_ps) : period - real'(link_phase_ps));
-    real worst = (env.sb.latency_max[d] - phy_ps) / period;
-    real best = (env.sb.latency_min[d] - phy_ps) / period;
-    $display("%s: adapter latency %s %.1f to %.1f link cycles over %0d transfers with placement %s, PHY model excluded, requirement at most 16 (make test)",
-             test_name, route[d], best, worst, env.sb.latency_samples[d], place.name());
-    if (env.sb.latency_samples[d] == 0 || worst > 16.0)
-      fail($sformatf("%s: adapter latency %s expected at most 16 link cycles, seen %.1f over %0d transfers", test_name,
-                     route[d], worst, env.sb.latency_samples[d]));
-  end
+  measure_single_transfers();
+  report_adapter_latency($sformatf(" with placement %s", place.name()),
+                         shared ? LATENCY_LIMIT_HALF_RATE : LATENCY_LIMIT);
 endtask
 
 // deterministic latency
