@@ -43,6 +43,12 @@ Missed targets and weaknesses
   multiframe counter.
 - The send-side row of the low-latency budget (2.05 to 2.91 link clocks) is
   stated for link and fabric clocks at 533 MHz only.
+- Low-latency mode meets the requirement of 16 link cycles each way only at
+  x64 with one stack per module. A stack that sends in every second link
+  clock has the specification's bound of 21 (x32, or a shared module at
+  x64), and a stack on a shared x32 module that of 31. ``top_latency_x32``
+  and ``top_bond_latency_shared`` measure the first two cases. No test
+  measures the shared x32 module or split stacks at x32 in the bonded build.
 - Tests not covered: continuous integration runs every unit test but only a
   marked subset of the two-die tests (in the simulator and, a smaller one, in
   the coverage build), and each error-path test on one seed. Every test runs
@@ -125,11 +131,7 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_bond_latency_shared``: with both stacks on one module the
-  low-latency adapter latency is 18.5 to 20.5 link cycles each way, against
-  the bound of 16. Each stack on a shared module sends and receives in every
-  second flit slot, as at x32. With one stack per module at x64 the bonded
-  build takes 14.5 to 15.5 link cycles (``top_bond_latency``).
+No test is listed as failing.
 
 Failing in the coverage build
 =============================

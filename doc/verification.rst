@@ -197,7 +197,9 @@ saturation, workload and retrain tests, the two-die suite covers:
   to the drift headroom retrain, and at x32 with drift steps in both halves
   of a flit, where every code move must follow a first half;
 * deterministic release over 20 retrains at each rate and at x32, a small
-  ``OFFSET``, and a link-domain reset in deterministic mode.
+  ``OFFSET``, and a link-domain reset in deterministic mode;
+* the low-latency adapter latency at forced x32, held to the specification's
+  bound for that width.
 
 Bonded build
 ------------
@@ -602,9 +604,39 @@ failure, and reached 1,726 of 1,811 lines (95.3%, 121 excluded), 1,087 of
 The two-die tests outside the simulator subset (12 bonded and 34 x64) were
 run in the simulator on the tree before the last fabric-clock changes,
 pinned to two cores, and all passed but ``top_bond_latency_shared``, which
-the known issues list. The drift tests among them passed again after those
-changes. ``top_bond_stack_errors_det`` and ``top_bond_det_latency_17g07``
-also pass on seeds 2 and 3.
+was then held to the x64 bound of 16 link cycles. The drift tests among
+them passed again after those changes. ``top_bond_stack_errors_det`` and
+``top_bond_det_latency_17g07`` also pass on seeds 2 and 3.
+
+The four low-latency tests were run in the simulator on this tree on their
+listed seeds and on seeds 301 and 302 (``make test``), and all twelve runs
+passed. The table gives the adapter latency of each direction over the three
+runs of each test, PHY model excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - A to B, link cycles
+     - B to A, link cycles
+     - Limit
+   * - ``top_latency``
+     - 14.5 to 15.5
+     - 14.5 to 15.5
+     - 16 (requirement)
+   * - ``top_bond_latency``
+     - 14.5 to 15.5
+     - 14.4 to 15.5
+     - 16 (requirement)
+   * - ``top_latency_x32``
+     - 18.4 to 20.6
+     - 18.4 to 20.6
+     - 21 (specification)
+   * - ``top_bond_latency_shared``
+     - 18.5 to 20.4
+     - 18.5 to 20.5
+     - 21 (specification)
 
 ``make regress`` was run on a clean clone of the tree before the last
 send-queue and packer timing changes, pinned to six cores while a layout and
