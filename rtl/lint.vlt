@@ -16,3 +16,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partn
 // only the send queues read the synchronized Gray pointer
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gray'*"
+
+// each crypto unit uses part of the crypto packages
+lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_crypt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_crypt_field_pkg.sv"
+
+// the cipher's valid checks look back over the whole pipeline, in simulation only
+lint_off -rule TICKCOUNT -file "*rtl/rd2d_crypt_aes.sv"
