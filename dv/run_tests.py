@@ -154,7 +154,7 @@ def build_dpi(outdir):
         source.write_text("void rd2d_dpi_unused(void) {}\n")
         sources = [source]
     cmd = ["cc", "-shared", "-fPIC", "-O2", f"-I{ROOT / 'sw'}", "-o", str(library)]
-    cmd += [str(s) for s in sources] + ["-lz"]
+    cmd += [str(s) for s in sources] + ["-lz", "-lcrypto"]
     subprocess.run(cmd, check=True, cwd=ROOT)
     return library
 

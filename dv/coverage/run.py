@@ -100,7 +100,7 @@ def build(filelist, top, outdir, jobs, options, budget, reuse):
     with budget.hold(1 if under_make else jobs) as allowed, \
             run_tests.SLOTS.hold(1 if under_make else allowed) as held, open(log, "w") as out:
         code = subprocess.run(["cc", "-shared", "-fPIC", "-O2", "-Isw", "-o", str(library)] + cfiles
-                              + ["-lz"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+                              + ["-lz", "-lcrypto"], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
         cpu = 0.0
         if code == 0:
             process = subprocess.Popen(VERILATOR + make_flags(filelist) + [
