@@ -5,6 +5,10 @@ TOP   := rd2d_top
 FLIST := rtl/rd2d.f
 BUILD := build
 
+# the crypto units stand apart from the top until it instantiates them
+CRYPT_FLIST := rtl/rd2d_crypt.f
+CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -22,11 +26,13 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FLIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
 	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
+	$(foreach unit,$(CRYPT_UNITS),verilator --lint-only -Wall --top-module $(unit) rtl/lint.vlt -f $(CRYPT_FLIST) &&) true
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
 	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
 	slang --top $(TOP) -G MODULES=2 -f $(FLIST)
+	$(foreach unit,$(CRYPT_UNITS),slang --top $(unit) -f $(CRYPT_FLIST) &&) true
 
 test:
 	python3 dv/run_tests.py $(TESTS)
@@ -52,7 +58,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded
+.PHONY: synth synth-bonded synth-crypt
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -65,6 +71,12 @@ synth-bonded:
 		$(call SYNTH_RUN_IN,$(word 1,$(subst :, ,$(pair))),syn/unit.sdc,$(BUILD)/synth_bonded);)
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt
+
+synth-crypt: FLIST := $(CRYPT_FLIST)
+synth-crypt:
+	@mkdir -p $(BUILD)/synth_crypt
+	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
+	cat $(BUILD)/synth_crypt/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build
