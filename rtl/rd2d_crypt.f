@@ -5,3 +5,4 @@ rtl/rd2d_crypt_round.sv
 rtl/rd2d_crypt_aes.sv
 rtl/rd2d_crypt_expand.sv
 rtl/rd2d_crypt_gfmul.sv
+rtl/rd2d_crypt_powers.sv
