@@ -14,6 +14,12 @@ Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The other items of the later
 work are not built.
 
+The cipher units of the crypto build (the AES-256 pipeline, the key
+expansion, the GHASH multiplier and the powers of the hash key) are built and
+unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
+not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
+order, the epochs and the key switch of the crypto build are not built.
+
 Missed targets and weaknesses
 =============================
 

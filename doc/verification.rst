@@ -330,6 +330,61 @@ mirror, so all nine runs pass.
    * - ``top_sb_retx_limit``
      - none
 
+Crypto units
+============
+
+The cipher units of the crypto build are tested on their own against
+OpenSSL's libcrypto, which the DPI-C library links. A block holds byte k in
+bits 8k+7 to 8k, as a flit slot does, and the GHASH multiplier reads the most
+significant bit of byte 0 as the coefficient of x^0. The GHASH expectation is
+taken from AES-256-GCM over an empty message with a 96-bit IV, whose tag is
+the GHASH of the AAD blocks and the length block XOR the encryption of the
+first counter block. Keys, blocks and AAD are drawn from the test's seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency or busy time
+     - Test
+     - Checks
+   * - ``rd2d_crypt_aes``
+     - 15 clocks from the edge that takes a block to its output
+     - ``crypt_aes``
+     - the FIPS-197 example, 3,000 blocks back to back with the schedule
+       drawn on every clock under four key pairs, 1,000 blocks with gaps
+       and runs of one schedule, and a reset with a full pipeline followed
+       at once by 500 blocks; each block against AES-256 ECB under its
+       schedule's key, with its key select and latency
+   * - ``rd2d_crypt_expand``
+     - busy for 14 clocks, then done for one
+     - ``crypt_expand``
+     - 221 expansions (the FIPS-197 key, 200 random keys each started on
+       the clock of the last done, and 20 after a reset part way through),
+       with starts and other keys offered while busy; every round key
+       against libcrypto's schedule and the hash key against the encryption
+       of the zero block
+   * - ``rd2d_crypt_gfmul``
+     - 2 clocks
+     - ``crypt_gfmul``
+     - 200 products with 1, then 500 GHASH chains of 1 to 12 AAD blocks and
+       the length block, three chains interleaved so that a product enters
+       on nearly every clock, then with gaps, and a reset with products in
+       flight after which their chains start again
+   * - ``rd2d_crypt_powers``
+     - busy for 31 clocks at 16 powers, then done for one
+     - ``crypt_powers``
+     - H^1 to H^16 of 50 hash keys, 10 of them after a reset part way
+       through. H^(m+1) is the difference of two GCM tags under one key and
+       IV over m AAD blocks that differ only in a first block of 1
+
+All four pass on this tree (``make test TESTS='crypt_.*'``), each in under
+a second of simulation. A wrong first round constant, a wrong reduction
+polynomial, a stage reading the key select of another stage, a multiplier
+valid that skips a stage and a powers unit that squares, each planted by
+hand, failed the unit's test or assertions. The units are not yet in a
+two-die test, a proof or a mutant run.
+
 Coverage
 ========
 
