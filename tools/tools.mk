@@ -12,5 +12,8 @@ ELAB_RUN = $(SYNTH_BIN) lint --top rd2d_top --rules chip --no-latches -f rtl/rd2
 ELAB_RUN_BONDED = $(SYNTH_BIN) lint --top rd2d_top -G MODULES=2 --rules chip --no-latches -f rtl/rd2d.f
 ELAB_TOOL = $(SYNTH_BIN)
 
+# one unit of another file list: $(call ELAB_RUN_UNIT,module,filelist)
+ELAB_RUN_UNIT = $(SYNTH_BIN) lint --top $(1) --rules chip --no-latches -f $(2)
+
 # compile only, used to tell a mutant that does not build from one that is caught
 export SIM_COMPILE = $(SIM_BIN) sim -f {filelist} --top {top} --lint-only
