@@ -41,7 +41,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(ELAB_TOOL) >/dev/null || { echo "synthesis tool not found"; exit 1; }
 	$(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; \
-	$(ELAB_RUN_BONDED) > $(BUILD)/elab/elab_bonded.log 2>&1 || status=1; cat $(BUILD)/elab/elab_bonded.log; exit $$status
+	$(ELAB_RUN_BONDED) > $(BUILD)/elab/elab_bonded.log 2>&1 || status=1; cat $(BUILD)/elab/elab_bonded.log; \
+	for unit in $(CRYPT_UNITS); do \
+		$(call ELAB_RUN_UNIT,$$unit,$(CRYPT_FLIST)) > $(BUILD)/elab/$$unit.log 2>&1 || status=1; cat $(BUILD)/elab/$$unit.log; \
+	done; exit $$status
 
 # line and branch coverage of rtl/ and the cover points, from every test rebuilt with Verilator
 coverage:
