@@ -156,8 +156,9 @@ excuse a failure under ``make test``.
 Mutants that cannot be caught
 =============================
 
-Eight rows of the mutant table change no behaviour at the ports of the top,
-so no test can catch them. Four were proved equivalent and four are waived.
+Ten rows of the mutant table change no behaviour at the ports of the top or
+of their unit, so no test can catch them. Six were proved equivalent and four
+are waived.
 The requirements allow at most two waived rows, so ``M44`` and ``M45``, drawn
 for the bonded build, are over that limit. ``M44`` needs an equivalence proof
 in the context of the sequencer, because the maps unit alone shows the
@@ -174,6 +175,14 @@ during reset, which the specification does not state. Neither was made.
 - ``M25``: proved equivalent by ``dv/mutants/M25.eqy``, which ``make
   mutants`` runs. The fault changes the reset value of the sideband engine's
   stored-reply flag, which is written before any read that needs it.
+- ``M58``: proved equivalent by ``dv/mutants/M58.eqy``, which ``make
+  mutants`` runs when the row is named. The fault runs the shift-rows loop of
+  the AES round over a fifth column, whose writes fall outside the state and
+  are dropped.
+- ``M59``: proved equivalent by ``dv/mutants/M59.eqy``, which ``make
+  mutants`` runs when the row is named. The fault runs the key-word loop of
+  the key expansion over a fifth word, whose write falls outside the round
+  key and is dropped.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every

@@ -382,8 +382,10 @@ All four pass on this tree (``make test TESTS='crypt_.*'``), each in under
 a second of simulation. A wrong first round constant, a wrong reduction
 polynomial, a stage reading the key select of another stage, a multiplier
 valid that skips a stage and a powers unit that squares, each planted by
-hand, failed the unit's test or assertions. The units are not yet in a
-two-die test, a proof or a mutant run.
+hand, failed the unit's test or assertions. Eight mutant rows were drawn
+from the crypto units' lines (``M54`` to ``M61``). Six are caught by their
+unit's test and two are proved equivalent. The units are not yet in a
+two-die test or a proof.
 
 Coverage
 ========
@@ -554,6 +556,13 @@ or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
 reach the line. Four rows are proved equivalent by the eqy scripts beside the
 table, which ``make mutants`` runs, and four are waived with their reasons in
 the known issues.
+
+The rows of the crypto units (``M54`` to ``M61``, drawn with
+``dv/mutants/units_crypt.txt``) are left out of ``enabled.txt`` and so out of
+continuous integration, because the proof of ``M59`` takes 12 minutes and that
+of ``M58`` a minute and a half. ``make mutants MUTANTS='M54 M55 M56 M57 M58
+M59 M60 M61'`` runs them. On this tree six were caught and two proved
+equivalent.
 
 Continuous integration
 ======================
