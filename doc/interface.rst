@@ -1004,9 +1004,25 @@ Header
    * - ``tags``
      - 89:30
      - tag of slot ``k`` at bits ``30 + 4*k +: 4`` (``slot_tag_e``)
+   * - ``sstream``
+     - 91:90
+     - secure stream (1 to 3) whose stream slots the flit holds, 0 for none
+       (see `Crypto build`_)
+   * - ``kset0``
+     - 92
+     - key set of stream 0
+   * - ``ksetn``
+     - 93
+     - key set of the stream named in ``sstream``
+   * - ``eend``
+     - 94
+     - last flit of an epoch
    * - ``rsvd``
-     - 95:90
+     - 95
      - zero
+
+Bits 94:90 are zero in every flit of a build with ``CRYPTO`` of 0, and in
+every flit of the crypto build while its crypto pipelines are bypassed.
 
 Every flit, whatever its kind, carries the sender's current ``ack``, ``nak``
 and credit report. The credit report rotates through AW, W, B, AR, R, S (the
@@ -1079,8 +1095,12 @@ Slot tags
    * - 12
      - ``TAG_S_DATA_LAST``
      - last data slot of a stream beat with TLAST
+   * - 13
+     - ``TAG_MAC``
+     - ``mac_slot_t``, the MAC of one secure stream for one epoch (crypto
+       build only)
 
-Codes 13 to 15 are never sent.
+Codes 14 and 15 are never sent, and code 13 only by the crypto build.
 
 Slot formats
 ------------
@@ -3097,3 +3117,825 @@ stack, and that every accepted entry can still be delivered.
 The deal turn must therefore restart in the send-queue flush. The merge turn
 may restart at any point from the receive-buffer flush to the first commit
 after the link reset.
+
+Crypto build
+============
+
+The crypto build adds confidentiality and integrity to the flits of every
+secure stream at one flit per link clock. It is the same ``rd2d_top`` with
+the parameter ``CRYPTO`` set to 1, and it exists for both values of
+``MODULES``. Every section above applies to it except where this section
+says otherwise. With ``CRYPTO`` of 0 the block is exactly as specified above.
+
+The cipher is AES-256 in counter mode with the GHASH authenticator of GCM,
+as defined in NIST SP 800-38D, Recommendation for Block Cipher Modes of
+Operation: Galois/Counter Mode (GCM) and GMAC, truncated to 96 bits. Flits
+are protected in groups called epochs. The slots of a secure stream are
+encrypted after the packer and before the header merge, CRC and replay
+buffer, so a replayed flit is resent exactly as stored and never uses the
+keystream a second time. The header stays in clear. The receiver decrypts
+and checks only flits that it has accepted in order, so drops, replays and
+retrains never move the crypto state, and it commits the entries of an
+epoch to the fabric only when the MAC of every secure stream of that epoch
+has checked.
+
+When no stream is secure at link-layer init, the crypto pipelines are
+bypassed until the next link-layer init. The block then sends and receives
+exactly as a build with ``CRYPTO`` of 0, with the same latency, except for
+the receive-buffer depths of `Receive buffers and credits`_.
+
+Crypto parameter
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``CRYPTO``
+     - Effect
+   * - 0
+     - no crypto units, header bits 94:90 zero, ``TAG_MAC`` never sent
+   * - 1
+     - as specified in this section
+
+Secure streams
+--------------
+
+Each direction carries four streams. The setting ``REG_CRYPT_CFG.SECURE``
+makes each stream secure or clear, for both directions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Stream
+     - Traffic
+     - Slot tags
+   * - 0
+     - every AXI4 channel (AW, W, B, AR, R) of the direction
+     - ``TAG_AW`` to ``TAG_R_DATA_LAST`` (1 to 9)
+   * - 1
+     - AXI4-Stream beats that no matcher takes
+     - ``TAG_S_HDR`` to ``TAG_S_DATA_LAST`` (10 to 12)
+   * - 2
+     - AXI4-Stream beats taken by matcher 2
+     - as stream 1
+   * - 3
+     - AXI4-Stream beats taken by matcher 3
+     - as stream 1
+
+The stream input classifies each packet by the TDEST of its first beat.
+Matcher 2 takes the packet when ``TDEST & MASK2`` equals ``VALUE2``,
+otherwise matcher 3 takes it when ``TDEST & MASK3`` equals ``VALUE3``,
+otherwise it goes to stream 1. A value with a bit set outside its mask
+never matches, which is the reset state. Every beat of a packet travels in
+the stream of its first beat, whatever its own TDEST, until the beat with
+TLAST. The S channel keeps a single send queue and receive buffer, so beats
+keep the order in which the stream input accepted them.
+
+A DATA flit holds slots of stream 0 and the slots of at most one of streams
+1 to 3, which ``sstream`` names. The packer closes stream packing in a flit
+when the next stream beat belongs to another stream, and that beat starts in
+the next flit. A flit without stream slots has ``sstream`` 0.
+
+Flit fields
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Value in a DATA flit that belongs to an epoch
+   * - ``sstream``
+     - the stream of the flit's ``TAG_S_*`` slots, 0 when it has none
+   * - ``kset0``
+     - key set under which stream 0's slots are encrypted, 0 when stream 0
+       is clear in the flit
+   * - ``ksetn``
+     - key set of the stream named in ``sstream``, 0 when that stream is
+       clear in the flit or ``sstream`` is 0
+   * - ``eend``
+     - 1 in the last flit of the epoch
+
+A DATA flit that holds only ``TAG_MAC`` slots belongs to no epoch, and its
+bits 94:90 are zero. A REPLAY flit carries the fields of its DATA flit
+unchanged. IDLE and MARKER flits have the fields zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Slot type
+     - Bits
+     - Field
+   * - ``mac_slot_t``
+     - 95:0
+     - MAC: byte ``i`` of the truncated tag at bits ``8*i +: 8``
+   * -
+     - 97:96
+     - stream
+   * -
+     - 103:98
+     - zero
+   * -
+     - 127:104
+     - bits 23:0 of the invocation counter of the epoch
+
+Slot contents of a secure stream are ciphertext. ``TAG_MAC`` slots are sent
+in clear and are not authenticated.
+
+Epochs
+------
+
+Each link stack divides its DATA flits into epochs. An epoch begins with the
+first DATA flit that holds a slot other than ``TAG_MAC`` and ends with the
+flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
+flit of the epoch, or earlier in a flit after which no message is eligible
+for the next flit (see `Arbitration and packing`_). A queue blocked by
+credit therefore ends the epoch too. This keeps an entry from waiting for
+traffic that may never come, and keeps the credits that the epoch holds from
+blocking the entries that would end it. The remainder of a straddling beat
+is always eligible, so a flit from which a beat straddles ends its epoch
+only by count, and the remainder opens the next epoch. ``EPOCH`` is read
+at the start of each epoch. A retrain does not end an epoch, and an epoch
+that is open at a retrain goes on with the first flits packed after it.
+
+The MAC slots of an epoch are packed in the first DATA flit that the packer
+packs at least 4 flit enables after the epoch's last flit. When nothing
+else is eligible at that point, the packer packs a DATA flit of MAC slots
+alone. Because DATA flits are packed at most one per flit enable, the MAC
+slots of an epoch always arrive in the flit whose sequence number is 1 to 4
+above the epoch's last flit, and at one flit per link clock in the flit 4
+above it. All MAC slots of an epoch travel in one flit, in stream order, and
+those of an older epoch come first. The MAC slots come first in the flit,
+and the remainder of a straddling beat follows them, not in slot 0 as in
+`Messages`_. A beat does not straddle out of a flit after which more than 7
+MAC slots are still to be sent, and starts in the next flit instead, so the
+MAC slots and the remainder always fit in one flit. At most 8 MAC slots are
+ever due together.
+
+A secure stream sends a MAC for an epoch when it carried at least one slot
+in a flit of the epoch in which it was secure. An epoch in which no secure
+stream carried a slot has no MAC slots and is checked when its last flit is
+accepted.
+
+Counter blocks
+--------------
+
+Every stream has its own 256-bit key and 31-bit fixed field, taken from the
+active key set of the side (see `Keys`_). Each link stack keeps a 64-bit
+transmit invocation counter per stream, and the receiver the matching
+receive counter. A stream's counter names the next epoch in which the stream
+will carry a secure slot, and it advances by one at the end of every such
+epoch, so the counter and the MAC of a stream correspond one to one.
+
+Blocks are byte strings of 16 bytes, and integers are written into them most
+significant byte first, as in GCM. With the stack number ``m`` (0 in the x64
+build) and the stream's counter ``c`` for the epoch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Block
+     - Bytes
+     - Content
+   * - IV
+     - 0 to 3
+     - ``FIXED * 2 + m`` as a 32-bit integer
+   * -
+     - 4 to 11
+     - ``c`` as a 64-bit integer
+   * - ``J0``
+     - 0 to 15
+     - IV, then the 32-bit integer 1
+   * - counter block of slot ``k`` of flit ``j``
+     - 0 to 15
+     - IV, then the 32-bit integer ``2 + 15*j + k``
+
+``j`` counts the DATA flits of the epoch from 0 and ``k`` is the slot index
+0 to 14. Within an epoch no two slots share a counter block, and the block
+counters run from 2 to 481 at most, so ``J0`` is never a counter block.
+
+Slot ``k`` of a flit is the 16 flit bytes ``12 + 16*k`` to ``27 + 16*k``.
+Its ciphertext is its plaintext XOR ``AES-256(key, counter block)``, byte
+for byte in that order. Only the slots of a secure stream are encrypted,
+each with its own stream's key. EMPTY slots, ``TAG_MAC`` slots and the slots
+of a clear stream are sent as they are.
+
+Authentication
+--------------
+
+For each secure stream that sends a MAC for the epoch, GHASH with
+``H = AES-256(key, 0)`` takes these blocks in this order:
+
+#. for every DATA flit of the epoch in which the stream is secure, in
+   sequence order: the flit's header block, and then the ciphertext of each
+   of the stream's slots in the flit in ascending slot order;
+#. the length block: the number of header-block bits as a 64-bit integer,
+   then the number of ciphertext bits as a 64-bit integer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Header-block bytes
+     - Content
+   * - 0
+     - ``seq``
+   * - 1 to 8
+     - ``tags`` (header bits 89:30) as a 64-bit integer, least significant
+       byte first, with bits 63:60 zero
+   * - 9
+     - header bits 94:90 at bits 4:0, bits 7:5 zero
+   * - 10 to 15
+     - zero
+
+The tag is ``T = GHASH ^ AES-256(key, J0)``, and the MAC is bytes 0 to 11 of
+``T``. GHASH and its multiplication in GF(2^128) are those of GCM. The
+header fields ``kind``, ``ack``, ``nak``, ``credit_ch`` and
+``credit_count`` are not authenticated, because a replayed DATA flit goes out
+as REPLAY and the header merge rewrites the rest on every send. The sequence
+number, the slot tags and the crypto fields never change on replay and are
+authenticated. The header blocks of the flits in which the stream carries no
+slot are included, so the MAC of any secure stream covers every header of
+the epoch.
+
+Receive side
+------------
+
+The receiver decrypts and authenticates each accepted DATA or REPLAY flit
+in sequence order, and writes its entries into the receive buffers as in
+`Receive pipeline`_. Entries are committed to the fabric only when their
+epoch has checked. An epoch has checked when the MAC of every secure stream
+that carried a slot in it has matched, or, for an epoch without one, when
+its last flit has been accepted. A checked epoch is released through the
+release queue in sequence order, one flit per link clock, so each Gray-coded
+write pointer of the receive crossings moves by at most one per link clock.
+
+For each secure stream the receiver keeps the active receive key set and the
+receive counter. At the first flit of an epoch in which a stream carries a
+secure slot, a key-set bit that differs from the active set makes that set
+active and restarts the receive counter at 0 (see `Key switch`_). The
+receiver keeps the old set valid until every epoch encrypted under it has
+checked, and then invalidates it, because the MAC slots of the last epoch
+under the old set arrive in a flit that already carries the new key-set
+bit.
+
+The keystream pipelines of the receiver may start at the arrival of a flit,
+beside the CRC check, because the counter of the next flit to accept is
+known. A flit that turns out not to be accepted leaves no crypto state.
+
+Receive buffers and credits
+---------------------------
+
+The receive buffers grow to cover the time that the crypto pipelines and the
+epoch hold add to the credit loop at one flit per link clock and the default
+``EPOCH``. That time is 16 + 20 + ``EPOCH`` + 3 link clocks, 47 at the
+default, in which one channel can fill 88 entries at 15/8 beats per link
+clock. AW, AR and B never hold more than 64 entries, because a subordinate
+port has at most 64 writes and 64 reads outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Channel
+     - Depth at ``CRYPTO`` 0
+     - Depth at ``CRYPTO`` 1
+     - ``SBM_CAPS`` depth field
+   * - AW, AR
+     - 32
+     - 64
+     - 15
+   * - W, R, S
+     - 64
+     - 192
+     - 47
+   * - B
+     - 64
+     - 64
+     - 15
+
+In the crypto build the 6-bit depth fields of ``SBM_CAPS`` give the depth
+in units of four entries minus one, and the credits loaded at link-layer
+init are four times the partner's field plus four. The write gate of
+`Receive pipeline`_ counts positions modulo 512. The credit report keeps its
+modulo-256 count, because far fewer than 256 entries of one channel are freed
+between two of its reports. The release queue keeps its 256 flits. A crypto
+build trains only with a crypto build (see `Crypto sideband messages`_).
+
+Keys
+----
+
+Each die holds, for each side (transmit and receive) and each stream, two
+key sets. A key set is a 256-bit key, a 31-bit fixed field and a key-valid
+flag. Software writes a set through ``REG_CRYPT_KEY``, and the write of the
+fixed field commits the set: the key and fixed field go to the link domain,
+where a sequential key engine expands the round keys and the GHASH key
+powers, and the key-valid flag rises when the expansion is done, within 256
+link clocks after the commit reaches the link domain. The pipelines read the
+expanded keys from registers. A commit into a set whose key-valid flag is
+set is refused and records the ``KEY_REFUSED`` cause, so a set in use never
+changes under traffic. Keys read back as zero. ``REG_CRYPT_KEYVALID`` shows
+every flag.
+
+A key-valid flag clears when the side leaves the set at a key switch, when
+both dies invalidate a stream after an integrity failure, at a counter
+exchange that reports the partner's transmit set not valid, and at a reset
+of the link domain. The transmit counters and every key-valid flag reset
+together with the link domain, and only a new commit validates a set again,
+so a counter that restarts at 0 never meets a key that it has used. Key
+sets, flags and counters are in the link domain, so a sideband-domain reset
+keeps them. After a reset of the link domain set 0 is the active set of
+every stream on both sides, so software loads set 0 of both dies before the
+first training.
+
+The block cannot tell a new key from one loaded before. A key loaded twice
+starts its counter at 0 again under the same key and repeats counter
+blocks, so software must never load a key twice.
+
+Key switch
+----------
+
+A key switch changes a stream's key under traffic, without losing or holding
+a transaction for more than one epoch:
+
+#. Software commits the new key into the receive set of the partner die
+   that the partner's ``REG_CRYPT_KEYVALID`` shows invalid, which is the set
+   that the transmitter is not using.
+#. Software commits the same key and fixed field into the idle transmit set
+   of this die.
+#. Software writes 1 to the stream's bit of ``REG_CRYPT_CTRL.SWITCH``.
+
+The transmitter switches at its next epoch boundary on each link stack: the
+idle set becomes active, the key-set bit of the stream flips, the counter
+restarts at 0, and the set it leaves becomes invalid. A switch request while
+the idle transmit set is not valid is ignored and records ``KEY_REFUSED``.
+``REG_CRYPT_STATUS.SWITCH_PENDING`` shows a request that has been taken and
+not yet carried out on every stack. The receiver follows the key-set bit as
+given in `Receive side`_. Its old set reads invalid once the last epoch
+under it has checked, and only then can the next switch load it. A stream
+that is clear when it switches carries no key-set bit, so the receiver
+follows at the first epoch in which the stream is secure again.
+
+Counter maximum
+---------------
+
+The counter value 2^64 - 1 is never used. A stream whose transmit counter
+reaches it is held: the packer packs none of its slots, and
+``REG_CRYPT_STATUS.CTR_MAX`` and the ``CTR_MAX`` cause are set, until a key
+switch restarts the counter. The counters cannot be written. A transmit set
+that is not valid holds its stream in the same way.
+
+Setting changes
+---------------
+
+``REG_CRYPT_CFG`` and ``REG_CRYPT_MATCH`` are shadowed settings captured at
+the start of a training. Both dies send their ``SECURE`` field in
+``SBM_CRYPT`` and compare it with the partner's.
+
+At link-layer init the settings must be equal, and otherwise the attempt
+fails with reason 7 and crypto reason 1. The agreed settings then apply from
+the first flit, and the bypass is chosen: with no stream secure the crypto
+pipelines are bypassed until the next link-layer init.
+
+At a retrain that keeps the link-layer state, no counter or key set is
+compared, because unacknowledged flits are replayed under the counters they
+were packed with. When the two ``SECURE`` fields differ, or when the
+pipelines are bypassed and the new field makes a stream secure, both dies
+keep the last agreed settings, and ``REG_CRYPT_STATUS.SET_HELD`` and the
+``SET_HELD`` cause are set. Otherwise a changed setting applies to the flits
+packed after the retrain. Each die sends in ``SBM_CRYPT`` the sequence
+number of the first flit it will pack after the retrain, and flits replayed
+after the retrain keep the setting they were packed under. After such a
+retrain the sender packs no new flit until every flit packed before the
+retrain has been acknowledged. The receiver applies the new setting when its
+expected sequence number E reaches the announced number, at once if it
+already has. It therefore holds at most one pending change, because the
+next retrain can only come before that point if no flit has been packed
+since, and then it announces the same number.
+
+A stream made clear stays covered by MAC slots for every epoch in which it
+carried a secure slot, and a stream made secure takes its counter at the
+first epoch in which it carries a secure slot.
+
+Link reset and counter exchange
+-------------------------------
+
+A link reset (the link layer's, which keeps the registers) discards the
+epochs in flight with the rest of the link-layer state, and keeps the key
+sets, flags and counters. A stream that carried a secure slot in the epoch
+that was open at the link reset advances its transmit counter past it,
+because that epoch's keystream was sent. In the training that follows, each
+die sends, in ``SBM_CTR`` messages, the next transmit counter (past the
+open epoch) and the active transmit key set of every stream and link stack,
+with that set's key-valid flag. The receiver takes the sender's counter and set as its receive counter
+and active receive set, so the sender never rewinds. When the set differs
+from the receiver's active set, or the receiver still keeps its other set
+for an old epoch, the receiver invalidates its other set.
+When the flag is clear, the receiver invalidates both of its receive sets of
+the stream, because the partner has lost its keys.
+
+At link-layer init every secure stream needs a valid active transmit set on
+the sender and a valid receive set named by the exchange on the receiver.
+Otherwise the attempt fails with reason 7 and crypto reason 2. Keys must
+then be loaded on both dies before the link trains again, so after a reset
+of the link domain of either die a secure stream stays down until software
+loads fresh keys. A state-keeping retrain sends no ``SBM_CTR``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event at the receiver
+     - Outcome
+   * - MAC that does not match
+     - integrity failure
+   * - MAC slot missing from the flit 4 sequence numbers above the epoch's
+       last flit
+     - integrity failure
+   * - unexpected MAC slot: no epoch waits for one, its stream sent no
+       secure slot in the oldest waiting epoch, it repeats a stream, its
+       counter bits differ, or it arrives out of order
+     - integrity failure
+   * - key-set bit that names a set whose key-valid flag is clear
+     - integrity failure
+   * - an epoch of more than 32 DATA flits, or a key-set bit that changes
+       inside an epoch
+     - integrity failure
+   * - transmit counter at 2^64 - 1
+     - the stream is held until a key switch (see `Counter maximum`_)
+   * - ``SECURE`` differs between the dies at link-layer init
+     - the attempt fails with reason 7, crypto reason 1
+   * - ``SECURE`` differs at a retrain, or makes a stream secure while the
+       pipelines are bypassed
+     - the last agreed settings are kept, ``SET_HELD`` is set
+   * - a secure stream without a valid key set at link-layer init
+     - the attempt fails with reason 7, crypto reason 2
+   * - a flit with a bad CRC
+     - dropped and replayed as in `Sequence numbers and replay`_. It never
+       reaches the crypto units.
+
+At an integrity failure the entries of the failed epoch and of every later
+epoch are never committed. The receiver sets the stream's bit of
+``REG_CRYPT_STATUS.INTEGRITY``, counts one in ``REG_CNT_INTEGRITY``, records
+the ``INTEGRITY`` cause and invalidates every key set of the stream on both
+sides. It then forces a link reset: it discards its link-layer state and
+starts training again, and its ``SBM_CAPS`` says fresh, so both dies reset
+their link layers in ``TS_LL_INIT``. Every outstanding transaction is completed once as after any
+link loss (see `Link-reset completions`_). In the counter exchange that
+follows, the failed stream's ``SBM_CTR`` messages have the failure bit set,
+and the partner invalidates every key set of that stream on both sides too.
+The link trains again only after software has loaded fresh keys on both
+dies. A ciphertext bit flipped on the wire with the CRC recomputed therefore
+lets nothing of its epoch reach the fabric.
+
+Crypto sideband messages
+------------------------
+
+The crypto build adds two message codes and two reasons. Both codes follow
+the rules of the training messages: they are taken only with the partner's
+current epoch, and a second copy within one attempt is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Code
+     - Value
+     - Payload
+   * - ``SBM_CRYPT``
+     - 0x18
+     - [3:0] the sender's ``SECURE`` field, [4] the sender's pipelines are
+       bypassed, [12:5] sequence number of the first flit the sender packs
+       after this training (stack 0), [20:13] the same for stack 1 (zero in
+       the x64 build), [47:45] sender's epoch
+   * - ``SBM_CTR``
+     - 0x19
+     - [1:0] stream, [2] link stack, [3] half (0 for counter bits 31:0, 1
+       for bits 63:32), [4] active transmit key set, [5] its key-valid flag,
+       [6] integrity failure of the stream, [38:7] the counter half, [47:45]
+       sender's epoch
+   * - ``SBM_FAIL``
+     - 0x15
+     - as in `Message codes`_, with reason 7 (crypto) in [2:0] and the
+       crypto reason in [5:4]: 1 settings differ, 2 no valid key
+
+In ``TS_REPAIR`` a die sends ``SBM_CRYPT`` after ``SBM_MAP`` (after
+``SBM_MAP1`` in the bonded build) and, when the link layer will be reset in
+``TS_LL_INIT``, the ``SBM_CTR`` messages of every stream and stack, low half
+first. In ``TS_AGREE`` it waits for the partner's ``SBM_CRYPT`` and, with a
+fresh link layer, for all of the partner's ``SBM_CTR`` messages, beside the
+map and its echo, so an attempt keeps the 20 waits of `Attempts and
+failure`_. It checks the settings and keys there, before it applies the
+map. A die of a build with ``CRYPTO`` of 0 never sends ``SBM_CRYPT``, so a
+crypto die paired with one times out in ``TS_AGREE`` at every attempt and
+ends in ``TS_FAILED``.
+
+Crypto registers
+----------------
+
+The new addresses are not in the map of the other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - 0x600
+     - ``REG_CRYPT_CFG``
+     - RW
+     - secure streams, epoch length
+   * - 0x604
+     - ``REG_CRYPT_MATCH``
+     - RW
+     - TDEST matchers of streams 2 and 3
+   * - 0x608
+     - ``REG_CRYPT_CTRL``
+     - WO
+     - key switch requests, reads 0
+   * - 0x60C
+     - ``REG_CRYPT_STATUS``
+     - RO
+     - settings in use, key sets, holds and failures
+   * - 0x610
+     - ``REG_CRYPT_KEYVALID``
+     - RO
+     - key-valid flags
+   * - 0x614
+     - ``REG_CNT_INTEGRITY``
+     - RO
+     - integrity failures
+   * - 0x618
+     - ``REG_CNT_EPOCH``
+     - RO
+     - epochs checked
+   * - 0x800 + offset
+     - ``REG_CRYPT_KEY``
+     - WO
+     - key sets, reads 0 (up to 0xBFC)
+
+``REG_CRYPT_KEY`` word ``w`` of side ``d`` (0 transmit, 1 receive), stream
+``n`` and set ``s`` is at offset ``0x200*d + 0x80*n + 0x40*s + 4*w``. Words
+0 to 7 hold the key, key byte ``4*w + i`` in bits ``8*i +: 8``, with key
+byte 0 the first byte of the key as AES-256 takes it. Word 8 holds the
+fixed field in bits 30:0, and its write commits the set. Words 9 to 15 are
+not in the map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 10 42
+
+   * - Register
+     - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``REG_CRYPT_CFG``
+     - ``SECURE``
+     - 3:0
+     - 0
+     - bit ``n`` makes stream ``n`` secure
+   * -
+     - ``EPOCH``
+     - 13:8
+     - 8
+     - DATA flits per epoch, 1 to 32 (0 acts as 1, above 32 as 32)
+   * - ``REG_CRYPT_MATCH``
+     - ``VALUE2``
+     - 7:0
+     - 0xFF
+     - TDEST value of matcher 2
+   * -
+     - ``MASK2``
+     - 15:8
+     - 0
+     - TDEST mask of matcher 2
+   * -
+     - ``VALUE3``
+     - 23:16
+     - 0xFF
+     - TDEST value of matcher 3
+   * -
+     - ``MASK3``
+     - 31:24
+     - 0
+     - TDEST mask of matcher 3
+   * - ``REG_CRYPT_CTRL``
+     - ``SWITCH``
+     - 3:0
+     - 0
+     - write 1 to bit ``n`` to request a transmit key switch of stream ``n``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 52
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``REG_CRYPT_STATUS``
+     - ``SECURE``
+     - 3:0
+     - agreed setting in use for flits packed now
+   * -
+     - ``BYPASS``
+     - 4
+     - crypto pipelines bypassed
+   * -
+     - ``SET_HELD``
+     - 5
+     - the last training kept the agreed settings
+   * -
+     - ``TX_SET``
+     - 11:8
+     - active transmit key set of each stream (stack 0)
+   * -
+     - ``RX_SET``
+     - 15:12
+     - active receive key set of each stream (stack 0)
+   * -
+     - ``SWITCH_PENDING``
+     - 19:16
+     - key switch requested and not yet made on every stack
+   * -
+     - ``CTR_MAX``
+     - 23:20
+     - stream held at its counter maximum
+   * -
+     - ``INTEGRITY``
+     - 27:24
+     - integrity failure of the stream since the link was last active
+   * - ``REG_CRYPT_KEYVALID``
+     - ``TX_VALID``
+     - 7:0
+     - bit ``2*n + s``: transmit set ``s`` of stream ``n`` is valid
+   * -
+     - ``RX_VALID``
+     - 15:8
+     - bit ``8 + 2*n + s``: receive set ``s`` of stream ``n`` is valid
+   * - ``REG_CNT_INTEGRITY``
+     - ``COUNT``
+     - 31:0
+     - integrity failures
+   * - ``REG_CNT_EPOCH``
+     - ``COUNT``
+     - 31:0
+     - epochs that checked, stack 0
+
+``REG_CRYPT_CFG`` and ``REG_CRYPT_MATCH`` are shadowed as in `Shadowed
+settings`_. ``REG_CRYPT_STATUS``, ``REG_CRYPT_KEYVALID`` and both counters
+are mirrored as in `Status`_, and the counters count, saturate and clear as
+those of `Counters`_. ``SET_HELD`` clears at the start of each training and
+``INTEGRITY`` when the link next enters ``TS_ACTIVE``. ``REG_CNT_LATE``
+also counts the flits that are late because their epoch had not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Cause
+     - Recorded when
+   * - 16
+     - ``INTEGRITY``
+     - an integrity failure is detected
+   * - 17
+     - ``SET_HELD``
+     - a retrain keeps the last agreed settings
+   * - 18
+     - ``CTR_MAX``
+     - a stream is held at its counter maximum
+   * - 19
+     - ``KEY_REFUSED``
+     - a key commit into a valid set or a switch request without a valid
+       idle set is ignored
+
+These bits of ``REG_IRQ_STATUS`` and ``REG_IRQ_ENABLE`` are reserved in the
+other builds.
+
+Crypto latency
+--------------
+
+The send side adds at most 16 link clocks from the packer to the header
+merge, and the receive side at most 20 from the check of a flit to the point
+where its epoch may be released. The epoch hold comes on top of that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Stage
+     - Latency
+   * - packer to the first word on ``o_phy_tx_data``
+     - 5 + 16 link clocks at x64
+   * - arrival at the receive check pipeline to the check of a flit
+     - 3 + 20 link clocks
+   * - last flit of an epoch to the flit with its MAC slots
+     - 4 flit enables when nothing holds the packer
+   * - check of the last MAC slot of an epoch to the release of its first
+       flit
+     - included in the 20 link clocks above
+
+In low-latency mode an epoch is released as soon as it checks. At x64, zero
+skew, ``EPOCH`` of 1 and a 533 MHz fabric clock, the adapter latency from a
+sending fabric port to the receiving fabric port is at most 56 link clocks
+each way, the PHY excluded: the 16 of `Low-latency mode`_, 16 on the send
+side, 20 on the receive side and 4 for the MAC slots. With no stream secure
+at link-layer init the pipelines are bypassed and the bound is 16.
+
+In deterministic mode each entry still commits at ``OFFSET`` after its
+flit's launch, and ``OFFSET`` must cover D, the crypto pipelines and the
+epoch hold. For every flit of an epoch whose flits went out on consecutive
+flit enables and whose MAC slots followed 4 flit enables later, the commit
+is on time when ``OFFSET`` is at least D + 26 + ``EPOCH`` at x64, and
+D + 29 + 2 x ``EPOCH`` at x32. A flit whose epoch has not checked by its
+commit cycle is late: it commits in the link clock after its epoch checks,
+and no earlier than a link clock after the flit before it, and counts in
+``REG_CNT_LATE``. ``OFFSET_SMALL`` keeps its meaning of `Deterministic
+mode`_ and does not include the crypto terms.
+
+Crypto in the bonded build
+--------------------------
+
+In the bonded build each link stack has its own epochs, MAC slots, transmit
+and receive counters, key-set bits and release queue, and carries its stack
+number in the IV, so the two stacks never share a counter block under one
+key. The key sets and their flags are shared by both stacks. A key switch
+is made on each stack at that stack's next epoch boundary. The transmit set
+that is left becomes invalid once both stacks have switched, and the
+receive set that is left once the last epoch under it has checked on both
+stacks. The counter exchange carries every stream of both stacks, sixteen
+``SBM_CTR`` messages in all, and ``SBM_CRYPT`` carries the next sequence
+number of both stacks. An integrity failure on either stack resets the link
+as a whole. ``REG_CRYPT_STATUS.TX_SET`` and ``RX_SET`` and
+``REG_CNT_EPOCH`` report stack 0.
+
+Crypto protocol model
+---------------------
+
+A Murphi model, run by ``make model``, checks the epochs, MAC slots, key
+switch, setting change at a retrain and counter exchange of one secure
+stream on one link stack, one data direction with its ack channel. Every
+message that a state does not expect is an error in the model, because it
+has no attacker. It checks that no entry is committed before its epoch's
+MAC has checked, that the receiver takes the setting, key and counter with
+which the sender encrypted each flit, and that no counter is used twice
+under one key.
+
+The model has a 2-bit sequence number, a replay buffer of 2 flits, 3
+entries with a credit of 2, ``EPOCH`` of 2, MAC slots within 2 sequence
+numbers of the epoch's last flit, counter values 0 to 2 with 2 as the
+maximum, 3 keys, a forward channel of 2 flits and a reverse channel of 1,
+and at most two faults among two retrains that may change the setting, one
+link reset and one reset of the sender's link domain. The channels drop
+and corrupt flits without bound. Software follows `Key switch`_ and loads
+fresh keys on both dies after a reset. Each rule below was first written
+otherwise, and the model found the case beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule as first written
+     - Case found
+   * - the receiver applies a changed setting when it accepts the flit with
+       the announced sequence number
+     - A retrain makes the stream clear with nothing outstanding, flit 0 is
+       packed clear, and a second retrain makes it secure again before flit
+       0 is accepted. The second announcement replaces the first, and the
+       receiver takes the replayed flit 0 as secure.
+   * - no drain after a retrain that changes a setting
+     - Flit 0 is packed clear after the first change and is still
+       unaccepted when the second change announces flit 1, so the receiver
+       would need two pending changes.
+   * - the setting applies from the retrain to every flit, replays included
+     - A flit packed clear before a retrain is replayed after a retrain that
+       makes the stream secure, and the receiver decrypts it.
+   * - the open epoch keeps its counter at a link reset
+     - A secure flit is packed, the link resets before its epoch ends, and
+       the first epoch after the counter exchange uses the same counter
+       under the same key.
+   * - the receiver drops its old key set when it follows a switch
+     - The MAC slot of the last epoch under the old set arrives in a flit
+       of the new set and finds no key.
+   * - keys survive a reset of the link domain
+     - The sender's counter restarts at 0 under its kept key and repeats a
+       counter block.
+
+With every rule as specified the model finds no error in 7,643,490 states
+and 47,765,985 rules fired. It leaves out the second data direction,
+several streams and the MAC slots of several streams in one flit, stream
+classification, cycle timing and the 4-enable distance (a MAC slot may go
+in any flit up to the last allowed one), the bypass, settings that differ
+between the dies, integrity failures and an attacker, the bonded build, and
+the credit loop, whose credit the sender reads directly from the receiver.
