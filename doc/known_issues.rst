@@ -11,8 +11,12 @@ Features not yet built
 ======================
 
 Every feature of the requirements is built. Of the later work, the bonded
-build (``MODULES`` of 2) is built and tested. The other items of the later
-work are not built.
+build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
+of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
+protocol is model-checked by ``model/crypt.m`` at the sizes given there.
+Its RTL, its tests, synthesis and timing closure are not built, so no figure
+of the crypto build has been measured. The other items of the later work are
+not built.
 
 Missed targets and weaknesses
 =============================

@@ -3,8 +3,9 @@ Verification
 ============
 
 The block is verified at three levels. Murphi models check the replay
-protocol, the receive pipeline, the training handshake and the deal and
-merge turns of the bonded build. Unit testbenches
+protocol, the receive pipeline, the training handshake, the deal and merge
+turns of the bonded build and the epochs and keys of the crypto build, whose
+RTL is not built. Unit testbenches
 check each unit against a model written from the specification. A two-die
 testbench joins two adapters through a behavioural PHY model and a lossy
 sideband channel, and a transaction-level model of the link predicts every
@@ -58,6 +59,16 @@ integration. Each was run on this design and finished with no error.
      - 115,120 states, 11 to 16 s on 8 threads
      - the reverse direction and its acks, CRC errors and the lockstep drop,
        timing, the AR, B, R and S channels, x32 and unequal module widths
+   * - ``model/crypt.m``
+     - one secure stream on one link stack and one direction with its ack
+       channel, 2-bit sequence, replay buffer of 2, 3 entries, credit of 2,
+       ``EPOCH`` of 2, 3 counter values, 3 keys, forward channel of 2 flits,
+       reverse of 1, two faults among 2 retrains, 1 link reset and 1
+       link-domain reset, unbounded flit loss
+     - 7,643,490 states, 112 to 124 s on 8 threads
+     - the second direction, several streams in one flit, classification,
+       timing, bypass, unequal settings, integrity failures, the bonded
+       build, the credit loop
 
 The replay model checks delivery exactly once and in order, that no entry is
 freed before its ack, the window bound and progress (from every state all
