@@ -3358,9 +3358,15 @@ header fields ``kind``, ``ack``, ``nak``, ``credit_ch`` and
 ``credit_count`` are not authenticated, because a replayed DATA flit goes out
 as REPLAY and the header merge rewrites the rest on every send. The sequence
 number, the slot tags and the crypto fields never change on replay and are
-authenticated. The header blocks of the flits in which the stream carries no
-slot are included, so the MAC of any secure stream covers every header of
-the epoch.
+authenticated. The header blocks of the flits in which the stream is secure
+but carries no slot are included, so the MAC of a stream that is secure in
+every flit of the epoch covers every header of the epoch.
+
+For an epoch of one flit in which the stream's slots are slots 0 to
+``n - 1``, the ciphertext and the tag are exactly those of AES-256-GCM with
+the IV, the header block as additional authenticated data and the ``n``
+slots as plaintext. A GHASH written from this section can therefore be
+checked against any GCM implementation before it is used on longer epochs.
 
 Receive side
 ------------
@@ -3446,7 +3452,8 @@ both dies invalidate a stream after an integrity failure, at a counter
 exchange that reports the partner's transmit set not valid, and at a reset
 of the link domain. The transmit counters and every key-valid flag reset
 together with the link domain, and only a new commit validates a set again,
-so a counter that restarts at 0 never meets a key that it has used. Key
+so a counter that restarts at 0 never runs again under a key it has
+already been used with. Key
 sets, flags and counters are in the link domain, so a sideband-domain reset
 keeps them. After a reset of the link domain set 0 is the active set of
 every stream on both sides, so software loads set 0 of both dies before the
@@ -3462,9 +3469,10 @@ Key switch
 A key switch changes a stream's key under traffic, without losing or holding
 a transaction for more than one epoch:
 
-#. Software commits the new key into the receive set of the partner die
-   that the partner's ``REG_CRYPT_KEYVALID`` shows invalid, which is the set
-   that the transmitter is not using.
+#. Once ``SWITCH_PENDING`` of the stream is clear, software commits the
+   new key into the receive set of the partner die that the partner's
+   ``REG_CRYPT_KEYVALID`` shows invalid, which is the set that the
+   transmitter is not using.
 #. Software commits the same key and fixed field into the idle transmit set
    of this die.
 #. Software writes 1 to the stream's bit of ``REG_CRYPT_CTRL.SWITCH``.
@@ -3531,12 +3539,13 @@ that was open at the link reset advances its transmit counter past it,
 because that epoch's keystream was sent. In the training that follows, each
 die sends, in ``SBM_CTR`` messages, the next transmit counter (past the
 open epoch) and the active transmit key set of every stream and link stack,
-with that set's key-valid flag. The receiver takes the sender's counter and set as its receive counter
-and active receive set, so the sender never rewinds. When the set differs
-from the receiver's active set, or the receiver still keeps its other set
-for an old epoch, the receiver invalidates its other set.
-When the flag is clear, the receiver invalidates both of its receive sets of
-the stream, because the partner has lost its keys.
+with that set's key-valid flag. The receiver takes the sender's counter and
+set as its receive counter and active receive set, so the sender never
+rewinds. When the set differs from the receiver's active set, or the
+receiver still keeps its other set for an old epoch, the receiver
+invalidates its other set. When the flag is clear, the receiver invalidates
+both of its receive sets of the stream, because the partner has lost its
+keys.
 
 At link-layer init every secure stream needs a valid active transmit set on
 the sender and a valid receive set named by the exchange on the receiver.
@@ -3577,6 +3586,8 @@ Errors
      - the last agreed settings are kept, ``SET_HELD`` is set
    * - a secure stream without a valid key set at link-layer init
      - the attempt fails with reason 7, crypto reason 2
+   * - partner without the crypto build
+     - every attempt fails with reason 7, crypto reason 3
    * - a flit with a bad CRC
      - dropped and replayed as in `Sequence numbers and replay`_. It never
        reaches the crypto units.
@@ -3598,7 +3609,8 @@ lets nothing of its epoch reach the fabric.
 Crypto sideband messages
 ------------------------
 
-The crypto build adds two message codes and two reasons. Both codes follow
+The crypto build adds two message codes, a reason and a bit of
+``SBM_MAP``. Both codes follow
 the rules of the training messages: they are taken only with the partner's
 current epoch, and a second copy within one attempt is ignored.
 
@@ -3609,6 +3621,10 @@ current epoch, and a second copy within one attempt is ignored.
    * - Code
      - Value
      - Payload
+   * - ``SBM_MAP``
+     - 0x12
+     - as in `Message codes`_ (and `Bonded sideband messages`_), and [35]
+       crypto build. ``SBM_MAP_ECHO`` returns it with the other bits.
    * - ``SBM_CRYPT``
      - 0x18
      - [3:0] the sender's ``SECURE`` field, [4] the sender's pipelines are
@@ -3624,18 +3640,22 @@ current epoch, and a second copy within one attempt is ignored.
    * - ``SBM_FAIL``
      - 0x15
      - as in `Message codes`_, with reason 7 (crypto) in [2:0] and the
-       crypto reason in [5:4]: 1 settings differ, 2 no valid key
+       crypto reason in [5:4]: 1 settings differ, 2 no valid key, 3
+       partner without the crypto build
 
-In ``TS_REPAIR`` a die sends ``SBM_CRYPT`` after ``SBM_MAP`` (after
-``SBM_MAP1`` in the bonded build) and, when the link layer will be reset in
-``TS_LL_INIT``, the ``SBM_CTR`` messages of every stream and stack, low half
-first. In ``TS_AGREE`` it waits for the partner's ``SBM_CRYPT`` and, with a
-fresh link layer, for all of the partner's ``SBM_CTR`` messages, beside the
-map and its echo, so an attempt keeps the 20 waits of `Attempts and
-failure`_. It checks the settings and keys there, before it applies the
-map. A die of a build with ``CRYPTO`` of 0 never sends ``SBM_CRYPT``, so a
-crypto die paired with one times out in ``TS_AGREE`` at every attempt and
-ends in ``TS_FAILED``.
+A die of a build with ``CRYPTO`` of 0 sends bit 35 of ``SBM_MAP`` as 0,
+ignores it and does not answer the two new codes, so a crypto die sends them
+only to a partner whose ``SBM_MAP`` has the bit set. In ``TS_AGREE``, once
+the partner's ``SBM_MAP`` (and ``SBM_MAP1`` in the bonded build) has
+arrived, a crypto die sends ``SBM_CRYPT`` and, when the link layer will be
+reset in ``TS_LL_INIT``, the ``SBM_CTR`` messages of every stream and
+stack, low half first. Before it applies the map it waits, within the wait
+for the map, for the partner's ``SBM_CRYPT`` and, with a fresh link layer,
+for all of the partner's ``SBM_CTR`` messages, and checks the settings and
+the keys. An attempt therefore keeps the 20 waits of `Attempts and
+failure`_. A crypto die whose partner's ``SBM_MAP`` has bit 35 clear fails
+the attempt there with reason 7 and crypto reason 3, so a crypto die paired
+with a die of another build ends each series of attempts in ``TS_FAILED``.
 
 Crypto registers
 ----------------
