@@ -3909,11 +3909,12 @@ stream on one link stack, one data direction with its ack channel. Every
 message that a state does not expect is an error in the model, because it
 has no attacker. It checks that no entry is committed before its epoch's
 MAC has checked, that the receiver takes the setting, key and counter with
-which the sender encrypted each flit, and that no counter is used twice
-under one key.
+which the sender encrypted each flit, that no counter is used twice under
+one key, and that every entry can still be delivered unless software has
+run out of keys.
 
 The model has a 2-bit sequence number, a replay buffer of 2 flits, 3
-entries with a credit of 2, ``EPOCH`` of 2, MAC slots within 2 sequence
+entries with a credit of 2, ``EPOCH`` of 3, MAC slots within 2 sequence
 numbers of the epoch's last flit, counter values 0 to 2 with 2 as the
 maximum, 3 keys, a forward channel of 2 flits and a reverse channel of 1,
 and at most two faults among two retrains that may change the setting, one
@@ -3935,9 +3936,13 @@ otherwise, and the model found the case beside it.
        0 is accepted. The second announcement replaces the first, and the
        receiver takes the replayed flit 0 as secure.
    * - no drain after a retrain that changes a setting
-     - Flit 0 is packed clear after the first change and is still
-       unaccepted when the second change announces flit 1, so the receiver
-       would need two pending changes.
+     - A flit is packed under the first change while the receiver has not
+       yet reached the number announced for it, and a second change replaces
+       that announcement, so the receiver takes the flit under the wrong
+       setting.
+   * - an epoch ends early only when the send queues are empty
+     - Two entries of an open epoch use up the credit of 2. The epoch never
+       ends, so its entries are never committed and no credit returns.
    * - the setting applies from the retrain to every flit, replays included
      - A flit packed clear before a retrain is replayed after a retrain that
        makes the stream secure, and the receiver decrypts it.
@@ -3952,8 +3957,8 @@ otherwise, and the model found the case beside it.
      - The sender's counter restarts at 0 under its kept key and repeats a
        counter block.
 
-With every rule as specified the model finds no error in 7,643,490 states
-and 47,765,985 rules fired. It leaves out the second data direction,
+With every rule as specified the model finds no error in 7,342,194 states
+and 45,097,342 rules fired. It leaves out the second data direction,
 several streams and the MAC slots of several streams in one flit, stream
 classification, cycle timing and the 4-enable distance (a MAC slot may go
 in any flit up to the last allowed one), the bypass, settings that differ

@@ -62,10 +62,10 @@ integration. Each was run on this design and finished with no error.
    * - ``model/crypt.m``
      - one secure stream on one link stack and one direction with its ack
        channel, 2-bit sequence, replay buffer of 2, 3 entries, credit of 2,
-       ``EPOCH`` of 2, 3 counter values, 3 keys, forward channel of 2 flits,
+       ``EPOCH`` of 3, 3 counter values, 3 keys, forward channel of 2 flits,
        reverse of 1, two faults among 2 retrains, 1 link reset and 1
        link-domain reset, unbounded flit loss
-     - 7,643,490 states, 112 to 124 s on 8 threads
+     - 7,342,194 states, 119 s on 8 threads
      - the second direction, several streams in one flit, classification,
        timing, bypass, unequal settings, integrity failures, the bonded
        build, the credit loop

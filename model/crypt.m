@@ -6,7 +6,7 @@ const
   DEPTH: 2;
   MSGS: 3;
   CRED: 2;
-  EPOCH: 2;
+  EPOCH: 3;
   MAC_DIST: 2;
   CTR_MAX: 2;
   KEYS: 3;
@@ -23,6 +23,7 @@ const
   SETTING_BY_SEQ: true;
   DRAIN_AFTER_CHANGE: true;
   KEYS_RESET_WITH_COUNTERS: true;
+  END_WHEN_BLOCKED: true;
 
 type
   seq_t: 0..SEQ_N-1;
@@ -156,6 +157,26 @@ end;
 function faults(): 0..RETRAINS+LINK_RESETS+DOMAIN_RESETS;
 begin
   return retrains + link_resets + domain_resets;
+end;
+
+-- keys kept back for a reset of the link domain that may still come
+function spare_keys(): 0..DOMAIN_RESETS;
+begin
+  if faults() < FAULTS then
+    return DOMAIN_RESETS - domain_resets;
+  else
+    return 0;
+  end;
+end;
+
+-- whether a message is eligible for the flit after one more entry
+function more_after(): boolean;
+begin
+  if END_WHEN_BLOCKED then
+    return sent + 1 < MSGS & sent + 1 - delivered < CRED;
+  else
+    return sent + 1 < MSGS;
+  end;
 end;
 
 function window(): seq_t;
@@ -381,6 +402,7 @@ rule "pack data flit"
   & (has_entry -> (sent < MSGS & sent - delivered < CRED))
   & (!has_entry -> (with_mac & !early_end & !(sent < MSGS & sent - delivered < CRED)))
   & (with_mac -> pend_len > 0)
+  & ((has_entry & !more_after()) -> early_end)
   & ((pend_len > 0 & pend[0].left = 1) -> with_mac)
   & ((has_entry & tx_secure & !ep_secure & !(ep_len = 0 & tx_switch))
      -> (!isundefined(tx_key[tx_set]) & tx_ctr < CTR_MAX))
@@ -679,7 +701,7 @@ end;
 -- software: new key into the receiver's idle set, then the sender's, then the switch
 
 rule "load receive key"
-  sw_stage = 0 & next_key < KEYS - (DOMAIN_RESETS - domain_resets) & !tx_switch
+  sw_stage = 0 & next_key < KEYS - spare_keys() & !tx_switch
   & isundefined(rx_key[1 - tx_set]) & isundefined(tx_key[1 - tx_set])
   & !isundefined(tx_key[tx_set])
 ==>
@@ -813,3 +835,6 @@ begin
   sw_stage := 0;
   undefine sw_set;
 end;
+
+liveness "every entry is delivered"
+  (sent = MSGS & delivered = MSGS) | next_key = KEYS;
