@@ -3565,12 +3565,13 @@ Errors
      - Outcome
    * - MAC that does not match
      - integrity failure
-   * - MAC slot missing from the flit 4 sequence numbers above the epoch's
-       last flit
+   * - MAC slots of an epoch not received by the flit 4 sequence numbers
+       above the epoch's last flit
      - integrity failure
    * - unexpected MAC slot: no epoch waits for one, its stream sent no
        secure slot in the oldest waiting epoch, it repeats a stream, its
-       counter bits differ, or it arrives out of order
+       counter bits differ, it arrives out of order, or the
+       MAC slots of one epoch are split over two flits
      - integrity failure
    * - key-set bit that names a set whose key-valid flag is clear
      - integrity failure

@@ -65,7 +65,7 @@ integration. Each was run on this design and finished with no error.
        ``EPOCH`` of 3, 3 counter values, 3 keys, forward channel of 2 flits,
        reverse of 1, two faults among 2 retrains, 1 link reset and 1
        link-domain reset, unbounded flit loss
-     - 7,342,194 states, 119 s on 8 threads
+     - 7,342,194 states, 108 to 119 s on 8 threads
      - the second direction, several streams in one flit, classification,
        timing, bypass, unequal settings, integrity failures, the bonded
        build, the credit loop

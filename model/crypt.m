@@ -698,7 +698,7 @@ begin
   held_len := held_len - 1;
 end;
 
--- software: new key into the receiver's idle set, then the sender's, then the switch
+-- software loads the receiver's idle set, then the sender's, and asks for the switch
 
 rule "load receive key"
   sw_stage = 0 & next_key < KEYS - spare_keys() & !tx_switch
