@@ -3374,11 +3374,13 @@ Receive side
 The receiver decrypts and authenticates each accepted DATA or REPLAY flit
 in sequence order, and writes its entries into the receive buffers as in
 `Receive pipeline`_. Entries are committed to the fabric only when their
-epoch has checked. An epoch has checked when the MAC of every secure stream
-that carried a slot in it has matched, or, for an epoch without one, when
+epoch has checked. An epoch has checked when the MAC of every stream that
+carried a secure slot in it has matched, or, for an epoch without one, when
 its last flit has been accepted. A checked epoch is released through the
-release queue in sequence order, one flit per link clock, so each Gray-coded
-write pointer of the receive crossings moves by at most one per link clock.
+release queue in sequence order, one flit per link clock, and never all at
+once, so the receive crossings publish their write pointers as for flits
+committed one per link clock and no Gray-coded pointer moves by more than
+one in a link clock.
 
 For each secure stream the receiver keeps the active receive key set and the
 receive counter. At the first flit of an epoch in which a stream carries a
