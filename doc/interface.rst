@@ -2679,6 +2679,14 @@ widths, each stack runs at its own module's rate. Because the turns below
 alternate, a channel then runs at no more than twice the rate of the slower
 stack.
 
+The stacks reach the modules through a crossbar that registers the placement
+of each direction, so a new placement takes effect one link clock after the
+sequencer gives it. While the link domain is in reset, and in the first link
+clock after its reset is released, the crossbar routes as under
+``PLACE_SPLIT`` in both directions whatever placement it is given. Module 0
+then carries stack 0 and module 1 carries stack 1, and each stack takes the
+flit enable and the received flits of its own module.
+
 Deal and merge turns
 --------------------
 

@@ -9,6 +9,8 @@ module tb_bond_xbar;
   localparam int unsigned MAP_SETTLE = 5;
   localparam int unsigned TRAFFIC_CYCLES = 400;
   localparam int unsigned RANDOM_PHASES = 16;
+  localparam int unsigned RESET_ROUNDS = 8;
+  localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned FLIT_WORDS = FLIT_W / WORD_W;
   localparam logic [7:0] MAGIC = 8'hB0;
 
@@ -81,6 +83,38 @@ module tb_bond_xbar;
         .o_stk_rx_flit      (stk_rx_flit[d])
     );
   end
+
+  // a third crossbar on driven ports, for the routing around its own reset
+  logic                 check_rst_n;
+  place_e               check_tx_place;
+  place_e               check_rx_place;
+  logic   [MODULES-1:0] check_mod_tx_flit_en;
+  logic   [MODULES-1:0] check_mod_tx_slot;
+  flit_t  [MODULES-1:0] check_mod_tx_flit;
+  logic   [MODULES-1:0] check_mod_rx_flit_valid;
+  logic   [MODULES-1:0] check_mod_rx_slot;
+  flit_t  [MODULES-1:0] check_mod_rx_flit;
+  logic   [ STACKS-1:0] check_stk_flit_en;
+  flit_t  [ STACKS-1:0] check_stk_tx_flit;
+  logic   [ STACKS-1:0] check_stk_rx_flit_valid;
+  flit_t  [ STACKS-1:0] check_stk_rx_flit;
+
+  rd2d_bond_xbar u_check_xbar (
+      .i_clk              (i_clk),
+      .i_rst_n            (check_rst_n),
+      .i_tx_place         (check_tx_place),
+      .i_rx_place         (check_rx_place),
+      .i_mod_tx_flit_en   (check_mod_tx_flit_en),
+      .i_mod_tx_slot      (check_mod_tx_slot),
+      .o_mod_tx_flit      (check_mod_tx_flit),
+      .i_mod_rx_flit_valid(check_mod_rx_flit_valid),
+      .i_mod_rx_slot      (check_mod_rx_slot),
+      .i_mod_rx_flit      (check_mod_rx_flit),
+      .o_stk_flit_en      (check_stk_flit_en),
+      .i_stk_tx_flit      (check_stk_tx_flit),
+      .o_stk_rx_flit_valid(check_stk_rx_flit_valid),
+      .o_stk_rx_flit      (check_stk_rx_flit)
+  );
 
   // transmit word count of each die, as the lane maps keep it
   logic     [SLIP_W-1:0] word_cnt [DIES];
@@ -339,6 +373,65 @@ module tb_bond_xbar;
              direction[1].width[1].name(), delay);
   endtask
 
+  function automatic place_e shared_place();
+    return $urandom_range(1) ? PLACE_M1 : PLACE_M0;
+  endfunction
+
+  // new port values for the driven crossbar, settled before the outputs are read
+  task automatic drive_check_ports();
+    for (int m = 0; m < MODULES; m++) begin
+      check_mod_tx_flit_en[m] = 1'($urandom_range(1));
+      check_mod_tx_slot[m] = 1'($urandom_range(1));
+      check_mod_rx_flit_valid[m] = 1'($urandom_range(1));
+      check_mod_rx_slot[m] = 1'($urandom_range(1));
+      check_mod_rx_flit[m] = make_flit(1, m, 1'b1, $urandom_range(1000));
+    end
+    for (int s = 0; s < STACKS; s++)
+      check_stk_tx_flit[s] = make_flit(0, s, 1'b1, $urandom_range(1000));
+    #1;
+  endtask
+
+  task automatic check_split_routing(input string when);
+    for (int s = 0; s < STACKS; s++) begin
+      if (check_mod_tx_flit[s] !== check_stk_tx_flit[s]
+          || check_stk_flit_en[s] !== check_mod_tx_flit_en[s]
+          || check_stk_rx_flit_valid[s] !== check_mod_rx_flit_valid[s]
+          || check_stk_rx_flit[s] !== check_mod_rx_flit[s]) begin
+        fail($sformatf("%s: stack %0d not routed through module %0d", when, s, s));
+      end
+    end
+  endtask
+
+  // Reset and the first clock after it route as PLACE_SPLIT whatever the placement,
+  // and the clock after that follows the shared placement given.
+  task automatic run_reset_routing();
+    int unsigned carrier;
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      @(negedge i_clk);
+      check_tx_place = shared_place();
+      check_rx_place = shared_place();
+      check_rst_n = 1'b0;
+      for (int k = 0; k < RESET_CYCLES; k++) begin
+        @(negedge i_clk);
+        drive_check_ports();
+        check_split_routing($sformatf("round %0d, reset clock %0d", round, k));
+      end
+      check_rst_n = 1'b1;
+      drive_check_ports();
+      check_split_routing($sformatf("round %0d, first clock after reset", round));
+
+      @(negedge i_clk);
+      drive_check_ports();
+      carrier = check_tx_place == PLACE_M1 ? 1 : 0;
+      if (check_mod_tx_flit[carrier] !== check_stk_tx_flit[check_mod_tx_slot[carrier]]) begin
+        fail($sformatf("round %0d: module %0d does not carry the stack of its slot", round, carrier
+             ));
+      end
+    end
+    @(negedge i_clk);
+    check_rst_n = 1'b0;
+  endtask
+
   function automatic direction_t fixed(input place_e place, input width_e width0,
                                        input width_e width1);
     direction_t direction;
@@ -365,9 +458,14 @@ module tb_bond_xbar;
     for (int d = 0; d < DIES; d++) begin
       for (int m = 0; m < MODULES; m++) tx_map[d][m] = '{width: WIDTH_NONE, failed: '0};
     end
+    check_rst_n = 1'b0;
+    check_tx_place = PLACE_SPLIT;
+    check_rx_place = PLACE_SPLIT;
+    drive_check_ports();
     i_rst_n = 1'b0;
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
+    run_reset_routing();
 
     direction = '{
         fixed(PLACE_SPLIT, WIDTH_X64, WIDTH_X64),
