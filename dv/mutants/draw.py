@@ -6,7 +6,9 @@ logic (conditions, state and handshake updates) and half from data-path
 assignments. Each drawn line gets the first operator from OPERATORS that
 changes it. Rows already in the table are kept; later draws only add rows. With
 --relocate, a row whose line moved within its file is pointed at the nearest
-line that still holds its text, and no row is drawn. With --changed REV, only
+line that still holds its text, and a row whose line moved to another file of
+its unit at the line that holds the same place among lines of that text; no
+row is drawn. With --changed REV, only
 lines added or changed since the git revision REV are drawn.
 """
 import argparse
@@ -113,7 +115,23 @@ def mutate(text):
     return None
 
 
-def relocate(rows):
+def unit_of(path, units):
+    # the longest name wins, so that rd2d_flit_rx_release is not taken for rd2d_flit_rx
+    names = [u for u in units if path.stem == u or path.stem.startswith(u + "_")]
+    return max(names, key=len) if names else None
+
+
+def occurrence(row, revision):
+    """How many lines with the row's text stand before its line in the file at revision."""
+    out = subprocess.run(["git", "show", f"{revision}:{row['file']}"], cwd=ROOT, capture_output=True, text=True)
+    if out.returncode != 0:
+        return 0
+    lines = out.stdout.splitlines()[:int(row["line"]) - 1]
+    return sum(1 for text in lines if text.strip() == row["old"])
+
+
+def relocate(rows, revision):
+    units = {row["unit"] for row in rows}
     for row in rows:
         lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
         index = int(row["line"]) - 1
@@ -124,6 +142,22 @@ def relocate(rows):
             line = min(hits, key=lambda n: abs(n - int(row["line"])))
             print(f"{row['id']} {row['file']}:{row['line']} moved to {line}")
             row["line"] = str(line)
+            continue
+        # a line split off into another file of its unit keeps its place among lines of the same text
+        found = {}
+        for path in sorted((ROOT / "rtl").glob("rd2d_*.sv")):
+            if str(path.relative_to(ROOT)) == row["file"] or unit_of(path, units) != row["unit"]:
+                continue
+            numbers = [n + 1 for n, text in enumerate(path.read_text().splitlines()) if text.strip() == row["old"]]
+            if numbers:
+                found[str(path.relative_to(ROOT))] = numbers
+        if len(found) == 1:
+            (file, numbers), = found.items()
+            line = numbers[min(occurrence(row, revision), len(numbers) - 1)]
+            print(f"{row['id']} {row['file']}:{row['line']} moved to {file}:{line}")
+            row["file"], row["line"] = file, str(line)
+        elif found:
+            print(f"{row['id']} {row['file']}:{row['line']} is in several files: {' '.join(sorted(found))}")
         else:
             print(f"{row['id']} {row['file']}:{row['line']} is gone")
 
@@ -142,12 +176,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tests", help="file with one 'unit test-name' pair per line")
     parser.add_argument("--relocate", action="store_true")
+    parser.add_argument("--since", metavar="REV", default="HEAD",
+                        help="with --relocate, the revision whose line numbers the table holds")
     parser.add_argument("--changed", metavar="REV", help="draw only from lines added or changed since REV")
     args = parser.parse_args()
 
     if args.relocate:
         rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
-        relocate(rows)
+        relocate(rows, args.since)
         write(rows)
         return 0
     if not args.tests:
