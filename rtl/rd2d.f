@@ -9,6 +9,9 @@ rtl/lib/rd2d_async_fifo_rst.sv
 rtl/lib/rd2d_async_fifo_ptr.sv
 rtl/lib/rd2d_async_fifo.sv
 rtl/rd2d_regs_link.sv
+rtl/rd2d_regs_cfg.sv
+rtl/rd2d_regs_remote.sv
+rtl/rd2d_regs_status.sv
 rtl/rd2d_regs.sv
 rtl/rd2d_sideband_phy.sv
 rtl/rd2d_sideband_engine.sv

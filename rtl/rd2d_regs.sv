@@ -73,22 +73,6 @@ module rd2d_regs
   // the module 1 and stack 1 copies exist in the bonded build only
   localparam bit BONDED = MODULES > 1;
 
-  typedef struct packed {
-    logic first;
-    logic clear_toggle;
-    logic retrain_toggle;
-    link_cfg_t cfg;
-  } cfg_xfer_t;
-
-  typedef struct packed {
-    logic [IRQ_W-1:0] events;
-    link_status_t status;
-  } status_xfer_t;
-
-  localparam int unsigned CFG_XFER_W = $bits(cfg_xfer_t);
-  localparam int unsigned STATUS_XFER_W = $bits(status_xfer_t);
-  localparam int unsigned MIRROR_W = STATUS_XFER_W + (BONDED ? $bits(bond_status_t) : 0);
-
   function automatic logic [31:0] lane_value(input lane_stat_t stat);
     logic [31:0] value;
     value              = '0;
@@ -115,12 +99,7 @@ module rd2d_regs
   logic [15:0] sb_timeout_r;
   logic [15:0] sb_timeout_nxt;
   logic retrain_req;
-  logic retrain_pending_r;
-  logic retrain_toggle_r;
   logic clear_req;
-  logic clear_pending_r;
-  logic clear_toggle_r;
-  logic cfg_first_r;
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;
@@ -131,22 +110,16 @@ module rd2d_regs
   logic [31:0] rmt_wdata_nxt;
   logic rmt_write_r;
   logic rmt_write_nxt;
-  logic rmt_busy_r;
-  logic rmt_done_r;
-  logic rmt_timeout_r;
-  logic rmt_error_r;
-  logic [31:0] rmt_rdata_r;
-  logic rra_valid_r;
-  rra_req_t rra_req_r;
+  logic rmt_busy;
+  logic rmt_done;
+  logic rmt_timeout;
+  logic rmt_error;
+  logic [31:0] rmt_rdata;
   logic rmt_start;
-  logic rri_pending_r;
-  rra_req_t rri_req_r;
-  logic rri_rsp_valid_r;
-  logic [31:0] rri_rdata_r;
+  logic rri_pending;
+  rra_req_t rri_req;
   logic status_valid_r;
   logic status_active_r;
-  logic snapshot_valid_r;
-  logic link_run_sync;
 
   // register access, shared by apb and remote requests
   logic apb_access;
@@ -168,35 +141,30 @@ module rd2d_regs
   logic write_en;
 
   // crossings
-  cfg_xfer_t cfg_src;
-  logic cfg_src_ready;
   logic cfg_dst_valid;
-  cfg_xfer_t cfg_dst;
+  link_cfg_t cfg_dst;
+  logic cfg_dst_first;
+  logic cfg_dst_retrain_toggle;
+  logic cfg_dst_clear_toggle;
   link_status_t link_status;
-  // the x64 build leaves the bonded copies unread
-  /* verilator lint_off UNUSEDSIGNAL */
   bond_status_t link_bond;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [IRQ_W-1:0] link_events;
-  status_xfer_t status_src;
-  logic [MIRROR_W-1:0] mirror_src;
   logic status_offer;
   logic status_src_ready;
   logic status_dst_valid;
-  logic [MIRROR_W-1:0] mirror_dst;
-  status_xfer_t status_dst;
-  bond_status_t bond_dst;
+  logic [IRQ_W-1:0] mirror_events;
+  logic mirror_active;
   link_status_t snapshot;
   bond_status_t bond_snapshot;
 
   // access select
   assign apb_access = i_apb_psel && i_apb_penable;
-  assign rri_access = rri_pending_r && !apb_access;
+  assign rri_access = rri_pending && !apb_access;
   assign access_remote = !apb_access;
   assign access_valid = apb_access || rri_access;
-  assign access_write = apb_access ? i_apb_pwrite : rri_req_r.write;
-  assign access_addr = apb_access ? i_apb_paddr : rri_req_r.addr;
-  assign access_wdata = apb_access ? i_apb_pwdata : rri_req_r.wdata;
+  assign access_write = apb_access ? i_apb_pwrite : rri_req.write;
+  assign access_addr = apb_access ? i_apb_paddr : rri_req.addr;
+  assign access_wdata = apb_access ? i_apb_pwdata : rri_req.wdata;
   assign access_strb = apb_access ? i_apb_pstrb : 4'hF;
 
   // address decode
@@ -317,12 +285,12 @@ module rd2d_regs
       REG_RMT_WDATA:     read_value = rmt_wdata_r;
       REG_RMT_CTRL:      read_value[RMT_CTRL_WRITE] = rmt_write_r;
       REG_RMT_STATUS: begin
-        read_value[RMT_STAT_BUSY]    = rmt_busy_r;
-        read_value[RMT_STAT_DONE]    = rmt_done_r;
-        read_value[RMT_STAT_TIMEOUT] = rmt_timeout_r;
-        read_value[RMT_STAT_ERROR]   = rmt_error_r;
+        read_value[RMT_STAT_BUSY]    = rmt_busy;
+        read_value[RMT_STAT_DONE]    = rmt_done;
+        read_value[RMT_STAT_TIMEOUT] = rmt_timeout;
+        read_value[RMT_STAT_ERROR]   = rmt_error;
       end
-      REG_RMT_RDATA:     read_value = rmt_rdata_r;
+      REG_RMT_RDATA:     read_value = rmt_rdata;
       default: begin
         if (addr_lane) begin
           read_value = lane_value(snapshot.lane[lane]);
@@ -412,7 +380,7 @@ module rd2d_regs
         REG_RMT_WDATA:  rmt_wdata_nxt = value;
         REG_RMT_CTRL: begin
           rmt_write_nxt = value[RMT_CTRL_WRITE];
-          rmt_start     = access_strb[0] && access_wdata[RMT_CTRL_START] && !rmt_busy_r;
+          rmt_start     = access_strb[0] && access_wdata[RMT_CTRL_START] && !rmt_busy;
         end
         default:        ;
       endcase
@@ -445,11 +413,11 @@ module rd2d_regs
     logic [IRQ_W-1:0] clear_mask;
     set_mask = '0;
     if (status_dst_valid) begin
-      set_mask = status_dst.events;
-      set_mask[IRQ_LINK_DOWN] = status_dst.events[IRQ_LINK_DOWN]
-          || (status_valid_r && status_active_r && !status_dst.status.active);
+      set_mask = mirror_events;
+      set_mask[IRQ_LINK_DOWN] = mirror_events[IRQ_LINK_DOWN]
+          || (status_valid_r && status_active_r && !mirror_active);
     end
-    set_mask[IRQ_REMOTE_DONE] = rmt_busy_r && i_rra_rsp_valid;
+    set_mask[IRQ_REMOTE_DONE] = rmt_busy && i_rra_rsp_valid;
     clear_mask = '0;
     if (write_en && access_addr == REG_IRQ_STATUS && access_strb[0]) begin
       clear_mask = access_wdata[IRQ_W-1:0];
@@ -467,130 +435,48 @@ module rd2d_regs
 
   assign o_irq = |(irq_status_r & irq_enable_r);
 
-  // remote access window
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      rmt_busy_r    <= 1'b0;
-      rmt_done_r    <= 1'b0;
-      rmt_timeout_r <= 1'b0;
-      rmt_error_r   <= 1'b0;
-      rra_valid_r   <= 1'b0;
-    end else if (rmt_start) begin
-      rmt_busy_r    <= 1'b1;
-      rmt_done_r    <= 1'b0;
-      rmt_timeout_r <= 1'b0;
-      rmt_error_r   <= 1'b0;
-      rra_valid_r   <= 1'b1;
-    end else begin
-      if (rra_valid_r && i_rra_ready) begin
-        rra_valid_r <= 1'b0;
-      end
-      if (rmt_busy_r && i_rra_rsp_valid) begin
-        rmt_busy_r    <= 1'b0;
-        rmt_done_r    <= !i_rra_rsp.timeout && !i_rra_rsp.error;
-        rmt_timeout_r <= i_rra_rsp.timeout;
-        rmt_error_r   <= i_rra_rsp.error && !i_rra_rsp.timeout;
-        rra_valid_r   <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      rmt_rdata_r <= '0;
-    end else if (rmt_busy_r && i_rra_rsp_valid && !rra_req_r.write && !i_rra_rsp.timeout
-                 && !i_rra_rsp.error) begin
-      rmt_rdata_r <= i_rra_rsp.rdata;
-    end
-  end
-
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      rra_req_r <= '0;
-    end else if (rmt_start) begin
-      rra_req_r.write <= rmt_write_nxt;
-      rra_req_r.addr  <= rmt_addr_r;
-      rra_req_r.wdata <= rmt_wdata_r;
-    end
-  end
-
-  assign o_rra_valid = rra_valid_r;
-  assign o_rra_req   = rra_req_r;
-
-  // incoming remote access, served in a cycle without an apb access phase
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      rri_pending_r   <= 1'b0;
-      rri_rsp_valid_r <= 1'b0;
-    end else begin
-      rri_rsp_valid_r <= rri_access;
-      if (i_rri_valid) begin
-        rri_pending_r <= 1'b1;
-      end else if (rri_access) begin
-        rri_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      rri_req_r   <= '0;
-      rri_rdata_r <= '0;
-    end else begin
-      if (i_rri_valid) begin
-        rri_req_r <= i_rri_req;
-      end
-      if (rri_access) begin
-        rri_rdata_r <= rri_req_r.write ? '0 : read_data;
-      end
-    end
-  end
-
-  assign o_rri_rsp_valid = rri_rsp_valid_r;
-  assign o_rri_rdata = rri_rdata_r;
+  // remote access window and incoming remote access
+  rd2d_regs_remote u_remote (
+      .i_clk          (i_sb_clk),
+      .i_rst_n        (i_sb_rst_n),
+      .i_start        (rmt_start),
+      .i_write        (rmt_write_nxt),
+      .i_addr         (rmt_addr_r),
+      .i_wdata        (rmt_wdata_r),
+      .o_busy         (rmt_busy),
+      .o_done         (rmt_done),
+      .o_timeout      (rmt_timeout),
+      .o_error        (rmt_error),
+      .o_rdata        (rmt_rdata),
+      .o_rra_valid    (o_rra_valid),
+      .o_rra_req      (o_rra_req),
+      .i_rra_ready    (i_rra_ready),
+      .i_rra_rsp_valid(i_rra_rsp_valid),
+      .i_rra_rsp      (i_rra_rsp),
+      .i_rri_valid    (i_rri_valid),
+      .i_rri_req      (i_rri_req),
+      .o_rri_pending  (rri_pending),
+      .o_rri_req      (rri_req),
+      .i_rri_access   (rri_access),
+      .i_read_data    (read_data),
+      .o_rri_rsp_valid(o_rri_rsp_valid),
+      .o_rri_rdata    (o_rri_rdata)
+  );
 
   // settings mirror to the link domain
-  assign cfg_src = '{
-          first: cfg_first_r,
-          clear_toggle: clear_toggle_r ^ clear_pending_r,
-          retrain_toggle: retrain_toggle_r ^ retrain_pending_r,
-          cfg: cfg_r
-      };
-
-  // a request toggles the mirror once when launched, so requests between launches merge
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n) begin
-      cfg_first_r       <= 1'b1;
-      retrain_pending_r <= 1'b0;
-      retrain_toggle_r  <= 1'b0;
-      clear_pending_r   <= 1'b0;
-      clear_toggle_r    <= 1'b0;
-    end else if (cfg_src_ready) begin
-      cfg_first_r       <= 1'b0;
-      retrain_pending_r <= retrain_req;
-      retrain_toggle_r  <= retrain_toggle_r ^ retrain_pending_r;
-      clear_pending_r   <= clear_req;
-      clear_toggle_r    <= clear_toggle_r ^ clear_pending_r;
-    end else begin
-      retrain_pending_r <= retrain_pending_r || retrain_req;
-      clear_pending_r   <= clear_pending_r || clear_req;
-    end
-  end
-
-  // The settings word is offered only out of reset. A reset cuts the request short while the far
-  // side may still see it high, and the word must hold still until that side has taken it.
-  rd2d_cdc_bundle #(
-      .WIDTH(CFG_XFER_W)
-  ) u_cfg_cdc (
-      .i_src_clk  (i_sb_clk),
-      .i_src_rst_n(i_sb_rst_n),
-      .i_src_valid(i_sb_rst_n),
-      .o_src_ready(cfg_src_ready),
-      .i_src_data (cfg_src),
-      .i_dst_clk  (i_link_clk),
-      .i_dst_rst_n(i_link_rst_n),
-      .o_dst_valid(cfg_dst_valid),
-      .o_dst_data (cfg_dst)
+  rd2d_regs_cfg u_cfg (
+      .i_sb_clk        (i_sb_clk),
+      .i_sb_rst_n      (i_sb_rst_n),
+      .i_cfg           (cfg_r),
+      .i_retrain_req   (retrain_req),
+      .i_clear_req     (clear_req),
+      .i_link_clk      (i_link_clk),
+      .i_link_rst_n    (i_link_rst_n),
+      .o_valid         (cfg_dst_valid),
+      .o_cfg           (cfg_dst),
+      .o_first         (cfg_dst_first),
+      .o_retrain_toggle(cfg_dst_retrain_toggle),
+      .o_clear_toggle  (cfg_dst_clear_toggle)
   );
 
   // link domain
@@ -600,10 +486,10 @@ module rd2d_regs
       .i_clk            (i_link_clk),
       .i_rst_n          (i_link_rst_n),
       .i_cfg_valid      (cfg_dst_valid),
-      .i_cfg            (cfg_dst.cfg),
-      .i_cfg_first      (cfg_dst.first),
-      .i_retrain_toggle (cfg_dst.retrain_toggle),
-      .i_clear_toggle   (cfg_dst.clear_toggle),
+      .i_cfg            (cfg_dst),
+      .i_cfg_first      (cfg_dst_first),
+      .i_retrain_toggle (cfg_dst_retrain_toggle),
+      .i_clear_toggle   (cfg_dst_clear_toggle),
       .o_cfg_pending    (o_cfg_pending),
       .o_cfg_seen       (o_cfg_seen),
       .o_sw_retrain     (o_sw_retrain),
@@ -632,33 +518,24 @@ module rd2d_regs
       .o_events         (link_events)
   );
 
-  assign status_src = '{events: link_events, status: link_status};
-
-  // The bonded copies ride in the same mirror word, so every register of one read comes from
-  // one link-domain sample.
-  if (BONDED) begin : g_bond_mirror
-    assign mirror_src = {link_bond, status_src};
-    assign bond_dst   = mirror_dst[MIRROR_W-1:STATUS_XFER_W];
-  end else begin : g_single_mirror
-    assign mirror_src = status_src;
-    assign bond_dst   = '0;
-  end
-
-  assign status_dst = mirror_dst[STATUS_XFER_W-1:0];
-
   // status mirror to the sideband domain
-  rd2d_cdc_bundle #(
-      .WIDTH(MIRROR_W)
-  ) u_status_cdc (
-      .i_src_clk  (i_link_clk),
-      .i_src_rst_n(i_link_rst_n),
-      .i_src_valid(status_offer),
-      .o_src_ready(status_src_ready),
-      .i_src_data (mirror_src),
-      .i_dst_clk  (i_sb_clk),
-      .i_dst_rst_n(i_sb_rst_n),
-      .o_dst_valid(status_dst_valid),
-      .o_dst_data (mirror_dst)
+  rd2d_regs_status #(
+      .MODULES(MODULES)
+  ) u_status (
+      .i_link_clk     (i_link_clk),
+      .i_link_rst_n   (i_link_rst_n),
+      .i_valid        (status_offer),
+      .o_ready        (status_src_ready),
+      .i_status       (link_status),
+      .i_bond         (link_bond),
+      .i_events       (link_events),
+      .i_sb_clk       (i_sb_clk),
+      .i_sb_rst_n     (i_sb_rst_n),
+      .o_valid        (status_dst_valid),
+      .o_events       (mirror_events),
+      .o_active       (mirror_active),
+      .o_snapshot     (snapshot),
+      .o_bond_snapshot(bond_snapshot)
   );
 
   always_ff @(posedge i_sb_clk) begin
@@ -667,73 +544,18 @@ module rd2d_regs
       status_active_r <= 1'b0;
     end else if (status_dst_valid) begin
       status_valid_r  <= 1'b1;
-      status_active_r <= status_dst.status.active;
+      status_active_r <= mirror_active;
     end
   end
-
-  // Reads show zero while the link domain is in reset and until a mirror launched after it lands.
-  // A mirror caught in the crossing by the reset is dropped, because its counters are stale.
-  rd2d_sync #(
-      .WIDTH(1)
-  ) u_link_run_sync (
-      .i_clk  (i_sb_clk),
-      .i_rst_n(i_sb_rst_n),
-      .i_d    (i_link_rst_n),
-      .o_q    (link_run_sync)
-  );
-
-  always_ff @(posedge i_sb_clk) begin
-    if (!i_sb_rst_n || !link_run_sync) begin
-      snapshot_valid_r <= 1'b0;
-    end else if (status_dst_valid) begin
-      snapshot_valid_r <= 1'b1;
-    end
-  end
-
-  assign snapshot = snapshot_valid_r ? status_dst.status : '0;
-  assign bond_snapshot = snapshot_valid_r ? bond_dst : '0;
 
   // assertions
 `ifndef SYNTHESIS
-  property p_rra_stable;
-    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) o_rra_valid && !i_rra_ready |=> o_rra_valid
-        && $stable(
-        o_rra_req
-    );
-  endproperty
-  a_rra_stable :
-  assert property (p_rra_stable);
-
-  property p_rra_rsp_when_busy;
-    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) i_rra_rsp_valid |-> rmt_busy_r;
-  endproperty
-  a_rra_rsp_when_busy :
-  assert property (p_rra_rsp_when_busy);
-
-  property p_rri_one_at_a_time;
-    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) i_rri_valid |-> !rri_pending_r;
-  endproperty
-  a_rri_one_at_a_time :
-  assert property (p_rri_one_at_a_time);
-
-  property p_rri_served;
-    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) rri_pending_r |-> ##[0:1] rri_access;
-  endproperty
-  a_rri_served :
-  assert property (p_rri_served);
-
   property p_apb_no_error_on_mapped_read;
     @(posedge i_sb_clk) disable iff (!i_sb_rst_n) apb_access && !i_apb_pwrite && addr_mapped
         |-> !o_apb_pslverr;
   endproperty
   a_apb_no_error_on_mapped_read :
   assert property (p_apb_no_error_on_mapped_read);
-
-  property p_snapshot_cleared_in_link_reset;
-    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) !link_run_sync |=> !snapshot_valid_r;
-  endproperty
-  a_snapshot_cleared_in_link_reset :
-  assert property (p_snapshot_cleared_in_link_reset);
 `endif
 
 endmodule

@@ -1,0 +1,107 @@
+module rd2d_regs_status
+  import rd2d_pkg::*;
+#(
+    parameter int unsigned MODULES = 1
+) (
+    input  logic                     i_link_clk,
+    input  logic                     i_link_rst_n,
+    input  logic                     i_valid,
+    output logic                     o_ready,
+    input  link_status_t             i_status,
+    // the x64 build leaves the bonded copies unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bond_status_t             i_bond,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [IRQ_W-1:0] i_events,
+    input  logic                     i_sb_clk,
+    input  logic                     i_sb_rst_n,
+    output logic                     o_valid,
+    output logic         [IRQ_W-1:0] o_events,
+    output logic                     o_active,
+    output link_status_t             o_snapshot,
+    output bond_status_t             o_bond_snapshot
+);
+
+  // the module 1 and stack 1 copies exist in the bonded build only
+  localparam bit BONDED = MODULES > 1;
+
+  typedef struct packed {
+    logic [IRQ_W-1:0] events;
+    link_status_t status;
+  } status_xfer_t;
+
+  localparam int unsigned STATUS_XFER_W = $bits(status_xfer_t);
+  localparam int unsigned MIRROR_W = STATUS_XFER_W + (BONDED ? $bits(bond_status_t) : 0);
+
+  status_xfer_t status_src;
+  logic [MIRROR_W-1:0] mirror_src;
+  logic [MIRROR_W-1:0] mirror_dst;
+  status_xfer_t status_dst;
+  bond_status_t bond_dst;
+  logic link_run_sync;
+  logic snapshot_valid_r;
+
+  assign status_src = '{events: i_events, status: i_status};
+
+  // The bonded copies ride in the same mirror word, so every register of one read comes from
+  // one link-domain sample.
+  if (BONDED) begin : g_bond_mirror
+    assign mirror_src = {i_bond, status_src};
+    assign bond_dst   = mirror_dst[MIRROR_W-1:STATUS_XFER_W];
+  end else begin : g_single_mirror
+    assign mirror_src = status_src;
+    assign bond_dst   = '0;
+  end
+
+  assign status_dst = mirror_dst[STATUS_XFER_W-1:0];
+
+  // status mirror to the sideband domain
+  rd2d_cdc_bundle #(
+      .WIDTH(MIRROR_W)
+  ) u_status_cdc (
+      .i_src_clk  (i_link_clk),
+      .i_src_rst_n(i_link_rst_n),
+      .i_src_valid(i_valid),
+      .o_src_ready(o_ready),
+      .i_src_data (mirror_src),
+      .i_dst_clk  (i_sb_clk),
+      .i_dst_rst_n(i_sb_rst_n),
+      .o_dst_valid(o_valid),
+      .o_dst_data (mirror_dst)
+  );
+
+  assign o_events = status_dst.events;
+  assign o_active = status_dst.status.active;
+
+  // Reads show zero while the link domain is in reset and until a mirror launched after it lands.
+  // A mirror caught in the crossing by the reset is dropped, because its counters are stale.
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_link_run_sync (
+      .i_clk  (i_sb_clk),
+      .i_rst_n(i_sb_rst_n),
+      .i_d    (i_link_rst_n),
+      .o_q    (link_run_sync)
+  );
+
+  always_ff @(posedge i_sb_clk) begin
+    if (!i_sb_rst_n || !link_run_sync) begin
+      snapshot_valid_r <= 1'b0;
+    end else if (o_valid) begin
+      snapshot_valid_r <= 1'b1;
+    end
+  end
+
+  assign o_snapshot = snapshot_valid_r ? status_dst.status : '0;
+  assign o_bond_snapshot = snapshot_valid_r ? bond_dst : '0;
+
+  // assertions
+`ifndef SYNTHESIS
+  property p_snapshot_cleared_in_link_reset;
+    @(posedge i_sb_clk) disable iff (!i_sb_rst_n) !link_run_sync |=> !snapshot_valid_r;
+  endproperty
+  a_snapshot_cleared_in_link_reset :
+  assert property (p_snapshot_cleared_in_link_reset);
+`endif
+
+endmodule
