@@ -127,8 +127,8 @@ module rd2d_train_seq_props
   // counts every clock in between, so each step ends within (step_timeout + 1) * 64 clocks
   // whatever the partner does.
   always @(posedge i_clk) begin
-    if (started_r && u_seq.training && u_seq.cfg_r.step_timeout != '0) begin
-      assert ((u_seq.timer_r >> STEP_SHIFT) <= TIMER_W'(u_seq.cfg_r.step_timeout));
+    if (started_r && u_seq.u_fsm.training && u_seq.u_fsm.cfg_r.step_timeout != '0) begin
+      assert ((u_seq.u_fsm.timer_r >> STEP_SHIFT) <= TIMER_W'(u_seq.u_fsm.cfg_r.step_timeout));
     end
   end
 
@@ -210,15 +210,15 @@ module rd2d_train_seq_props
   logic               reset_wait_r;
 
   always_ff @(posedge i_clk) begin
-    reset_wait_r <= started_r && u_fair.state_r == TS_RESET && i_fair_cfg_seen;
-    if (u_fair.cfg_load_r) begin
+    reset_wait_r <= started_r && u_fair.u_fsm.state_r == TS_RESET && i_fair_cfg_seen;
+    if (u_fair.u_fsm.cfg_load_r) begin
       since_start_r <= COUNT_W'(1);
     end else if (since_start_r != '1) begin
       since_start_r <= since_start_r + 1'b1;
     end
   end
 
-  assign since_start = u_fair.cfg_load_r ? '0 : since_start_r;
+  assign since_start = u_fair.u_fsm.cfg_load_r ? '0 : since_start_r;
 
   // one step timeout in clocks, a whole attempt, and the bound of a training
   logic [COUNT_W-1:0] step_clocks;
@@ -229,13 +229,13 @@ module rd2d_train_seq_props
   logic [        3:0] attempts;
   logic               timeouts_on;
 
-  assign timeouts_on = u_fair.cfg_r.step_timeout != '0;
-  assign step_clocks = (COUNT_W'(u_fair.cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
+  assign timeouts_on = u_fair.u_fsm.cfg_r.step_timeout != '0;
+  assign step_clocks = (COUNT_W'(u_fair.u_fsm.cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
   assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
-  assign stage_clocks = COUNT_W'(wait_stage(u_fair.state_r, u_fair.phase_r)) * step_clocks;
-  assign used_clocks = COUNT_W'(u_fair.attempts_r) * attempt_clocks + stage_clocks
-                     + COUNT_W'(u_fair.timer_r);
-  assign attempts = (u_fair.cfg_r.attempts == '0) ? 4'd1 : u_fair.cfg_r.attempts;
+  assign stage_clocks = COUNT_W'(wait_stage(u_fair.u_fsm.state_r, u_fair.u_fsm.phase_r)) * step_clocks;
+  assign used_clocks = COUNT_W'(u_fair.u_fsm.attempts_r) * attempt_clocks + stage_clocks
+                     + COUNT_W'(u_fair.u_fsm.timer_r);
+  assign attempts = (u_fair.u_fsm.cfg_r.attempts == '0) ? 4'd1 : u_fair.u_fsm.cfg_r.attempts;
   assign train_bound = COUNT_W'(attempts) * attempt_clocks;
 
   // Training ends within the bound, whatever the partner, the PHY and the units do.
@@ -243,18 +243,18 @@ module rd2d_train_seq_props
   // in which the settings are taken still holds the old ones, so it is left out.
   always @(posedge i_clk) begin
     if (started_r) begin
-      assert (!reset_wait_r || u_fair.state_r != TS_RESET);
-      if (u_fair.cfg_load_r && u_fair.training) begin
-        assert (u_fair.state_r == TS_SB_UP && u_fair.attempts_r == '0 && u_fair.timer_r == '0);
+      assert (!reset_wait_r || u_fair.u_fsm.state_r != TS_RESET);
+      if (u_fair.u_fsm.cfg_load_r && u_fair.u_fsm.training) begin
+        assert (u_fair.u_fsm.state_r == TS_SB_UP && u_fair.u_fsm.attempts_r == '0 && u_fair.u_fsm.timer_r == '0);
       end
-      if (!u_fair.cfg_load_r && u_fair.state_r != TS_RESET) begin
-        assert (u_fair.cfg_r.step_timeout < 16'(TIMEOUT_LIMIT));
+      if (!u_fair.u_fsm.cfg_load_r && u_fair.u_fsm.state_r != TS_RESET) begin
+        assert (u_fair.u_fsm.cfg_r.step_timeout < 16'(TIMEOUT_LIMIT));
       end
-      if (u_fair.training && !u_fair.cfg_load_r) begin
-        assert (u_fair.attempts_r == '0 || u_fair.attempts_r < u_fair.cfg_r.attempts);
+      if (u_fair.u_fsm.training && !u_fair.u_fsm.cfg_load_r) begin
+        assert (u_fair.u_fsm.attempts_r == '0 || u_fair.u_fsm.attempts_r < u_fair.u_fsm.cfg_r.attempts);
       end
-      if (u_fair.training && !u_fair.cfg_load_r && timeouts_on) begin
-        assert (u_fair.timer_r <= TIMER_W'(u_fair.cfg_r.step_timeout) << STEP_SHIFT);
+      if (u_fair.u_fsm.training && !u_fair.u_fsm.cfg_load_r && timeouts_on) begin
+        assert (u_fair.u_fsm.timer_r <= TIMER_W'(u_fair.u_fsm.cfg_r.step_timeout) << STEP_SHIFT);
         assert (since_start <= used_clocks);
         assert (since_start < train_bound);
       end

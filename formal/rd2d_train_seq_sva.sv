@@ -84,4 +84,4 @@ module rd2d_train_seq_sva
 
 endmodule
 
-bind rd2d_train_seq rd2d_train_seq_sva u_train_seq_sva (.*);
+bind rd2d_train_seq_fsm rd2d_train_seq_sva u_train_seq_sva (.*);

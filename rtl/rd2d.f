@@ -22,6 +22,7 @@ rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_restart.sv
 rtl/rd2d_train_seq_steps.sv
+rtl/rd2d_train_seq_fsm.sv
 rtl/rd2d_train_seq.sv
 rtl/rd2d_clk_cal.sv
 rtl/rd2d_eye_lane.sv

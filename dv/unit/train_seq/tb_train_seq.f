@@ -11,6 +11,7 @@ rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_restart.sv
 rtl/rd2d_train_seq_steps.sv
+rtl/rd2d_train_seq_fsm.sv
 rtl/rd2d_train_seq.sv
 dv/unit/train_seq/tb_train_seq.sv
 formal/rd2d_train_seq_wait_pkg.sv
