@@ -1,7 +1,6 @@
 # router and equivalence checker runs behind make pnr, and gate-level simulator runs
 
 LAYOUT_BIN ?= laypnr
-EQUIV_BIN  ?= eqcheck
 
 PNR_BUILD  := $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)

@@ -2,6 +2,7 @@
 
 SIM_BIN       ?= poppy
 SYNTH_BIN     ?= gatesyn
+EQUIV_BIN     ?= eqcheck
 
 # {filelist} {top} {seed} {dpi} {plusargs} are filled in per test by dv/run_tests.py
 export SIM_RUN         = $(SIM_BIN) sim -f {filelist} --top {top} --seed {seed} -sv_lib {dpi} {plusargs}
@@ -14,3 +15,6 @@ ELAB_TOOL = $(SYNTH_BIN)
 
 # compile only, used to tell a mutant that does not build from one that is caught
 export SIM_COMPILE = $(SIM_BIN) sim -f {filelist} --top {top} --lint-only
+
+# a mutant's faulty copy of one unit against the design, for the rows with a .equiv file
+export MUTANT_EQUIV = env SYNTH_BIN=$(SYNTH_BIN) EQUIV_BIN=$(EQUIV_BIN) tools/mutant_equiv.sh
