@@ -151,12 +151,11 @@ Mutants that cannot be caught
 =============================
 
 Eight rows of the mutant table change no behaviour at the ports of the top,
-so no test can catch them. Four were proved equivalent and four are waived.
-The requirements allow at most two waived rows, so ``M44`` and ``M45``, drawn
-for the bonded build, are over that limit. ``M44`` needs an equivalence proof
-in the context of the sequencer, because the maps unit alone shows the
-difference, and ``M45`` a proof or a unit check of the crossbar's routing
-during reset, which the specification does not state. Neither was made.
+so no top-level test can catch them. Four were proved equivalent, one is
+caught by a unit test since the specification defines the routing that it
+changes, and three are waived. The requirements allow at most two waived
+rows, so one of ``M44``, ``M21`` and ``M27`` is over that limit. ``M44``
+stays waived because the equivalence checker did not decide it.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
@@ -172,16 +171,25 @@ during reset, which the specification does not state. Neither was made.
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every
   entry.
+- ``M45``: caught by ``bond_xbar``. The fault sets the crossbar's
+  shared-transmit flag at reset, so during a link-domain reset and in the
+  clock after it both stacks are routed through module 0's slots. The
+  specification requires split routing in those clocks (Raritan-D2D
+  interface, "Placement of the stacks"), and the crossbar's unit test checks
+  every stack's flit enable, transmit flit and received flit there on a
+  crossbar with driven ports. At the top the fault is still not
+  seen, because in that clock the sequencer names ``PLACE_SPLIT`` and the
+  lane maps send PRBS.
 - ``M44``: waived as equivalent. The fault loads the sent-map register of
   ``rd2d_train_seq_maps`` in every clock but the one in which the receive
   maps are set. That clock also sends the step message, so the register is
   first read at least one clock later, after it has been loaded again, and
   the maps do not change from then until the attempt leaves ``TS_AGREE``.
-- ``M45``: waived as benign. The fault sets the crossbar's shared-transmit
-  flag at reset, so in the clock after a link-domain reset both stacks are
-  routed through module 0's slots. In that clock the sequencer names
-  ``PLACE_SPLIT`` and the lane maps send PRBS, so no flit reaches a lane.
-  ``top_bond_linkup`` and ``top_bond_traffic`` pass with it.
+  The maps unit alone shows the difference, so the equivalence checker
+  compared the sequencer of the bonded build, synthesized from the faulty
+  copy, with the design from reset. It gave no answer: its search used up
+  its share of a 1,500 s budget at 1,316 s without finding a relation
+  between the registers of the two designs.
 - ``M21``: waived as equivalent. The fault changes the reset value of
   ``b_drop_r`` in ``rd2d_flit_rx``, which is read only together with
   ``b_valid_r``. Both are cleared by the same reset and loaded again in the

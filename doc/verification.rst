@@ -497,7 +497,7 @@ release queue, the split sequencer and the lines that the bonded build added
 or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
 ``rtl/`` and runs its test, a unit test except where the unit's bench cannot
 reach the line. Four rows are proved equivalent by the eqy scripts beside the
-table, which ``make mutants`` runs, and four are waived with their reasons in
+table, which ``make mutants`` runs, and three are waived with their reasons in
 the known issues.
 
 Continuous integration

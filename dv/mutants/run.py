@@ -7,8 +7,11 @@ wall-clock time-out is reported as such and never counts as a kill.
 
 A mutant with an equivalence script (dv/mutants/<id>.eqy) is proved equal to
 the design by eqy instead of being run. The script reads the design from gold/
-and the faulty copy from rtl/. Anything but a finished proof fails the run,
-whether or not the mutant is listed as a known issue.
+and the faulty copy from rtl/. A mutant with dv/mutants/<id>.equiv, which names
+a unit's top and its parameters, is proved equal in the context of that unit
+by the equivalence checker, through the command in MUTANT_EQUIV (tools/tools.mk).
+Anything but a finished proof fails the run, whether or not the mutant is
+listed as a known issue.
 """
 import argparse
 import concurrent.futures
@@ -45,10 +48,17 @@ def known_issues():
     return set(re.findall(r"^\s*[-*]\s+``(M\d+)``:", path.read_text(), re.M))
 
 
+def proof_of(row):
+    for suffix in (".eqy", ".equiv"):
+        path = ROOT / "dv" / "mutants" / f"{row['id']}{suffix}"
+        if path.exists():
+            return path
+    return None
+
+
 def run_mutant(row, jobs):
     """A proof takes every slot that is free when it starts, and a test run takes one."""
-    proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
-    with run_tests.SLOTS.hold(jobs if proof.exists() else 1) as held:
+    with run_tests.SLOTS.hold(jobs if proof_of(row) else 1) as held:
         return apply_and_run(row, held)
 
 
@@ -68,8 +78,10 @@ def apply_and_run(row, jobs):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
-    if proof.exists():
+    proof = proof_of(row)
+    if proof is not None and proof.suffix == ".equiv":
+        return prove_in_unit(work, proof)
+    if proof is not None:
         return prove_equivalent(work, proof, jobs)
 
     words = test_line(row["test"])
@@ -107,6 +119,27 @@ def prove_equivalent(work, proof, jobs):
     return "NOT PROVED", f"exit {result.returncode}, {log}"
 
 
+def prove_in_unit(work, spec):
+    words = [w for line in spec.read_text().splitlines() for w in line.split("#", 1)[0].split()]
+    if not os.environ.get("MUTANT_EQUIV"):
+        return "NOT PROVED", "MUTANT_EQUIV is not set, run through make"
+    log = work / "equiv.log"
+    cmd = shlex.split(os.environ["MUTANT_EQUIV"]) + [str(ROOT), str(work), *words]
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=PROOF_TIMEOUT, env=run_tests.child_environment())
+    except FileNotFoundError:
+        return "NOT PROVED", f"{cmd[0]} not found"
+    except subprocess.TimeoutExpired:
+        return "NOT PROVED", f"time-out after {PROOF_TIMEOUT} s, {log}"
+    if result.returncode == 0:
+        return "PROVED", spec.name
+    # exit 1 is a difference that the checker found, 2 a search that ended without an answer
+    verdict = {1: "NOT EQUIVALENT", 2: "NOT PROVED"}.get(result.returncode, "NOT PROVED")
+    return verdict, f"exit {result.returncode}, {log}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -124,7 +157,7 @@ def main():
     for row, (verdict, detail) in zip(rows, results):
         if verdict in ("KILLED", "PROVED"):
             killed += 1
-        elif verdict == "NOT PROVED":
+        elif verdict in ("NOT PROVED", "NOT EQUIVALENT"):
             failed += 1
         elif row["id"] in listed:
             known += 1
