@@ -21,7 +21,10 @@ module rd2d_train_seq_fsm
     input  logic         [     MODULES-1:0] i_marker_seen,
     input  train_msg_t                      i_rx,
     input  logic                            i_caps_seen_next,
+    // the x32 and credit fields are used outside the state machine
+    /* verilator lint_off UNUSEDSIGNAL */
     input  peer_caps_t                      i_peer,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [SB_PAYLOAD_W-1:0] i_caps_payload,
     input  logic         [SB_PAYLOAD_W-1:0] i_caps_payload_now,
     input  logic                            i_retrain,
