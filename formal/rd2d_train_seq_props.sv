@@ -232,7 +232,9 @@ module rd2d_train_seq_props
   assign timeouts_on = u_fair.u_fsm.cfg_r.step_timeout != '0;
   assign step_clocks = (COUNT_W'(u_fair.u_fsm.cfg_r.step_timeout) << STEP_SHIFT) + 1'b1;
   assign attempt_clocks = COUNT_W'(ATTEMPT_WAITS) * step_clocks;
-  assign stage_clocks = COUNT_W'(wait_stage(u_fair.u_fsm.state_r, u_fair.u_fsm.phase_r)) * step_clocks;
+  assign stage_clocks = COUNT_W'(wait_stage(
+      u_fair.u_fsm.state_r, u_fair.u_fsm.phase_r
+  )) * step_clocks;
   assign used_clocks = COUNT_W'(u_fair.u_fsm.attempts_r) * attempt_clocks + stage_clocks
                      + COUNT_W'(u_fair.u_fsm.timer_r);
   assign attempts = (u_fair.u_fsm.cfg_r.attempts == '0) ? 4'd1 : u_fair.u_fsm.cfg_r.attempts;
