@@ -1513,6 +1513,8 @@ Commits are made in sequence order, one flit per link clock at most, and a
 late flit never passes a flit accepted before it. With an on-time flit ahead
 of it, a late flit is committed in the link clock after that flit. Every late
 flit adds one to ``REG_CNT_LATE``. Low-latency mode never counts late flits.
+In the bonded build the merge can also hold an entry of an on-time flit
+behind the other stack, and `Merge holds`_ counts every such entry.
 
 The release queue holds 256 flits. Per flit it keeps only the commit cycle and
 the end write position of each receive buffer, not the flit data. ``OFFSET``
@@ -1561,7 +1563,9 @@ The block cannot hold constant:
   clock after a rate change, which changes the crossing figures in fabric
   clocks;
 * waits on the send side for arbitration, credits and replay;
-* replayed and late flits, which commit as given above.
+* replayed and late flits, which commit as given above;
+* in the bonded build, entries that the merge holds behind the other stack,
+  which `Merge holds`_ counts.
 
 Sideband
 ========
@@ -2861,15 +2865,95 @@ a stack's replay begins to arrive, a beat that the merge holds behind one of
 its lost beats is itself on a dropped flit, replayed, late and counted. The
 rest of the replay arrives after the hold has ended. When a flit of it
 arrives more than ``OFFSET`` - D - 3 link clocks after an on-time DATA flit
-of the other stack, the merge can hold that flit's entries behind replayed
+of the other stack, the merge holds that flit's entries behind replayed
 ones that commit later. The hold does not cover this case, because it would have to
 last as long as the longer of two replays, and two stacks with replays of
 different length would then keep forcing each other's new flits for as long
-as traffic lasts. The rules of `Deterministic mode`_ hold for every on-time
-flit of either stack. When the two modules carry one stack each at different
-widths, the merge can also hold an on-time entry behind an entry of the
-slower stack. Both waits are among those that `End to end`_ says the block
-cannot hold constant.
+as traffic lasts. When the two modules carry one stack each at different
+widths, the merge also holds on-time entries behind entries of the slower
+stack. Every such wait is counted by the rule of `Merge holds`_, so in the
+bonded build the rules of `Deterministic mode`_ hold for every entry that is
+neither on a late flit nor counted there.
+
+Merge holds
+~~~~~~~~~~~
+
+In deterministic mode the bonded build counts every entry that reaches the
+fabric crossing later than its own stack would have given it, because the
+merge turn waits on the other stack. An entry is a request of AW or AR, a
+response of B, or a beat of W, R or S. The count is in entries, summed over
+the six channels, and kept per stack: an entry of stack 0 adds one to
+``REG_CNT_HELD`` and an entry of stack 1 to ``REG_S1_CNT_HELD`` (see `Bonded
+registers`_). Low-latency mode counts nothing, and the x64 build has neither
+register.
+
+Publish cycle. ``N(t)``, the published count of one channel of one stack in
+link cycle ``t``, counts the entries that the channel's receive buffer has
+handed to its fabric crossing. For W, R and S it equals the commit pointer
+in cycle ``t``. For AW, AR and B it follows the commit pointer by at most one
+entry per link clock, ``N(t) = min(commit(t), N(t - 1) + 1)``, so entry
+``k`` of a flit's group is published at ``C + k`` when the channel has no
+earlier entry still waiting, as `Deterministic mode`_ gives. The publish
+cycle ``P`` of the stack's ``i``-th entry of the channel (counted from 0 at
+the last link reset) is the first cycle with ``N(P) > i``. The publish cycle
+is the stack's own commit clock for that entry: without the merge it would
+reach the fabric a fixed crossing time after ``P``, as on one link.
+
+Merge order. The merge turn of `Deal and merge turns`_ cuts each stack's
+entries of a channel into groups, counted from 0 at the last link reset: a
+group of AW, AR or B is one entry, and a group of W, R or S ends after its
+second beat or at a beat with LAST. The merge gives group 0 of stack 0,
+group 0 of stack 1, group 1 of stack 0, group 1 of stack 1, and so on.
+
+Rule. Let ``Q`` be the publish cycle of the last entry of the group that
+comes right before the entry's own group in merge order and belongs to the
+other stack: for an entry of stack 1 in group ``j``, the last entry of stack
+0's group ``j``, and for an entry of stack 0 in group ``j`` of at least 1,
+the last entry of stack 1's group ``j`` - 1. The entry is held, and counted,
+when ``Q`` is later than its own publish cycle ``P``, including when that
+entry has not yet arrived in cycle ``P``. An entry published in the same
+cycle as that entry, or later, is not held, and the entries of stack 0's
+group 0 are never held. Every earlier entry in merge order is published by
+``Q`` (each stack publishes in order), so the rule names exactly the entries
+that wait at the merge for an entry of the other stack.
+
+The count follows the rule alone. It does not depend on when the fabric
+reads, so an entry is counted even when fabric backpressure would have held
+it as long, and fabric backpressure never makes an entry held. It counts
+entries of on-time and late flits alike. A held entry is counted in its
+stack's counter within 6 link clocks after its publish cycle, through the
+same counter path and status mirror as ``REG_CNT_LATE``, so a read that
+starts 16 sideband clocks plus 22 link clocks after the publish cycle
+includes it.
+
+``REG_CNT_LATE`` and ``REG_S1_CNT_LATE`` keep counting late flits, replayed
+or with ``OFFSET`` below D + 3, as in `Deterministic mode`_. An entry of a
+late flit that the merge also holds counts in both, once as part of its
+flit and once as an entry. The requirement of identical latency applies to
+every entry that is neither on a flit counted in ``REG_CNT_LATE`` or
+``REG_S1_CNT_LATE`` nor counted in ``REG_CNT_HELD`` or ``REG_S1_CNT_HELD``:
+such an entry is published at ``P`` as on one link, and reaches the fabric a
+crossing time after it, behind only the fabric's own reads of the entries
+ahead of it.
+
+When each module carries one stack at the same width and no flit is
+dropped, every entry is launched no earlier than the entries before it in
+merge order, and the count stays at zero, unless a send-side wait that
+differs between the two stacks (credits of one stack, slot arbitration or
+the B accumulator) launches an entry of one stack after the entry that
+follows it on the other stack. Such a wait is counted like any other. When
+both stacks share a module, a stack's slot comes a link clock after the
+other's, so an entry dealt to stack 0 can be launched in the slot before the
+entry ahead of it on stack 1 and is then held and counted, for a link
+clock.
+
+The rule is decided in the link domain, from the commit pointers of both
+stacks and the LAST bits written to the W, R and S receive buffers, by
+following the merge order over the publish cycles. It is exact against the
+commit clock, independent of fabric backpressure and of the phase of the
+fabric clock, and needs no crossing other than the existing counter mirror.
+A mark made at the fabric side, where the turn waits on an empty buffer,
+would depend on the fabric's reads and on the crossings of both stacks.
 
 In low-latency mode the stacks replay independently. When each module
 carries one stack at x64, the bound of 16 link clocks each way of
@@ -2986,6 +3070,15 @@ the map of the x64 build.
      - ``REG_S1_CNT_LATE``
      - RO
      - late flits of stack 1 in deterministic mode
+   * - 0x0D0
+     - ``REG_CNT_HELD``
+     - RO
+     - entries of stack 0 held by the merge in deterministic mode (see
+       `Merge holds`_)
+   * - 0x0D4
+     - ``REG_S1_CNT_HELD``
+     - RO
+     - entries of stack 1 held by the merge in deterministic mode
    * - 0x300 + 4 x lane
      - ``REG_M1_LANE``
      - RO
@@ -3018,7 +3111,10 @@ the map of the x64 build.
      - width of module 1's transmit map (``width_e``)
 
 The module 1 and stack 1 registers are mirrored, cleared and saturated as
-their module 0 and stack 0 copies are. ``REG_BOND_STATUS`` is a mirrored
+their module 0 and stack 0 copies are. ``REG_CNT_HELD`` and
+``REG_S1_CNT_HELD`` are 32-bit link-domain counters mirrored, cleared and
+saturated as ``REG_CNT_LATE`` is, and each adds in one link clock every entry
+of its stack that `Merge holds`_ counts in that clock. ``REG_BOND_STATUS`` is a mirrored
 register as well, so it reads zero after a reset of either domain until the
 first mirror arrives, as `Status`_ gives for the other mirrored registers.
 

@@ -56,6 +56,8 @@
 #define RD2D_REG_S1_CNT_REPLAY   0x0C4u
 #define RD2D_REG_S1_CNT_TIMER    0x0C8u
 #define RD2D_REG_S1_CNT_LATE     0x0CCu
+#define RD2D_REG_CNT_HELD        0x0D0u
+#define RD2D_REG_S1_CNT_HELD     0x0D4u
 #define RD2D_REG_M1_LANE_BASE    0x300u
 #define RD2D_REG_M1_LANE(lane)   (RD2D_REG_M1_LANE_BASE + 4u * (uint32_t)(lane))
 
