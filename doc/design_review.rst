@@ -9,8 +9,8 @@ and the plan was fixed. Rows DR1 to DR10 come from the first reading, rows
 A to D from a second reading of the fixed plan, rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
 deterministic release and the split sequencer), row H from a failing
-two-die test, and rows DR11 to DR15 from a reading of the bonded build's
-plan. Every covering test named
+two-die test, rows DR11 to DR15 from a reading of the bonded build's
+plan, and row DR16 from a measured case of the bonded unit test. Every covering test named
 below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -183,6 +183,26 @@ under ``make model``.
      - ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_dead_m0``,
        ``top_bond_dead_m1`` and ``train_seq_bond_dead_m0``,
        ``train_seq_bond_dead_m1``
+   * - DR16
+     - Bonded build, deterministic mode. The lockstep hold of DR11 ends at
+       the first flit of a stack's replay, and a later flit of that replay
+       arrives after it. The merge holds the other stack's on-time entries
+       behind the replayed ones, which commit later (``flit_rx_lock`` seed 1:
+       484 of 6,992 on-time flits), and with the modules at different widths
+       it holds on-time entries behind the slower stack. These entries reach
+       the fabric late, and nothing counts them.
+     - missed requirement
+     - Every entry that the merge holds behind the other stack is counted,
+       per stack, in ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD``. The count is
+       decided in the link domain by following each channel's merge order
+       over the publish cycles of both stacks' receive buffers
+       (``rd2d_proto_held``), so it is exact against the commit clock and
+       independent of fabric backpressure. Every entry neither on a late
+       flit nor counted there keeps the latency of one link.
+     - ``flit_rx_lock`` (seeds 1 and 2, every clock checked against the
+       bench's own count, unequal widths included), ``proto_x2`` (all six
+       channels), and the deterministic error rounds of
+       ``top_bond_det_latency_17g07`` and ``top_bond_stack_errors_det``
    * - A
      - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
        sequence) is dropped and the speculative contexts are reloaded,

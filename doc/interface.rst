@@ -2889,11 +2889,13 @@ register.
 
 Publish cycle. ``N(t)``, the published count of one channel of one stack in
 link cycle ``t``, counts the entries that the channel's receive buffer has
-handed to its fabric crossing. For W, R and S it equals the commit pointer
-in cycle ``t``. For AW, AR and B it follows the commit pointer by at most one
-entry per link clock, ``N(t) = min(commit(t), N(t - 1) + 1)``, so entry
-``k`` of a flit's group is published at ``C + k`` when the channel has no
-earlier entry still waiting, as `Deterministic mode`_ gives. The publish
+handed to its fabric crossing. For AW, AR and B it follows the commit
+pointer by at most one entry per link clock, ``N(t) = min(commit(t), N(t -
+1) + 1)``, so entry ``k`` of a flit's group is published at ``C + k`` when
+the channel has no earlier entry still waiting, as `Deterministic mode`_
+gives. For W, R and S, whose two banks each publish one entry per link
+clock, ``N(t) = min(commit(t), N(t - 1) + 2)``. A flit carries at most two
+entries of W, R or S, so these are published in their flit's commit cycle. The publish
 cycle ``P`` of the stack's ``i``-th entry of the channel (counted from 0 at
 the last link reset) is the first cycle with ``N(P) > i``. The publish cycle
 is the stack's own commit clock for that entry: without the merge it would

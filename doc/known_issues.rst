@@ -58,18 +58,18 @@ Missed targets and weaknesses
   the other stack's DATA flits off until it accepts a flit again, so the two
   stacks replay together. The hold ends at the first flit of the replay. When
   a later flit of that replay arrives more than ``OFFSET`` - D - 3 link clocks
-  after an on-time DATA flit of the other stack, the merge can still hold
-  that flit, which then reaches the fabric late without being counted
-  (``flit_rx_lock``, seed 1: 484 of 6,992 on-time flits held, at a small
-  ``OFFSET`` - D and heavy errors). Holding the other stack through the whole
-  replay made two stacks with unequal replays force each other's new flits
-  for as long as traffic lasted. The throughput cost of the hold in
+  after an on-time DATA flit of the other stack, the merge still holds that
+  flit's entries, and with the modules at different widths it holds on-time
+  entries behind the slower stack. Such entries are now counted in
+  ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD`` (interface document, Merge holds),
+  but they still reach the fabric late. Holding the other stack through the
+  whole replay made two stacks with unequal replays force each other's new
+  flits for as long as traffic lasted. The throughput cost of the hold in
   deterministic mode was not measured; the efficiency and port-rate figures
-  are taken in low-latency mode.
+  are taken in low-latency mode. The two-die scoreboard does not yet check
+  the held count.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
-  stack 0's D, which is one below the D of a stack on an x32 module, and in
-  deterministic mode the merge can hold an on-time entry behind the slower
-  stack, as the interface document allows.
+  stack 0's D, which is one below the D of a stack on an x32 module.
 - Continuous integration on a machine of two cores: with the bonded tests
   the run was not measured on two cores and is estimated to exceed the
   120-minute limit. The eight-core run of this tree (``.ci/run``) used 380

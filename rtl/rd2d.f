@@ -46,6 +46,7 @@ rtl/rd2d_proto_txq.sv
 rtl/rd2d_proto_stack.sv
 rtl/rd2d_proto_deal.sv
 rtl/rd2d_proto_merge.sv
+rtl/rd2d_proto_held.sv
 rtl/rd2d_proto_bond.sv
 rtl/rd2d_proto.sv
 rtl/rd2d_bond_xbar.sv

@@ -234,6 +234,9 @@ package rd2d_pkg;
 
   // messages of one channel that one flit may carry
   localparam int unsigned MSG_PER_FLIT = 2;
+  // entries of one stack that the merge can hold in one link clock: one each of AW, AR and B and
+  // two beats each of W, R and S (bonded build)
+  localparam int unsigned HELD_W = 4;
   localparam int unsigned B_SLOTS_PER_FLIT = 1;
 
   typedef logic [NUM_CH-1:0][CREDIT_W-1:0] credit_vec_t;
@@ -447,6 +450,8 @@ package rd2d_pkg;
   // bonded build: module 1 and stack 1 copies and the placement, mirrored beside link_status_t
   typedef struct packed {
     lane_stat_t [LANES-1:0] lane;
+    logic [31:0] held0;
+    logic [31:0] held1;
     logic [31:0] late;
     logic [31:0] timer_expiry;
     logic [31:0] replays;
@@ -509,6 +514,8 @@ package rd2d_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_REPLAY = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_TIMER = 12'h0C8;
   localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_LATE = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HELD = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_HELD = 12'h0D4;
   localparam logic [APB_ADDR_W-1:0] REG_M1_LANE_BASE = 12'h300;
 
   localparam logic [31:0] RD2D_ID_VALUE = 32'h5244_3244;

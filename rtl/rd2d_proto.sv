@@ -137,6 +137,7 @@ module rd2d_proto
     input  logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
     output logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
     output logic     [ STACKS-1:0][      NUM_CH-1:0]                o_rxb_open,
+    output logic     [ STACKS-1:0][      HELD_W-1:0]                o_ev_held,
     output logic     [       31:0]                                  o_cnt_stream_drop,
     output logic                                                    o_fab_down
 );
@@ -532,7 +533,8 @@ module rd2d_proto
       .i_rxb_s_data  (i_rxb_s_data),
       .i_rxb_commit  (i_rxb_commit),
       .o_rxb_rdptr   (o_rxb_rdptr),
-      .o_rxb_open    (o_rxb_open)
+      .o_rxb_open    (o_rxb_open),
+      .o_ev_held     (o_ev_held)
   );
 
   // stream drop count, carried to the link clock as increments

@@ -82,7 +82,8 @@ module rd2d_proto_bond
     input  s_beat_t [STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_data,
     input  logic    [STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
     output logic    [STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
-    output logic    [STACKS-1:0][      NUM_CH-1:0]                o_rxb_open
+    output logic    [STACKS-1:0][      NUM_CH-1:0]                o_rxb_open,
+    output logic    [STACKS-1:0][      HELD_W-1:0]                o_ev_held
 );
 
   // deal turns, fabric to the send queues
@@ -388,6 +389,137 @@ module rd2d_proto_bond
         .o_rxb_rdptr   (o_rxb_rdptr[s]),
         .o_rxb_open    (o_rxb_open[s])
     );
+  end
+
+  // Entries that the merge holds behind the other stack, decided in the link domain from the
+  // publish cycles of both stacks (see the interface document, Merge holds). The sum of the
+  // six channels is registered, so the counter sees no adder of this unit.
+  if (STACKS > 1) begin : g_held
+    logic [NUM_CH-1:0][1:0][1:0] ch_held;
+    logic [1:0][MSG_PER_FLIT-1:0] w_last;
+    logic [1:0][MSG_PER_FLIT-1:0] r_last;
+    logic [1:0][MSG_PER_FLIT-1:0] s_last;
+    logic [1:0][HELD_W-1:0] held_sum;
+    logic [1:0][HELD_W-1:0] held_r;
+
+    for (genvar s = 0; s < 2; s++) begin : g_last
+      for (genvar k = 0; k < MSG_PER_FLIT; k++) begin : g_port
+        assign w_last[s][k] = i_rxb_w_data[s][k].last;
+        assign r_last[s][k] = i_rxb_r_data[s][k].last;
+        assign s_last[s][k] = i_rxb_s_data[s][k].last;
+      end
+    end
+
+    rd2d_proto_held #(
+        .BEATS      (1'b0),
+        .DEPTH      (RXB_DEPTH_AW),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held_aw (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_AW], o_rxb_open[0][CH_AW]}),
+        .i_we    (i_rxb_aw_we),
+        .i_addr  (i_rxb_aw_addr),
+        .i_last  ('1),
+        .i_commit({i_rxb_commit[1][CH_AW], i_rxb_commit[0][CH_AW]}),
+        .o_held  (ch_held[CH_AW])
+    );
+
+    rd2d_proto_held #(
+        .BEATS      (1'b1),
+        .DEPTH      (RXB_DEPTH_W),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held_w (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_W], o_rxb_open[0][CH_W]}),
+        .i_we    (i_rxb_w_we),
+        .i_addr  (i_rxb_w_addr),
+        .i_last  (w_last),
+        .i_commit({i_rxb_commit[1][CH_W], i_rxb_commit[0][CH_W]}),
+        .o_held  (ch_held[CH_W])
+    );
+
+    rd2d_proto_held #(
+        .BEATS      (1'b0),
+        .DEPTH      (RXB_DEPTH_B),
+        .WRITE_PORTS(B_PER_SLOT)
+    ) u_held_b (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_B], o_rxb_open[0][CH_B]}),
+        .i_we    (i_rxb_b_we),
+        .i_addr  (i_rxb_b_addr),
+        .i_last  ('1),
+        .i_commit({i_rxb_commit[1][CH_B], i_rxb_commit[0][CH_B]}),
+        .o_held  (ch_held[CH_B])
+    );
+
+    rd2d_proto_held #(
+        .BEATS      (1'b0),
+        .DEPTH      (RXB_DEPTH_AR),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held_ar (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_AR], o_rxb_open[0][CH_AR]}),
+        .i_we    (i_rxb_ar_we),
+        .i_addr  (i_rxb_ar_addr),
+        .i_last  ('1),
+        .i_commit({i_rxb_commit[1][CH_AR], i_rxb_commit[0][CH_AR]}),
+        .o_held  (ch_held[CH_AR])
+    );
+
+    rd2d_proto_held #(
+        .BEATS      (1'b1),
+        .DEPTH      (RXB_DEPTH_R),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held_r (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_R], o_rxb_open[0][CH_R]}),
+        .i_we    (i_rxb_r_we),
+        .i_addr  (i_rxb_r_addr),
+        .i_last  (r_last),
+        .i_commit({i_rxb_commit[1][CH_R], i_rxb_commit[0][CH_R]}),
+        .o_held  (ch_held[CH_R])
+    );
+
+    rd2d_proto_held #(
+        .BEATS      (1'b1),
+        .DEPTH      (RXB_DEPTH_S),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held_s (
+        .i_clk   (i_link_clk),
+        .i_rst_n (i_link_rst_n),
+        .i_open  ({o_rxb_open[1][CH_S], o_rxb_open[0][CH_S]}),
+        .i_we    (i_rxb_s_we),
+        .i_addr  (i_rxb_s_addr),
+        .i_last  (s_last),
+        .i_commit({i_rxb_commit[1][CH_S], i_rxb_commit[0][CH_S]}),
+        .o_held  (ch_held[CH_S])
+    );
+
+    always_comb begin
+      for (int s = 0; s < 2; s++) begin
+        held_sum[s] = '0;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          held_sum[s] = held_sum[s] + HELD_W'(ch_held[ch][s]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_link_clk) begin
+      if (!i_link_rst_n) begin
+        held_r <= '0;
+      end else begin
+        held_r <= held_sum;
+      end
+    end
+
+    assign o_ev_held = held_r;
+  end else begin : g_no_held
+    assign o_ev_held = '0;
   end
 
   // assertions

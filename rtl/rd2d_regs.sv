@@ -51,6 +51,7 @@ module rd2d_regs
     input  logic         [   MODULES-1:0]            i_ev_replay,
     input  logic         [   MODULES-1:0]            i_ev_timer,
     input  logic         [   MODULES-1:0]            i_ev_late,
+    input  logic         [   MODULES-1:0][HELD_W-1:0] i_ev_held,
     input  logic                                     i_ev_retrain,
     input  logic         [          31:0]            i_linkup_cycles,
     input  logic         [          31:0]            i_cnt_stream_drop
@@ -232,7 +233,8 @@ module rd2d_regs
             && access_addr < M1_LANE_REGS_END && access_addr[1:0] == 2'b00;
         addr_bond = BONDED && access_addr inside {REG_BOND_STATUS, REG_M1_RX_FAIL0,
             REG_M1_RX_FAIL1, REG_M1_RX_FAIL2, REG_M1_TX_FAIL0, REG_M1_TX_FAIL1, REG_M1_TX_FAIL2,
-            REG_S1_CNT_CRC, REG_S1_CNT_REPLAY, REG_S1_CNT_TIMER, REG_S1_CNT_LATE};
+            REG_S1_CNT_CRC, REG_S1_CNT_REPLAY, REG_S1_CNT_TIMER, REG_S1_CNT_LATE, REG_CNT_HELD,
+            REG_S1_CNT_HELD};
         addr_mapped = addr_lane || addr_m1_lane || addr_bond;
       end
     endcase
@@ -346,6 +348,8 @@ module rd2d_regs
             REG_S1_CNT_REPLAY: read_value = bond_snapshot.replays;
             REG_S1_CNT_TIMER:  read_value = bond_snapshot.timer_expiry;
             REG_S1_CNT_LATE:   read_value = bond_snapshot.late;
+            REG_CNT_HELD:      read_value = bond_snapshot.held0;
+            REG_S1_CNT_HELD:   read_value = bond_snapshot.held1;
             default:           ;
           endcase
         end
@@ -622,6 +626,7 @@ module rd2d_regs
       .i_ev_replay      (i_ev_replay),
       .i_ev_timer       (i_ev_timer),
       .i_ev_late        (i_ev_late),
+      .i_ev_held        (i_ev_held),
       .i_ev_retrain     (i_ev_retrain),
       .i_linkup_cycles  (i_linkup_cycles),
       .i_cnt_stream_drop(i_cnt_stream_drop),

@@ -31,6 +31,10 @@ module rd2d_regs_link
     input  logic         [MODULES-1:0]            i_ev_replay,
     input  logic         [MODULES-1:0]            i_ev_timer,
     input  logic         [MODULES-1:0]            i_ev_late,
+    // read in the bonded build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [MODULES-1:0][HELD_W-1:0] i_ev_held,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  i_ev_retrain,
     input  logic         [       31:0]            i_linkup_cycles,
     input  logic         [       31:0]            i_cnt_stream_drop,
@@ -224,8 +228,39 @@ module rd2d_regs_link
       end
     end
 
+    // Entries held by the merge, counted per stack as many per clock as the merge holds. The
+    // increment is registered here as the other events are, and comes registered from the
+    // protocol layer, so the adder sees only flops.
+    logic [1:0][HELD_W-1:0] ev_held_r;
+    logic [1:0][31:0] cnt_held_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ev_held_r <= '0;
+      end else begin
+        ev_held_r <= i_ev_held;
+      end
+    end
+
+    for (genvar stack = 0; stack < 2; stack++) begin : g_held_cnt
+      logic [32:0] sum;
+
+      assign sum = {1'b0, cnt_held_r[stack]} + 33'(ev_held_r[stack]);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || cnt_clear) begin
+          cnt_held_r[stack] <= '0;
+        end else begin
+          cnt_held_r[stack] <= sum[32] ? CNT_MAX : sum[31:0];
+        end
+      end
+
+    end
+
     assign o_bond = '{
             lane: i_lane_stat[1],
+            held0: cnt_held_r[0],
+            held1: cnt_held_r[1],
             late: cnt_late_r[1],
             timer_expiry: cnt_timer_r[1],
             replays: cnt_replay_r[1],
@@ -267,6 +302,30 @@ module rd2d_regs_link
   end
 
   if (MODULES > 1) begin : g_place_check
+    // The end of a simulation reports both stacks' late and held counts, and the held entries
+    // since time zero, which neither a clear nor a reset takes back.
+    longint unsigned held_total[2];
+
+    initial held_total = '{0, 0};
+
+    always @(posedge i_clk) begin
+      if (i_rst_n) begin
+        for (int stack = 0; stack < 2; stack++) begin
+          held_total[stack] <= held_total[stack] + 64'(g_bond.ev_held_r[stack]);
+        end
+      end
+    end
+
+    final
+      $display(
+          "%m: late flits %0d and %0d, held entries %0d and %0d (stack 0 and 1), %0d and %0d held since time zero",
+          cnt_late_r[0], cnt_late_r[1], g_bond.cnt_held_r[0], g_bond.cnt_held_r[1], held_total[0],
+          held_total[1]);
+
+    a_held0_monotonic :
+    assert property (p_counter_monotonic(g_bond.cnt_held_r[0]));
+    a_held1_monotonic :
+    assert property (p_counter_monotonic(g_bond.cnt_held_r[1]));
     a_place_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active |-> i_tx_place inside {PLACE_SPLIT, PLACE_M0, PLACE_M1}

@@ -266,6 +266,8 @@ module rd2d_top
   logic         [        STACKS-1:0]                            ev_replay;
   logic         [        STACKS-1:0]                            ev_timer;
   logic         [        STACKS-1:0]                            ev_late;
+  logic         [        STACKS-1:0][   HELD_W-1:0]             ev_held;
+  logic         [        STACKS-1:0][   HELD_W-1:0]             ev_held_det;
   logic         [        STACKS-1:0]                            retry_retrain_req;
   logic         [              31:0]                            cnt_stream_drop;
 
@@ -326,6 +328,10 @@ module rd2d_top
     end
   end
 
+  // Entries held by the merge count in deterministic mode only. The x64 build has no merge, and
+  // its count stays zero.
+  assign ev_held_det = cfg.lat_det ? ev_held : '0;
+
   rd2d_regs #(
       .MODULES(MODULES)
   ) u_regs (
@@ -374,6 +380,7 @@ module rd2d_top
       .i_ev_replay      (ev_replay),
       .i_ev_timer       (ev_timer),
       .i_ev_late        (ev_late),
+      .i_ev_held        (ev_held_det),
       .i_ev_retrain     (ev_retrain),
       .i_linkup_cycles  (linkup_cycles),
       .i_cnt_stream_drop(cnt_stream_drop)
@@ -880,6 +887,7 @@ module rd2d_top
       .i_rxb_commit     (rxb_commit),
       .o_rxb_rdptr      (rxb_rdptr),
       .o_rxb_open       (rxb_open),
+      .o_ev_held        (ev_held),
       .o_cnt_stream_drop(cnt_stream_drop),
       .o_fab_down       (fab_down)
   );

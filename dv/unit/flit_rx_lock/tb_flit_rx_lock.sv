@@ -166,6 +166,31 @@ module tb_flit_rx_lock;
     assign ack_taken[s] = u_retry.ack_valid_r;
   end
 
+  // The merge-hold count of the bonded build, fed by both stacks' commit pointers. Only AW, AR
+  // and B run here, and the sender below deals each of them in turn like the partner's deal
+  // turn, so the k-th entry of a channel on stack 0 comes before the k-th on stack 1.
+  localparam int unsigned HELD_LAG = 2;
+  localparam int HELD_CH[3] = '{CH_AW, CH_B, CH_AR};
+
+  logic [2:0][1:0][1:0] dut_held;
+
+  for (genvar h = 0; h < 3; h++) begin : g_held
+    rd2d_proto_held #(
+        .BEATS      (1'b0),
+        .DEPTH      (h == 1 ? RXB_DEPTH_B : RXB_DEPTH_AW),
+        .WRITE_PORTS(MSG_PER_FLIT)
+    ) u_held (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_open  (2'b11),
+        .i_we    ('0),
+        .i_addr  ('0),
+        .i_last  ('1),
+        .i_commit({rxb_commit[1][HELD_CH[h]], rxb_commit[0][HELD_CH[h]]}),
+        .o_held  (dut_held[h])
+    );
+  end
+
   int unsigned errors = 0;
   int cycle = 0;
 
@@ -255,6 +280,8 @@ module tb_flit_rx_lock;
   int acked[STACKS];
   int last_progress[STACKS];
   int consumed[STACKS][NUM_CH];
+  int dealt[STACKS][NUM_CH];
+  localparam int unsigned DEAL_LEAD = 4;
   int nak_due[STACKS][$];
   int nak_ptr[STACKS][$];
   int ack_hist[STACKS][$];
@@ -301,6 +328,10 @@ module tb_flit_rx_lock;
     if (n_aw > credit_left(s, CH_AW)) n_aw = 0;
     if (n_ar > credit_left(s, CH_AR)) n_ar = 0;
     if (n_b > credit_left(s, CH_B)) n_b = 0;
+    // a channel's entries are dealt in turn, so neither stack runs far ahead of the other
+    if (dealt[s][CH_AW] + n_aw > dealt[STACKS-1-s][CH_AW] + int'(DEAL_LEAD)) n_aw = 0;
+    if (dealt[s][CH_AR] + n_ar > dealt[STACKS-1-s][CH_AR] + int'(DEAL_LEAD)) n_ar = 0;
+    if (dealt[s][CH_B] + n_b > dealt[STACKS-1-s][CH_B] + int'(DEAL_LEAD)) n_b = 0;
     if (n_aw + n_ar + n_b == 0) return 1'b0;
     f.tags  = '0;
     f.slots = '0;
@@ -335,6 +366,9 @@ module tb_flit_rx_lock;
     consumed[s][CH_AW] += n_aw;
     consumed[s][CH_AR] += n_ar;
     consumed[s][CH_B] += n_b;
+    dealt[s][CH_AW] += n_aw;
+    dealt[s][CH_AR] += n_ar;
+    dealt[s][CH_B] += n_b;
     store[s][next_seq[s]%SEQ_SPACE] = f;
     return 1'b1;
   endfunction
@@ -470,6 +504,50 @@ module tb_flit_rx_lock;
   int on_time_launch[STACKS][$];
   int last_own[STACKS];
 
+  // Merge holds, by the rule of the interface document: each stack publishes one entry of AW,
+  // AR and B per clock as its commit pointer allows. Entry j of stack 1 is held when stack 0
+  // has published no more than j entries by the end of its publish clock, and entry j of
+  // stack 0 when stack 1 has published fewer than j. The count of the unit must equal this in
+  // every clock, HELD_LAG clocks later.
+  int pub_pos[STACKS][NUM_CH];
+  int held_hist[STACKS][$];
+  int unsigned cnt_held[STACKS] = '{0, 0};
+  int unsigned cnt_held_det = 0;
+  int unsigned cnt_held_unequal = 0;
+  int unsigned cnt_held_checked = 0;
+
+  function automatic void check_merge_holds();
+    int step[STACKS];
+    int held[STACKS];
+    int seen;
+    for (int s = 0; s < STACKS; s++) held[s] = 0;
+    foreach (HELD_CH[h]) begin
+      int c;
+      c = HELD_CH[h];
+      for (int s = 0; s < STACKS; s++) begin
+        step[s] = shown[s][c] != pub_pos[s][c] ? 1 : 0;
+        pub_pos[s][c] += step[s];
+      end
+      if (step[1] != 0 && pub_pos[0][c] <= pub_pos[1][c] - 1) held[1]++;
+      if (step[0] != 0 && pub_pos[1][c] < pub_pos[0][c] - 1) held[0]++;
+    end
+    for (int s = 0; s < STACKS; s++) begin
+      held_hist[s].push_back(held[s]);
+      if (held_hist[s].size() > int'(HELD_LAG)) begin
+        seen = 0;
+        foreach (HELD_CH[h]) seen += int'(dut_held[h][s]);
+        if (seen != held_hist[s][0])
+          fail($sformatf("stack %0d: %0d entries counted as held by the merge, expected %0d", s,
+                         seen, held_hist[s][0]));
+        cnt_held_checked++;
+        void'(held_hist[s].pop_front());
+      end
+      cnt_held[s] += held[s];
+      if (lat_det) cnt_held_det += held[s];
+      if (lat_det && !shared && x32[0] != x32[1]) cnt_held_unequal += held[s];
+    end
+  endfunction
+
   // on-time commits of this clock that the merge would hold behind an uncommitted flit of the
   // other stack launched no later
   function automatic void count_merge_waits();
@@ -509,6 +587,7 @@ module tb_flit_rx_lock;
       committed[s] = 0;
       on_time_launch[s] = {};
       last_own[s] = -1000;
+      held_hist[s] = {};
       last_due[s] = 0;
       due_credit[s] = 1'b0;
       due_ack[s] = 1'b0;
@@ -518,6 +597,8 @@ module tb_flit_rx_lock;
       marker_want[s] = 1'b0;
       for (int c = 0; c < NUM_CH; c++) begin
         consumed[s][c] = 0;
+        dealt[s][c] = 0;
+        pub_pos[s][c] = 0;
         com_ptr[s][c] = 0;
         shown[s][c] = 0;
         rd_pos[s][c] = 0;
@@ -800,6 +881,7 @@ module tb_flit_rx_lock;
         check_commit(s);
       end
       count_merge_waits();
+      check_merge_holds();
       check_stage();
 
       for (int s = 0; s < STACKS; s++) begin
@@ -1090,10 +1172,16 @@ module tb_flit_rx_lock;
            cnt_late
            ));
     if (cnt_markers != 12) fail($sformatf("%0d markers measured, expected 12", cnt_markers));
+    if (cnt_held_det == 0 || cnt_held_unequal == 0)
+      fail($sformatf("merge holds did not occur: %0d in deterministic mode, %0d at unequal widths",
+                     cnt_held_det, cnt_held_unequal));
     for (int s = 0; s < STACKS; s++) begin
       if (exp_aw[s].size() + exp_ar[s].size() + exp_b[s].size() != 0)
         fail($sformatf("stack %0d: messages never read", s));
     end
+    $display(
+        "tb_flit_rx_lock: merge holds %0d and %0d entries (stack 0 and 1), %0d of them in deterministic mode and %0d at unequal widths, counted by the unit in each of %0d stack clocks",
+        cnt_held[0], cnt_held[1], cnt_held_det, cnt_held_unequal, cnt_held_checked);
     $display(
         "tb_flit_rx_lock: %0s, %0d cycles, %0d accepted (%0d late, %0d on time checked against the other stack, %0d of them during its replay and %0d held by the merge), %0d entries read, %0d bad crc, forced %0d split and %0d shared (%0d with a nak, %0d quiet, %0d with flits behind, %0d after the drop clock), %0d replays and %0d others spared, %0d quiet duplicates, %0d timer replays, %0d errors",
         errors == 0 ? "PASS" : "FAIL", cycle, cnt_accept, cnt_late, cnt_on_time_checked,

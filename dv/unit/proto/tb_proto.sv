@@ -92,6 +92,8 @@ module tb_proto;
   logic [31:0] cnt_stream_drop;
   logic fab_down;
 
+  logic [STACKS-1:0][HELD_W-1:0] ev_held;
+
   rd2d_proto #(
       .STACKS(STACKS)
   ) u_dut (
@@ -229,6 +231,7 @@ module tb_proto;
       .i_rxb_commit     (rxb_commit),
       .o_rxb_rdptr      (rxb_rdptr),
       .o_rxb_open       (),
+      .o_ev_held        (ev_held),
       .o_cnt_stream_drop(cnt_stream_drop),
       .o_fab_down       (fab_down)
   );
@@ -796,6 +799,109 @@ module tb_proto;
     endcase
   endfunction
 
+  // Merge holds (interface document, Merge holds): each stack's crossing publishes one entry of
+  // AW, AR and B and two of W, R and S per link clock as the commit allows. The merge order
+  // takes stack 0's group j, then stack 1's group j, where a group is one entry, or up to two
+  // beats ending at LAST. A beat of stack 1 in group j is held when stack 0 has completed no
+  // more than j groups by the end of its publish clock, and a beat of stack 0 in group j when
+  // stack 1 has completed fewer than j. The unit's count must equal this in every clock.
+  localparam int unsigned HELD_LAG = 3;
+  bit held_last_q[STACKS][NUM_CH][$];
+  logic [RXB_PTR_W-1:0] held_pub[STACKS][NUM_CH];
+  int held_groups[STACKS][NUM_CH];
+  bit held_second[STACKS][NUM_CH];
+  int held_exp[STACKS][$];
+  bit held_valid[$];
+  int unsigned held_run_streak = 0;
+  int unsigned held_total[STACKS] = '{default: 0};
+  int unsigned held_checked = 0;
+
+  function automatic bit entry_last(int ch, entry_t value);
+    case (ch)
+      CH_W: return w_beat_t'(value[$bits(w_beat_t)-1:0]).last;
+      CH_R: return r_beat_t'(value[$bits(r_beat_t)-1:0]).last;
+      CH_S: return s_beat_t'(value[$bits(s_beat_t)-1:0]).last;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+`ifdef RD2D_PROTO_STACKS2
+  logic [NUM_CH-1:0] held_run;
+
+  assign held_run = {
+    u_dut.u_bond.g_held.u_held_s.run,
+    u_dut.u_bond.g_held.u_held_r.run,
+    u_dut.u_bond.g_held.u_held_ar.run,
+    u_dut.u_bond.g_held.u_held_b.run,
+    u_dut.u_bond.g_held.u_held_w.run,
+    u_dut.u_bond.g_held.u_held_aw.run
+  };
+
+  always @(posedge link_clk) begin
+    int held[STACKS];
+    int groups_before[STACKS][2];
+    int n[STACKS];
+    bit ends[STACKS][2];
+    for (int s = 0; s < STACKS; s++) held[s] = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!held_run[ch]) begin
+        for (int s = 0; s < STACKS; s++) begin
+          held_pub[s][ch] = '0;
+          held_groups[s][ch] = 0;
+          held_second[s][ch] = 1'b0;
+        end
+      end else begin
+        for (int s = 0; s < STACKS; s++) begin
+          int ahead;
+          ahead = int'(RXB_PTR_W'(rxb_commit[s][ch] - held_pub[s][ch]));
+          n[s] = ahead < ((ch == CH_W || ch == CH_R || ch == CH_S) ? 2 : 1) ? ahead :
+              ((ch == CH_W || ch == CH_R || ch == CH_S) ? 2 : 1);
+          held_pub[s][ch] = held_pub[s][ch] + RXB_PTR_W'(n[s]);
+          for (int k = 0; k < n[s]; k++) begin
+            bit last;
+            if (held_last_q[s][ch].size() == 0) begin
+              fail($sformatf("stack %0d %s: an entry published that was never written", s,
+                             channel_name(ch)));
+              last = 1'b1;
+            end else begin
+              last = held_last_q[s][ch].pop_front();
+            end
+            groups_before[s][k] = held_groups[s][ch];
+            ends[s][k] = last || held_second[s][ch];
+            if (ends[s][k]) held_groups[s][ch]++;
+            held_second[s][ch] = !ends[s][k];
+          end
+        end
+        for (int k = 0; k < n[1]; k++) if (held_groups[0][ch] <= groups_before[1][k]) held[1]++;
+        for (int k = 0; k < n[0]; k++) if (held_groups[1][ch] < groups_before[0][k]) held[0]++;
+      end
+    end
+    held_run_streak = &held_run ? held_run_streak + 1 : 0;
+    for (int s = 0; s < STACKS; s++) begin
+      held_exp[s].push_back(held[s]);
+      held_total[s] += held[s];
+    end
+    held_valid.push_back(&held_run);
+    if (held_valid.size() > HELD_LAG) begin
+      if (held_valid[0] && held_run_streak > HELD_LAG) begin
+        for (int s = 0; s < STACKS; s++) begin
+          if (int'(ev_held[s]) != held_exp[s][0])
+            fail($sformatf("stack %0d: %0d entries counted as held by the merge, expected %0d", s,
+                           ev_held[s], held_exp[s][0]));
+        end
+        held_checked++;
+      end
+      void'(held_valid.pop_front());
+      for (int s = 0; s < STACKS; s++) void'(held_exp[s].pop_front());
+    end
+  end
+`else
+  // the x64 build has no merge and never counts a hold
+  always @(posedge link_clk) begin
+    if (link_rst_n && ev_held !== '0) fail("the x64 build counted a merge hold");
+  end
+`endif
+
   always @(negedge link_clk) begin
     #0.1ns;
     txq_pop = '0;
@@ -886,6 +992,7 @@ module tb_proto;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           flight[s][ch].delete();
           flight_due[s][ch].delete();
+          held_last_q[s][ch].delete();
           commit_due[s][ch].delete();
           wpos[s][ch] = '0;
           rxb_commit[s][ch] <= '0;
@@ -893,6 +1000,7 @@ module tb_proto;
       end else begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
           for (int k = 0; k < 32'(write_count[s][ch]); k++) begin
+            held_last_q[s][ch].push_back(entry_last(ch, flight[s][ch][0]));
             void'(flight[s][ch].pop_front());
             void'(flight_due[s][ch].pop_front());
             // now and then a commit is held back, so that several entries commit at once
@@ -1266,6 +1374,10 @@ module tb_proto;
       end
       if (stack_pauses == 0 || deal_holds == 0 || merge_holds == 0)
         fail("no stack pause, or no channel held at a deal or merge turn");
+      $display("tb_proto: merge holds %0d and %0d entries (stack 0 and 1), counted by the unit in each of %0d clocks",
+               held_total[0], held_total[1], held_checked);
+      if (held_total[0] == 0 || held_total[1] == 0 || held_checked == 0)
+        fail("the merge held no entry of one stack");
       for (int s = 0; s < STACKS; s++) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (dealt_checked[s][ch] == 0)

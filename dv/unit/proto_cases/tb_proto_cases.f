@@ -17,6 +17,7 @@ rtl/rd2d_proto_txq.sv
 rtl/rd2d_proto_stack.sv
 rtl/rd2d_proto_deal.sv
 rtl/rd2d_proto_merge.sv
+rtl/rd2d_proto_held.sv
 rtl/rd2d_proto_bond.sv
 rtl/rd2d_proto.sv
 dv/unit/proto_cases/tb_proto_cases.sv

@@ -272,6 +272,7 @@ module tb_proto_cases;
       .i_rxb_commit     (rxb_commit),
       .o_rxb_rdptr      (rxb_rdptr),
       .o_rxb_open       (),
+      .o_ev_held        (),
       .o_cnt_stream_drop(cnt_stream_drop),
       .o_fab_down       (fab_down)
   );

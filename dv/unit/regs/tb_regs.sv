@@ -90,7 +90,9 @@ module tb_regs;
   localparam int C_S1_REPLAY = 6;
   localparam int C_S1_TIMER = 7;
   localparam int C_S1_LATE = 8;
-  localparam int COUNTERS = 9;
+  localparam int C_HELD = 9;
+  localparam int C_S1_HELD = 10;
+  localparam int COUNTERS = 11;
 
   localparam int unsigned MIRROR_SB_CLOCKS = 16;
   localparam int unsigned MIRROR_LINK_CLOCKS = 16;
@@ -178,6 +180,7 @@ module tb_regs;
   logic s1_ev_replay = 1'b0;
   logic s1_ev_timer = 1'b0;
   logic s1_ev_late = 1'b0;
+  logic [1:0][HELD_W-1:0] ev_held = '0;
 
   lane_map_t [MODULES-1:0] dut_tx_map;
   lane_map_t [MODULES-1:0] dut_rx_map;
@@ -186,6 +189,7 @@ module tb_regs;
   logic [MODULES-1:0] dut_ev_replay;
   logic [MODULES-1:0] dut_ev_timer;
   logic [MODULES-1:0] dut_ev_late;
+  logic [MODULES-1:0][HELD_W-1:0] dut_ev_held;
 
   if (BONDED) begin : g_bonded
     assign dut_tx_map    = {m1_tx_map, tx_map};
@@ -195,6 +199,7 @@ module tb_regs;
     assign dut_ev_replay = {s1_ev_replay, ev_replay};
     assign dut_ev_timer  = {s1_ev_timer, ev_timer};
     assign dut_ev_late   = {s1_ev_late, ev_late};
+    assign dut_ev_held   = ev_held;
   end else begin : g_single
     assign dut_tx_map    = tx_map;
     assign dut_rx_map    = rx_map;
@@ -203,6 +208,7 @@ module tb_regs;
     assign dut_ev_replay = ev_replay;
     assign dut_ev_timer  = ev_timer;
     assign dut_ev_late   = ev_late;
+    assign dut_ev_held   = ev_held[0];
   end
 
   rd2d_regs #(
@@ -252,6 +258,7 @@ module tb_regs;
       .i_ev_replay      (dut_ev_replay),
       .i_ev_timer       (dut_ev_timer),
       .i_ev_late        (dut_ev_late),
+      .i_ev_held        (dut_ev_held),
       .i_ev_retrain     (ev_retrain),
       .i_linkup_cycles  (linkup_cycles),
       .i_cnt_stream_drop(cnt_stream_drop)
@@ -395,6 +402,8 @@ module tb_regs;
       REG_S1_CNT_REPLAY: return 32'(model_count[C_S1_REPLAY]);
       REG_S1_CNT_TIMER: return 32'(model_count[C_S1_TIMER]);
       REG_S1_CNT_LATE: return 32'(model_count[C_S1_LATE]);
+      REG_CNT_HELD: return 32'(model_count[C_HELD]);
+      REG_S1_CNT_HELD: return 32'(model_count[C_S1_HELD]);
       default: begin
         if (addr >= REG_M1_LANE_BASE) begin
           lane = (addr - REG_M1_LANE_BASE) / 4;
@@ -415,7 +424,7 @@ module tb_regs;
   int unsigned bond_addr[$];
 
   function automatic void load_bond_addr();
-    for (int unsigned addr = REG_BOND_STATUS; addr <= REG_S1_CNT_LATE; addr += 4) begin
+    for (int unsigned addr = REG_BOND_STATUS; addr <= REG_S1_CNT_HELD; addr += 4) begin
       bond_addr.push_back(addr);
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -614,7 +623,7 @@ module tb_regs;
 
   // stack 1's events draw their own numbers after stack 0's, so the x64 build's stimulus stays
   always @(posedge link_clk) begin
-    logic [COUNTERS-1:0] pulse;
+    logic [C_HELD-1:0] pulse;
     pulse = '0;
     for (int k = 0; k < 5; k++) begin
       pulse[k] = events_on && ($urandom_range(99, 0) < event_percent);
@@ -637,19 +646,32 @@ module tb_regs;
         s1_ev_late   <= pulse[8];
       end
     end
+    // entries held by the merge, several in one clock, in the bonded build
+    if (BONDED && (events_on || events_on_q)) begin
+      for (int s = 0; s < 2; s++) begin
+        ev_held[s] <= events_on && ($urandom_range(99, 0) < event_percent) ?
+            HELD_W'($urandom_range(9, 1)) : '0;
+      end
+    end
     events_on_q <= events_on;
   end
 
   // the model counts what the dut samples, one cycle after the drive
   always @(posedge link_clk) begin
     if (link_rst_n) begin
-      logic [COUNTERS-1:0] seen;
+      logic [C_HELD-1:0] seen;
       seen = {
         s1_ev_late, s1_ev_timer, s1_ev_replay, s1_ev_crc, ev_retrain, ev_late, ev_timer, ev_replay,
         ev_crc
       };
-      for (int k = 0; k < COUNTERS; k++) begin
+      for (int k = 0; k < C_HELD; k++) begin
         if (seen[k] && model_count[k] != 64'hFFFF_FFFF) model_count[k]++;
+      end
+      if (BONDED) begin
+        for (int s = 0; s < 2; s++) begin
+          model_count[C_HELD+s] += longint'(ev_held[s]);
+          if (model_count[C_HELD+s] > 64'hFFFF_FFFF) model_count[C_HELD+s] = 64'hFFFF_FFFF;
+        end
       end
       if (ev_crc || s1_ev_crc) model_irq[IRQ_CRC_ERR] = 1'b1;
     end
@@ -1459,7 +1481,7 @@ module tb_regs;
   task automatic test_bond_unmapped();
     int unsigned edges[$] = '{
         12'h0A6,
-        12'h0D0,
+        12'h0D8,
         12'h0FC,
         12'h2FC,
         12'h301,

@@ -83,6 +83,8 @@ static const struct reg_entry bond_regs[] = {
   {RD2D_REG_S1_CNT_REPLAY, 0, 0xFFFFFFFFu, KIND_MIRROR},
   {RD2D_REG_S1_CNT_TIMER, 0, 0xFFFFFFFFu, KIND_MIRROR},
   {RD2D_REG_S1_CNT_LATE, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_CNT_HELD, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_S1_CNT_HELD, 0, 0xFFFFFFFFu, KIND_MIRROR},
 };
 
 #define FIXED_REGS ((int)(sizeof(regs) / sizeof(regs[0])))
