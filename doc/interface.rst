@@ -2875,6 +2875,12 @@ stack. Every such wait is counted by the rule of `Merge holds`_, so in the
 bonded build the rules of `Deterministic mode`_ hold for every entry that is
 neither on a late flit nor counted there.
 
+In low-latency mode the stacks replay independently. When each module
+carries one stack at x64, the bound of 16 link clocks each way of
+`Low-latency mode`_ holds, and the merge adds no link clock to it. A stack
+that shares its module sends at half rate (see `Placement of the stacks`_),
+and the bound does not hold for it.
+
 Merge holds
 ~~~~~~~~~~~
 
@@ -2912,10 +2918,10 @@ comes right before the entry's own group in merge order and belongs to the
 other stack: for an entry of stack 1 in group ``j``, the last entry of stack
 0's group ``j``, and for an entry of stack 0 in group ``j`` of at least 1,
 the last entry of stack 1's group ``j`` - 1. The entry is held, and counted,
-when ``Q`` is later than its own publish cycle ``P``, including when that
-entry has not yet arrived in cycle ``P``. An entry published in the same
-cycle as that entry, or later, is not held, and the entries of stack 0's
-group 0 are never held. Every earlier entry in merge order is published by
+when ``Q`` is later than its own publish cycle ``P``, which includes the
+case where that entry has not yet arrived in cycle ``P``. When ``Q`` equals
+``P`` the entry is not held, and the entries of stack 0's group 0 are never
+held. Every earlier entry in merge order is published by
 ``Q`` (each stack publishes in order), so the rule names exactly the entries
 that wait at the merge for an entry of the other stack.
 
@@ -2939,11 +2945,13 @@ crossing time after it, behind only the fabric's own reads of the entries
 ahead of it.
 
 When each module carries one stack at the same width and no flit is
-dropped, every entry is launched no earlier than the entries before it in
-merge order, and the count stays at zero, unless a send-side wait that
-differs between the two stacks (credits of one stack, slot arbitration or
-the B accumulator) launches an entry of one stack after the entry that
-follows it on the other stack. Such a wait is counted like any other. When
+dropped, both stacks commit every flit ``OFFSET`` link clocks after its
+launch, so an entry is held only when the sending die launched the entry
+before it in merge order later than the entry itself. The count then stays
+at zero, unless a send-side wait that differs between the two stacks
+(credits of one stack, slot arbitration or the B accumulator) launches an
+entry of one stack after the entry that follows it on the other stack. Such
+a wait is counted like any other. When
 both stacks share a module, a stack's slot comes a link clock after the
 other's, so an entry dealt to stack 0 can be launched in the slot before the
 entry ahead of it on stack 1 and is then held and counted, for a link
@@ -2956,12 +2964,6 @@ commit clock, independent of fabric backpressure and of the phase of the
 fabric clock, and needs no crossing other than the existing counter mirror.
 A mark made at the fabric side, where the turn waits on an empty buffer,
 would depend on the fabric's reads and on the crossings of both stacks.
-
-In low-latency mode the stacks replay independently. When each module
-carries one stack at x64, the bound of 16 link clocks each way of
-`Low-latency mode`_ holds, and the merge adds no link clock to it. A stack
-that shares its module sends at half rate (see `Placement of the stacks`_),
-and the bound does not hold for it.
 
 Bonded sideband messages
 ------------------------

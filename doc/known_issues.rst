@@ -92,7 +92,10 @@ Missed targets and weaknesses
   assignments and instances, which carry no line or branch points, so the
   target cannot be measured on them. 19 of the 20 bonded cover points were
   hit in that run, and ``c_fail_build``, the twentieth, in the coverage
-  subset of continuous integration. ``deskew_bond`` and ``deskew_bond_init``
+  subset of continuous integration. ``c_held_deterministic`` and
+  ``rd2d_proto_held`` were added after that run and were not measured in the
+  coverage build; the simulator runs of ``top_bond_stack_errors_det``, which
+  the coverage subset includes, count held entries in deterministic mode. ``deskew_bond`` and ``deskew_bond_init``
   did not run in the coverage build.
 - Layout: ``rd2d_proto`` with two stacks (``rd2d_proto_x128``) missed hold at
   WC by 0.3 ps on one output after detailed routing with a hold repair

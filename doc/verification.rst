@@ -247,7 +247,11 @@ Unit benches of the bonded units: the protocol testbench and its case tests
 with two stacks of different and changing flight times (``proto_x2`` and its
 variants, and the bonded model's counterexample as ``dealt_after_reset``),
 two cross-wired receivers for the lockstep drop (``flit_rx_lock``), a stack
-on a shared module (``flit_tx_half_*``), the deskew over 136 lanes
+on a shared module (``flit_tx_half_*``), the merge-hold count
+(``rd2d_proto_held``) checked in every link clock against each bench's own
+count of the rule of the interface document, for AW, AR and B at every
+placement and width in ``flit_rx_lock`` and for all six channels in
+``proto_x2``, the deskew over 136 lanes
 (``deskew_bond``), the crossbar in both placements (``bond_xbar``), the
 sequencer back to back with two modules (``train_seq_bond_*``), and the
 register file with two modules (``regs_x128*``).
@@ -429,7 +433,8 @@ counts when it is hit on either die.
        widths, the D check passes split and shared, ``SBM_FAIL`` is sent with
        reasons 5 and 6, a forced drop happens split and shared, a retrain
        moves the stacks onto one module and back, a deal or merge turn holds
-       its channel, and a link reset brings a turn back from stack 1
+       its channel, a link reset brings a turn back from stack 1, and an
+       entry held by the merge is counted in deterministic mode
 
 Run time
 --------

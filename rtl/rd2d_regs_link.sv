@@ -316,6 +316,14 @@ module rd2d_regs_link
       end
     end
 
+    // and at every link-up, so that a log shows the holds of each training's traffic
+    always @(posedge i_clk) begin
+      if (i_rst_n && i_active && !active_q_r) begin
+        $display("%m: link up at %0t, %0d and %0d entries held since time zero", $time,
+                 held_total[0], held_total[1]);
+      end
+    end
+
     final
       $display(
           "%m: late flits %0d and %0d, held entries %0d and %0d (stack 0 and 1), %0d and %0d held since time zero",

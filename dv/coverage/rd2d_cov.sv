@@ -331,6 +331,14 @@ module rd2d_top_cov
     c_force_shared :
     cover property (@(posedge i_clk) disable iff (!i_link_rst_n) |chk_force && rx_shared);
 
+    // an entry that the merge holds behind the other stack, counted in deterministic mode
+    logic held_counted;
+
+    assign held_counted = |rd2d_top.ev_held_det;
+
+    c_held_deterministic :
+    cover property (@(posedge i_clk) disable iff (!i_link_rst_n) held_counted);
+
     // retrains that move the stacks of the receive direction
     logic   active_seen_r;
     place_e rx_place_r;
