@@ -20,14 +20,16 @@ Missed targets and weaknesses
 - Timing margin: the full-size x64 top meets the link clock at the slow
   corner with 68 ps (``make synth``), the fabric clock with 106 ps and the
   sideband clock with 1,820 ps. The bonded top (``make synth-bonded``) meets
-  the link clock with 44 ps, the fabric clock with 113 ps and the sideband
-  clock with 2,028 ps. Synthesis trades slack for area against its own
+  the link clock with 40 ps, the fabric clock with 98 ps and the sideband
+  clock with 1,838 ps, after the merge-hold count was added (44, 113 and
+  2,028 ps before it; the count adds only registered link-clock logic, and
+  neither worst path passes through it). Synthesis trades slack for area against its own
   estimate, so these figures move by up to 140 ps between small changes. A
   change confined to link-clock logic left the bonded fabric clock 28 ps
   short, on the per-id counters of the subordinate port, which are reached
   from the merged receive buffers and from the fabric reset port through the
   buffers' open gating. Neither margin is proven against the next change.
-  The bonded top's worst link path (+44 ps) ends in the training
+  The bonded top's worst link path (+40 ps) ends in the training
   sequencer's step timer.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
