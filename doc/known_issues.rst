@@ -30,14 +30,16 @@ Missed targets and weaknesses
 - Timing margin: the full-size x64 top meets the link clock at the slow
   corner with 68 ps (``make synth``), the fabric clock with 106 ps and the
   sideband clock with 1,820 ps. The bonded top (``make synth-bonded``) meets
-  the link clock with 44 ps, the fabric clock with 113 ps and the sideband
-  clock with 2,028 ps. Synthesis trades slack for area against its own
+  the link clock with 40 ps, the fabric clock with 98 ps and the sideband
+  clock with 1,838 ps, after the merge-hold count was added (44, 113 and
+  2,028 ps before it; the count adds only registered link-clock logic, and
+  neither worst path passes through it). Synthesis trades slack for area against its own
   estimate, so these figures move by up to 140 ps between small changes. A
   change confined to link-clock logic left the bonded fabric clock 28 ps
   short, on the per-id counters of the subordinate port, which are reached
   from the merged receive buffers and from the fabric reset port through the
   buffers' open gating. Neither margin is proven against the next change.
-  The bonded top's worst link path (+44 ps) ends in the training
+  The bonded top's worst link path (+40 ps) ends in the training
   sequencer's step timer.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
@@ -74,18 +76,18 @@ Missed targets and weaknesses
   the other stack's DATA flits off until it accepts a flit again, so the two
   stacks replay together. The hold ends at the first flit of the replay. When
   a later flit of that replay arrives more than ``OFFSET`` - D - 3 link clocks
-  after an on-time DATA flit of the other stack, the merge can still hold
-  that flit, which then reaches the fabric late without being counted
-  (``flit_rx_lock``, seed 1: 484 of 6,992 on-time flits held, at a small
-  ``OFFSET`` - D and heavy errors). Holding the other stack through the whole
-  replay made two stacks with unequal replays force each other's new flits
-  for as long as traffic lasted. The throughput cost of the hold in
+  after an on-time DATA flit of the other stack, the merge still holds that
+  flit's entries, and with the modules at different widths it holds on-time
+  entries behind the slower stack. Such entries are now counted in
+  ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD`` (interface document, Merge holds),
+  but they still reach the fabric late. Holding the other stack through the
+  whole replay made two stacks with unequal replays force each other's new
+  flits for as long as traffic lasted. The throughput cost of the hold in
   deterministic mode was not measured; the efficiency and port-rate figures
-  are taken in low-latency mode.
+  are taken in low-latency mode. The two-die scoreboard does not yet check
+  the held count.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
-  stack 0's D, which is one below the D of a stack on an x32 module, and in
-  deterministic mode the merge can hold an on-time entry behind the slower
-  stack, as the interface document allows.
+  stack 0's D, which is one below the D of a stack on an x32 module.
 - Continuous integration on a machine of two cores: with the bonded tests
   the run was not measured on two cores and is estimated to exceed the
   120-minute limit. The eight-core run of this tree (``.ci/run``) used 380
@@ -108,7 +110,10 @@ Missed targets and weaknesses
   assignments and instances, which carry no line or branch points, so the
   target cannot be measured on them. 19 of the 20 bonded cover points were
   hit in that run, and ``c_fail_build``, the twentieth, in the coverage
-  subset of continuous integration. ``deskew_bond`` and ``deskew_bond_init``
+  subset of continuous integration. ``c_held_deterministic`` and
+  ``rd2d_proto_held`` were added after that run and were not measured in the
+  coverage build; the simulator runs of ``top_bond_stack_errors_det``, which
+  the coverage subset includes, count held entries in deterministic mode. ``deskew_bond`` and ``deskew_bond_init``
   did not run in the coverage build.
 - Layout: ``rd2d_proto`` with two stacks (``rd2d_proto_x128``) missed hold at
   WC by 0.3 ps on one output after detailed routing with a hold repair
