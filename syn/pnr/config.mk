@@ -39,6 +39,11 @@ endif
 ifeq ($(DESIGN_NAME),rd2d_proto)
 export CORE_UTILIZATION = 34
 endif
+# With two stacks and its hold repair at 25 ps, 34% left 75 faults on M6 and M5
+# where more edge nets met than there were tracks, so its die is larger again.
+ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
+export CORE_UTILIZATION = 28
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
