@@ -19,11 +19,22 @@ package rd2d_crypt_pkg;
   // ghash multiplier
   localparam int unsigned GF_MUL_LATENCY = 2;
 
+  // key sets: header block and 15 slots of a flit enter ghash in one clock
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned SETS = 2;
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned SIDE_TX = 0;
+  localparam int unsigned SIDE_RX = 1;
+  localparam int unsigned FIXED_W = 31;
+  localparam int unsigned HASH_POWERS = 16;
+
   typedef logic [BYTE_W-1:0] byte_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [KEY_W-1:0] key_t;
   typedef block_t [ROUND_KEYS-1:0] schedule_t;
+  typedef logic [FIXED_W-1:0] fixed_t;
+  typedef logic [$clog2(STREAMS)-1:0] stream_t;
 
   // multiply by x modulo x^8 + x^4 + x^3 + x + 1
   function automatic byte_t xtime(input byte_t value);
