@@ -3535,6 +3535,54 @@ The block cannot tell a new key from one loaded before. A key loaded twice
 starts its counter at 0 again under the same key and repeats counter
 blocks, so software must never load a key twice.
 
+The register file hands each commit to the key engine in the link domain as
+one transfer with a valid/ready handshake, and holds the transfer until it
+is taken. Ready is low while an expansion runs, so commits are expanded one
+at a time in the order written. The flag is checked when the commit is
+taken, and a refused commit takes one link clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Link-domain port
+     - Bits
+     - Meaning
+   * - ``i_wr_valid``
+     - 1
+     - a commit is offered
+   * - ``o_wr_ready``
+     - 1
+     - the key engine takes the offered commit at this clock edge
+   * - ``i_wr_side``
+     - 1
+     - 0 transmit, 1 receive
+   * - ``i_wr_stream``
+     - 2
+     - stream
+   * - ``i_wr_set``
+     - 1
+     - key set
+   * - ``i_wr_key``
+     - 256
+     - key, key byte ``k`` in bits ``8*k +: 8``
+   * - ``i_wr_fixed``
+     - 31
+     - fixed field
+   * - ``o_key_refused``
+     - 1
+     - pulse of one link clock for a commit or switch request refused at the
+       clock edge before, which the register file records as
+       ``KEY_REFUSED``
+
+Each set keeps its round keys, H^1 to H^16 and its fixed field, because a
+flit gives GHASH its header block and 15 slots in one link clock. The key
+engine writes them into the set in the clock edge that raises its flag, 47
+link clocks after the edge that took the commit (``make test
+TESTS=crypt_key``), so a set's registers never change while its flag is set.
+An invalidation of the set during its expansion drops the commit, and the
+set stays invalid until it is committed again.
+
 Key switch
 ----------
 
@@ -3559,6 +3607,15 @@ given in `Receive side`_. Its old set reads invalid once the last epoch
 under it has checked, and only then can the next switch load it. A stream
 that is clear when it switches carries no key-set bit, so the receiver
 follows at the first epoch in which the stream is secure again.
+
+The send unit of each stack makes the switch at an epoch boundary while the
+key engine shows the stream's switch pending for that stack. A request while
+a switch is pending is ignored without a cause, and an integrity failure
+keeps a pending switch, so every stack still makes it and the stacks end on
+one set. The receive unit of each stack reports to the key engine the
+key-set bit it follows, the old set it retires once the last epoch under it
+has checked, and each counter exchange, and in the bonded build an exchange
+does not invalidate a set that the other stack has active or keeps.
 
 Counter maximum
 ---------------
