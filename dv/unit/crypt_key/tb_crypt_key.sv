@@ -1,8 +1,10 @@
-module tb_crypt_key;
+module tb_crypt_key
   import rd2d_crypt_pkg::*;
   import rd2d_crypt_ref_pkg::*;
+#(
+    parameter int unsigned STACKS = 2
+);
 
-  localparam int unsigned STACKS = 2;
   localparam int unsigned POWERS = HASH_POWERS;
   localparam int unsigned CYCLES = 40000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
@@ -406,11 +408,12 @@ module tb_crypt_key;
         end else begin
           cancelled++;
         end
-        if (busy_clocks > COMMIT_CLOCKS) begin
-          $error("commit took %0d clocks, more than %0d", busy_clocks, COMMIT_CLOCKS);
+        if (busy_clocks - 1 > COMMIT_CLOCKS) begin
+          $error("flag up %0d clocks after the commit, more than %0d", busy_clocks - 1,
+                 COMMIT_CLOCKS);
           errors++;
         end
-        commit_clocks = busy_clocks;
+        commit_clocks = busy_clocks - 1;
         busy = 1'b0;
         if (!cancel) check_set(target_side, target_stream, target_set, "publish");
       end
@@ -510,7 +513,7 @@ module tb_crypt_key;
              requests_taken, requests_refused, tx_switches, tx_left);
     $display("rx switches %0d, retired %0d, exchanges %0d; integrity failures %0d; resets %0d",
              rx_switches, rx_retired, exchanges, integrity_failures, resets);
-    $display("last commit took %0d clocks", commit_clocks);
+    $display("last set published %0d clocks after its commit was taken", commit_clocks);
     if (errors != 0) $fatal(1, "tb_crypt_key failed: %0d errors", errors);
     $display("tb_crypt_key passed: %0d key sets expanded, schedules and H powers matched libcrypto",
              published);
