@@ -390,14 +390,33 @@ first counter block. Keys, blocks and AAD are drawn from the test's seed.
      - H^1 to H^16 of 50 hash keys, 10 of them after a reset part way
        through. H^(m+1) is the difference of two GCM tags under one key and
        IV over m AAD blocks that differ only in a first block of 1
+   * - ``rd2d_crypt_key``
+     - flag up 47 clocks after the commit is taken
+     - ``crypt_key``, ``crypt_key_single``
+     - 40,000 clocks of two stacks (``crypt_key``, the bonded build) or one
+       (``crypt_key_single``) with commits to random
+       sides, streams and sets, offered while an expansion runs, together
+       with switch requests, send-side switches, receive-side switches,
+       retirements and counter exchanges, integrity failures, and a reset of
+       the link domain every 2,000 to 6,000 clocks. A model in the testbench
+       gives every flag, active set, kept set, pending switch and refusal
+       after each clock, and every published set's round keys, H^1 to H^16
+       and fixed field are compared with libcrypto at its publish and at the
+       end. The run fails unless refused commits, cancelled expansions,
+       refused and taken switch requests, sets left at a switch, retirements,
+       exchanges, integrity failures, resets and waiting commits all occur
+       and every side and stream has been written
 
-All four pass on this tree (``make test TESTS='crypt_.*'``), each in under
-a second of simulation. A wrong first round constant, a wrong reduction
+All six tests pass on this tree (``make test TESTS='crypt_.*'``), each in
+under four seconds. With its seed ``crypt_key`` publishes 646 sets, refuses
+326 commits and cancels 152 expansions by an invalidation, and
+``crypt_key_single`` publishes 619, refuses 306 and cancels 184. A wrong first round constant, a wrong reduction
 polynomial, a stage reading the key select of another stage, a multiplier
 valid that skips a stage and a powers unit that squares, each planted by
 hand, failed the unit's test or assertions. Eight mutant rows were drawn
 from the crypto units' lines (``M54`` to ``M61``). Six are caught by their
-unit's test and two are proved equivalent. The units are not yet in a
+unit's test and two are proved equivalent. Six more (``M62`` to ``M67``)
+were drawn from the key unit's lines and are all caught by ``crypt_key``. The units are not yet in a
 two-die test or a proof.
 
 Coverage
@@ -570,12 +589,13 @@ reach the line. Four rows are proved equivalent by the eqy scripts beside the
 table, which ``make mutants`` runs, and four are waived with their reasons in
 the known issues.
 
-The rows of the crypto units (``M54`` to ``M61``, drawn with
+The rows of the crypto units (``M54`` to ``M67``, drawn with
 ``dv/mutants/units_crypt.txt``) are left out of ``enabled.txt`` and so out of
 continuous integration, because the proof of ``M59`` takes 12 minutes and that
 of ``M58`` a minute and a half. ``make mutants MUTANTS='M54 M55 M56 M57 M58
-M59 M60 M61'`` runs them. On this tree six were caught and two proved
-equivalent.
+M59 M60 M61'`` runs the first eight, and on this tree six were caught and
+two proved equivalent. ``make mutants MUTANTS='M62 M63 M64 M65 M66 M67'``
+runs the key unit's six, which were all caught.
 
 Continuous integration
 ======================
