@@ -3537,9 +3537,10 @@ blocks, so software must never load a key twice.
 
 The register file hands each commit to the key engine in the link domain as
 one transfer with a valid/ready handshake, and holds the transfer until it
-is taken. Ready is low while an expansion runs, so commits are expanded one
-at a time in the order written. The flag is checked when the commit is
-taken, and a refused commit takes one link clock.
+is taken. Ready is low from the clock edge that takes a commit until its
+expansion is done, so commits are expanded one at a time in the order
+written. The flag is checked one link clock after the commit is taken, and a
+refused commit holds ready low for that clock only.
 
 .. list-table::
    :header-rows: 1
@@ -3577,7 +3578,7 @@ taken, and a refused commit takes one link clock.
 
 Each set keeps its round keys, H^1 to H^16 and its fixed field, because a
 flit gives GHASH its header block and 15 slots in one link clock. The key
-engine writes them into the set in the clock edge that raises its flag, 47
+engine writes them into the set in the clock edge that raises its flag, 48
 link clocks after the edge that took the commit (``make test
 TESTS=crypt_key``), so a set's registers never change while its flag is set.
 An invalidation of the set during its expansion drops the commit, and the

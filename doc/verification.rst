@@ -391,7 +391,7 @@ first counter block. Keys, blocks and AAD are drawn from the test's seed.
        through. H^(m+1) is the difference of two GCM tags under one key and
        IV over m AAD blocks that differ only in a first block of 1
    * - ``rd2d_crypt_key``
-     - flag up 47 clocks after the commit is taken
+     - flag up 48 clocks after the commit is taken
      - ``crypt_key``, ``crypt_key_single``
      - 40,000 clocks of two stacks (``crypt_key``, the bonded build) or one
        (``crypt_key_single``) with commits to random
@@ -408,9 +408,9 @@ first counter block. Keys, blocks and AAD are drawn from the test's seed.
        and every side and stream has been written
 
 All six tests pass on this tree (``make test TESTS='crypt_.*'``), each in
-under four seconds. With its seed ``crypt_key`` publishes 646 sets, refuses
-326 commits and cancels 152 expansions by an invalidation, and
-``crypt_key_single`` publishes 619, refuses 306 and cancels 184. A wrong first round constant, a wrong reduction
+under four seconds. With its seed ``crypt_key`` publishes 626 sets, refuses
+360 commits and cancels 156 expansions by an invalidation, and
+``crypt_key_single`` publishes 610, refuses 290 and cancels 175. A wrong first round constant, a wrong reduction
 polynomial, a stage reading the key select of another stage, a multiplier
 valid that skips a stage and a powers unit that squares, each planted by
 hand, failed the unit's test or assertions. Eight mutant rows were drawn

@@ -49,6 +49,7 @@ module rd2d_crypt_key
 
   typedef enum logic [1:0] {
     ST_IDLE,
+    ST_CHECK,
     ST_EXPAND,
     ST_POWERS
   } state_t;
@@ -61,6 +62,7 @@ module rd2d_crypt_key
   stream_t                                                      stream_r;
   logic                                                         set_r;
   fixed_t                                                       fixed_r;
+  key_t                                                         key_r;
   logic                                                         cancel_r;
   logic                                                         refused_r;
   set_flags_t                                                   valid_r;
@@ -78,7 +80,6 @@ module rd2d_crypt_key
   stack_bits_t                                                  tx_taken;
   logic        [STREAMS-1:0]                                    request_taken;
   logic        [STREAMS-1:0]                                    request_refused;
-  logic                                                         accept;
   logic                                                         write_refused;
   logic                                                         start;
   logic                                                         expand_busy;
@@ -93,11 +94,11 @@ module rd2d_crypt_key
   block_t      [  SIDES-1:0][STREAMS-1:0][SETS-1:0][POWERS-1:0] powers_r;
   fixed_t      [  SIDES-1:0][STREAMS-1:0][SETS-1:0]             set_fixed_r;
 
-  // commit handshake
+  // The commit is staged for a clock before its flag is checked, which keeps
+  // the ports off the wide load enables of the key engine.
   assign o_wr_ready = state_r == ST_IDLE;
-  assign accept = i_wr_valid && o_wr_ready;
-  assign write_refused = accept && valid_r[i_wr_side][i_wr_stream][i_wr_set];
-  assign start = accept && !write_refused;
+  assign write_refused = state_r == ST_CHECK && valid_r[side_r][stream_r][set_r];
+  assign start = state_r == ST_CHECK && !valid_r[side_r][stream_r][set_r];
   assign publish = state_r == ST_POWERS && powers_done;
 
   always_comb begin
@@ -214,13 +215,16 @@ module rd2d_crypt_key
       keep_r    <= keep_nxt;
       case (state_r)
         ST_IDLE: begin
-          if (start) begin
-            state_r  <= ST_EXPAND;
-            side_r   <= i_wr_side;
-            stream_r <= i_wr_stream;
-            set_r    <= i_wr_set;
-            cancel_r <= 1'b0;
+          side_r   <= i_wr_side;
+          stream_r <= i_wr_stream;
+          set_r    <= i_wr_set;
+          cancel_r <= 1'b0;
+          if (i_wr_valid) begin
+            state_r <= ST_CHECK;
           end
+        end
+        ST_CHECK: begin
+          state_r <= start ? ST_EXPAND : ST_IDLE;
         end
         ST_EXPAND: begin
           if (expand_done) begin
@@ -240,7 +244,8 @@ module rd2d_crypt_key
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (o_wr_ready) begin
+      key_r   <= i_wr_key;
       fixed_r <= i_wr_fixed;
     end
   end
@@ -250,7 +255,7 @@ module rd2d_crypt_key
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (start),
-      .i_key     (i_wr_key),
+      .i_key     (key_r),
       .o_busy    (expand_busy),
       .o_done    (expand_done),
       .o_schedule(expand_schedule),
@@ -314,7 +319,7 @@ module rd2d_crypt_key
   ));
 
   a_commit_bound :
-  assert property (start |-> ##[1:COMMIT_CLOCKS] o_wr_ready);
+  assert property (i_wr_valid && o_wr_ready |-> ##[1:COMMIT_CLOCKS] o_wr_ready);
 
   a_engine_in_state :
   assert property (expand_busy |-> state_r == ST_EXPAND);
@@ -323,7 +328,7 @@ module rd2d_crypt_key
   assert property (powers_busy |-> state_r == ST_POWERS);
 
   a_target_invalid :
-  assert property (state_r != ST_IDLE && !cancel_r |-> (valid_r & target) == '0);
+  assert property (state_r inside {ST_EXPAND, ST_POWERS} && !cancel_r |-> (valid_r & target) == '0);
 
   a_rise_on_publish :
   assert property ((valid_nxt & ~valid_r) != '0 |-> publish && (valid_nxt & ~valid_r) == target);

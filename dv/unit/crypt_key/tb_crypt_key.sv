@@ -95,6 +95,7 @@ module tb_crypt_key
 
   // commit in flight
   logic busy;
+  logic checking;
   logic cancel;
   logic taken;
   int unsigned busy_clocks;
@@ -165,6 +166,7 @@ module tb_crypt_key
     model_keep    = '0;
     model_refused = 1'b0;
     busy          = 1'b0;
+    checking      = 1'b0;
     cancel        = 1'b0;
     taken         = 1'b0;
   endfunction
@@ -442,30 +444,34 @@ module tb_crypt_key
       end
       draw_events();
 
+      // a commit is taken at one edge and checked against its flag at the next
       if (busy) begin
-        model_clock(invalidated);
-        if (invalidated[target_side][target_stream][target_set]) cancel = 1'b1;
-      end else begin
         logic refused;
-        refused = wr_valid && model_valid[wr_side][wr_stream][wr_set];
+        refused  = checking && model_valid[target_side][target_stream][target_set];
+        checking = 1'b0;
+        model_clock(invalidated);
+        if (refused) begin
+          model_refused = 1'b1;
+          refused_writes++;
+          busy = 1'b0;
+        end else if (invalidated[target_side][target_stream][target_set]) begin
+          cancel = 1'b1;
+        end
+      end else begin
         model_clock(invalidated);
         if (wr_valid) begin
-          taken = 1'b1;
-          if (refused) begin
-            model_refused = 1'b1;
-            refused_writes++;
-          end else begin
-            busy            = 1'b1;
-            cancel          = 1'b0;
-            busy_clocks     = 1;
-            target_side     = wr_side;
-            target_stream   = wr_stream;
-            target_set      = wr_set;
-            target_key      = wr_key;
-            target_fixed    = wr_fixed;
-            target_schedule = key_schedule(wr_key);
-            target_powers   = reference_powers(wr_key);
-          end
+          taken           = 1'b1;
+          busy            = 1'b1;
+          checking        = 1'b1;
+          cancel          = 1'b0;
+          busy_clocks     = 1;
+          target_side     = wr_side;
+          target_stream   = wr_stream;
+          target_set      = wr_set;
+          target_key      = wr_key;
+          target_fixed    = wr_fixed;
+          target_schedule = key_schedule(wr_key);
+          target_powers   = reference_powers(wr_key);
         end
       end
       @(negedge i_clk);
@@ -474,6 +480,7 @@ module tb_crypt_key
     // every valid set against libcrypto at the end
     wr_valid = 1'b0;
     idle_inputs();
+    if (checking && model_valid[target_side][target_stream][target_set]) cancel = 1'b1;
     while (busy) begin
       @(negedge i_clk);
       if (wr_ready) begin
