@@ -3576,13 +3576,15 @@ refused commit holds ready low for that clock only.
        clock edge before, which the register file records as
        ``KEY_REFUSED``
 
-Each set keeps its round keys, H^1 to H^16 and its fixed field, because a
-flit gives GHASH its header block and 15 slots in one link clock. The key
-engine writes them into the set in the clock edge that raises its flag, 48
-link clocks after the edge that took the commit (``make test
-TESTS=crypt_key``), so a set's registers never change while its flag is set.
-An invalidation of the set during its expansion drops the commit, and the
-set stays invalid until it is committed again.
+Each set keeps its round keys, its fixed field and H^1 to H^16. Sixteen
+powers are kept because a flit gives GHASH its header block and 15 slots in
+one link clock. The key engine writes them into the set in the clock edge
+that raises its flag, 48 link clocks after the edge that took the commit
+(``make test TESTS=crypt_key``), so a set's registers never change while its
+flag is set. A transmit set left at a switch is therefore rewritten only
+after the 16 link clocks in which the send side still finishes its last
+epoch. An invalidation of the set during its expansion drops the commit, and
+the set stays invalid until it is committed again.
 
 Key switch
 ----------
