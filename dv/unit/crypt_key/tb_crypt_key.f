@@ -8,4 +8,3 @@ rtl/rd2d_crypt_powers.sv
 rtl/rd2d_crypt_key.sv
 dv/tb/rd2d_crypt_ref_pkg.sv
 dv/unit/crypt_key/tb_crypt_key.sv
-dv/unit/crypt_key/tb_crypt_key_single.sv

@@ -1,0 +1,11 @@
+rtl/rd2d_crypt_pkg.sv
+rtl/rd2d_crypt_field_pkg.sv
+rtl/rd2d_crypt_sbox.sv
+rtl/rd2d_crypt_round.sv
+rtl/rd2d_crypt_expand.sv
+rtl/rd2d_crypt_gfmul.sv
+rtl/rd2d_crypt_powers.sv
+rtl/rd2d_crypt_key.sv
+dv/tb/rd2d_crypt_ref_pkg.sv
+dv/unit/crypt_key/tb_crypt_key.sv
+dv/unit/crypt_key/tb_crypt_key_single.sv
