@@ -988,10 +988,12 @@ module tb_top;
     end
   endtask
 
-  task automatic test_efficiency(real flit_error_rate, real requirement);
+  task automatic test_efficiency(real flit_error_rate, real requirement, bit det = 1'b0);
     longint unsigned start_cycle;
     longint unsigned start_beats[DIES];
     longint unsigned window = 20000;
+    logic [31:0] start_late[DIES];
+    logic [31:0] late;
     expect_clean = flit_error_rate == 0.0;
     for (int d = 0; d < DIES; d++) begin
       env.phy_cfg[d].randomize_lanes();
@@ -1001,17 +1003,22 @@ module tb_top;
     end
     use_random_streams();
     bring_up();
+    if (det) det_mode(RATE_17G07);
     traffic(100000, 100000, 100000);
     expect_within("saturated traffic to run", 2 * window);
     repeat (3000) @(posedge link_clk[0]);
     start_cycle = env.link_cycle();
-    for (int d = 0; d < DIES; d++) start_beats[d] = env.sb.payload_beats(d);
+    for (int d = 0; d < DIES; d++) begin
+      start_beats[d] = env.sb.payload_beats(d);
+      read_reg(d, RI_CNT_LATE, start_late[d]);
+    end
     repeat (window) @(posedge link_clk[0]);
     for (int d = 0; d < DIES; d++) begin
       real raw = real'(env.link_cycle() - start_cycle) * FLIT_BYTES;
       real payload = real'(env.sb.payload_beats(d) - start_beats[d]) * BEAT_BYTES;
-      $display("%s: raw-byte efficiency %s %.1f%% at flit error rate %g, requirement at least %.0f%% (make test)",
-               test_name, route[d], 100.0 * payload / raw, flit_error_rate, requirement);
+      $display("%s: raw-byte efficiency %s %.1f%% at flit error rate %g in %s mode, requirement at least %.0f%% (make test)",
+               test_name, route[d], 100.0 * payload / raw, flit_error_rate, det ? "deterministic" : "low-latency",
+               requirement);
       if (100.0 * payload / raw < requirement)
         fail($sformatf(
              "%s: efficiency %s expected at least %.0f%%, seen %.1f%%",
@@ -1021,6 +1028,16 @@ module tb_top;
              100.0 * payload / raw
              ));
     end
+
+    // replayed flits are late only in deterministic mode
+    if (det)
+      for (int d = 0; d < DIES; d++) begin
+        read_reg(d, RI_CNT_LATE, late);
+        $display("%s: %s late flits %0d in the window (REG_CNT_LATE)", test_name, route[1-d], late - start_late[d]);
+        if (late == start_late[d])
+          fail($sformatf("%s: die %s REG_CNT_LATE expected to rise with replays in deterministic mode, seen %0d",
+                         test_name, dies[d], late));
+      end
     for (int d = 0; d < DIES; d++) begin
       env.mgr[d].writes_left  = 0;
       env.mgr[d].reads_left   = 0;
@@ -1428,6 +1445,7 @@ module tb_top;
       "latency": test_latency();
       "efficiency": test_efficiency(0.0, 85.0);
       "efficiency_err": test_efficiency(1.0e-3, 78.0);
+      "efficiency_err_det": test_efficiency(1.0e-3, 78.0, 1'b1);
       "sat_s_12g8": test_saturate_rate(RATE_12G8);
       "regs": test_regs();
       "remote": test_remote();

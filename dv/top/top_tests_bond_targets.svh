@@ -134,7 +134,7 @@ endtask
 
 // Raw-byte efficiency and port rate with the subordinate W, manager R and stream
 // ports of both dies saturated. Each figure is checked at the rate it is specified for.
-task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
+task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det = 1'b0);
   model_chan_e port_channels[TARGET_PORTS] = '{MC_W, MC_R, MC_S};
   bit port_rate = rate == RATE_17G07;
   real requirement = port_rate ? (flit_error_rate == 0.0 ? 95.0 : 90.0) : (flit_error_rate == 0.0 ? 85.0 : 78.0);
@@ -144,6 +144,8 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
   longint unsigned start_accepted[DIES][TARGET_PORTS];
   longint unsigned cycles;
   logic [31:0] replays[DIES][2];
+  logic [31:0] start_late[DIES][2];
+  logic [31:0] late[DIES][2];
 
   target_guard();
   // a rate change lets the receiver count bad flits while its partner trains
@@ -159,7 +161,9 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
   end
   use_random_streams();
   bring_up();
-  if (rate != RATE_17G07) begin
+  if (det) begin
+    det_mode(rate);
+  end else if (rate != RATE_17G07) begin
     set_rate(rate);
     retrain_from(0, "rate change");
     wait_link_up("both dies back in TS_ACTIVE at the new rate");
@@ -175,6 +179,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
   for (int d = 0; d < DIES; d++) begin
     start_beats[d] = env.sb.payload_beats(d);
     for (int p = 0; p < TARGET_PORTS; p++) start_accepted[d][p] = env.model.serial[port_channels[p]][d];
+    for (int s = 0; s < 2; s++) read_stack_counter(d, s, "late", start_late[d][s]);
   end
   repeat (TARGET_WINDOW) @(posedge link_clk[0]);
   cycles = env.link_cycle() - start_cycle;
@@ -184,8 +189,8 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
     real raw = real'(cycles) * FLIT_BYTES * MODULES;
     real payload = real'(env.sb.payload_beats(d) - start_beats[d]) * BEAT_BYTES;
     real efficiency = 100.0 * payload / raw;
-    $display("%s: raw-byte efficiency %s %.1f%% at %s and flit error rate %g, %s (make test)", test_name, route[d],
-             efficiency, rate_text(rate), flit_error_rate,
+    $display("%s: raw-byte efficiency %s %.1f%% at %s and flit error rate %g in %s mode, %s (make test)", test_name,
+             route[d], efficiency, rate_text(rate), flit_error_rate, det ? "deterministic" : "low-latency",
              port_rate ? "no requirement at this rate" : $sformatf("requirement at least %.0f%%", requirement));
     if (!port_rate && efficiency < requirement)
       fail($sformatf("%s: efficiency %s expected at least %.0f%%, seen %.1f%%", test_name, route[d], requirement,
@@ -208,6 +213,17 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate);
              test_name, route[1-d], env.stack_injected(d, 0), env.stack_injected(d, 1), dies[1-d], replays[d][0],
              replays[d][1]);
   end
+
+  // replayed flits are late only in deterministic mode
+  if (det)
+    for (int d = 0; d < DIES; d++) begin
+      for (int s = 0; s < 2; s++) read_stack_counter(d, s, "late", late[d][s]);
+      $display("%s: %s late flits in the window, stack 0 %0d and stack 1 %0d", test_name, route[1-d],
+               late[d][0] - start_late[d][0], late[d][1] - start_late[d][1]);
+      if (late[d][0] == start_late[d][0] && late[d][1] == start_late[d][1])
+        fail($sformatf("%s: die %s late flit counts expected to rise with replays in deterministic mode, seen %0d and %0d",
+                       test_name, dies[d], late[d][0], late[d][1]));
+    end
 
   stop_traffic();
   drain(400000);
@@ -957,6 +973,7 @@ task automatic run_bond_target_test(string name, output bit found);
     "bond_sweep_linkup": test_bond_sweep_linkup();
     "bond_efficiency_12g8": test_bond_throughput(RATE_12G8, 0.0);
     "bond_efficiency_12g8_err": test_bond_throughput(RATE_12G8, 1.0e-3);
+    "bond_efficiency_12g8_err_det": test_bond_throughput(RATE_12G8, 1.0e-3, 1'b1);
     "bond_port_rate": test_bond_throughput(RATE_17G07, 0.0);
     "bond_port_rate_err": test_bond_throughput(RATE_17G07, 1.0e-3);
     "bond_latency": test_bond_latency(1'b0);

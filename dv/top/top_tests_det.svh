@@ -38,6 +38,24 @@ task automatic det_settings(rate_e rate, int offset, bit x32);
   end
 endtask
 
+// Deterministic mode at OFFSET 64 and the given rate on a link that is up. Both
+// are shadowed settings, so a retrain takes them.
+task automatic det_mode(rate_e rate);
+  logic [31:0] value;
+  det_settings(rate, DET_OFFSET, 1'b0);
+  retrain_from(0, "deterministic mode");
+  wait_link_up("both dies back in TS_ACTIVE in deterministic mode");
+  for (int d = 0; d < DIES; d++) begin
+    read_reg(d, RI_STATUS, value);
+    if (value[rd2d_reg_map::field[RF_STATUS_RATE]+:2] != rate)
+      fail($sformatf("%s: die %s rate expected %0d in deterministic mode, seen %0d", test_name, dies[d], rate,
+                     value[rd2d_reg_map::field[RF_STATUS_RATE]+:2]));
+    if (value[STATUS_OFFSET_SMALL] !== 1'b0)
+      fail($sformatf("%s: die %s REG_STATUS.OFFSET_SMALL expected clear at OFFSET %0d, seen %08h", test_name, dies[d],
+                     DET_OFFSET, value));
+  end
+endtask
+
 // Skew and eye are drawn again while both dies train, so that no DATA flit
 // is hit by the change. dead_lane is killed and live_lane revived in both
 // directions.
