@@ -11,6 +11,15 @@ typedef struct {
   realtime at;
 } sb_request_t;
 
+// an entry of one stack waiting for its merge decision, publish cycle in ps
+typedef struct {
+  int stack;
+  model_chan_e chan;
+  int group;
+  longint publish;
+  string key;
+} sb_merge_entry_t;
+
 class rd2d_scoreboard;
   rd2d_link_model model;
   int errors = 0;
@@ -83,6 +92,23 @@ class rd2d_scoreboard;
   real det_release[DIES][$];
   bit det_taken[DIES][longint];
 
+  // merge holds of the bonded build, by receiving die: commit and publish cycles in ps on the
+  // receiver's link clock, and the groups of the merge turn, counted from the start of the log
+  int det_d[DIES] = '{-1, -1};
+  longint det_commit_last[DIES][2] = '{'{-1, -1}, '{-1, -1}};
+  longint det_publish_last[DIES][2][MC_COUNT];
+  longint det_publish_before[DIES][2][MC_COUNT];
+  int det_beat_slots[DIES][2][MC_COUNT];
+  logic [SLOT_W-1:0] det_beat_key[DIES][2][MC_COUNT];
+  bit det_beat_last[DIES][2][MC_COUNT];
+  int det_group[DIES][2][MC_COUNT];
+  int det_group_beats[DIES][2][MC_COUNT];
+  longint det_group_end[DIES][2][MC_COUNT][int];
+  sb_merge_entry_t det_merge_wait[DIES][$];
+  longint unsigned det_held_stack[DIES][2] = '{'{0, 0}, '{0, 0}};
+  longint unsigned det_entries[DIES] = '{0, 0};
+  bit det_held[DIES][string];
+
   // W beats of bursts accepted at each subordinate port
   int unsigned burst_len[DIES][$];
   realtime burst_at[DIES][$];
@@ -100,6 +126,7 @@ class rd2d_scoreboard;
       latency_min[d] = 1.0e12;
       latency_samples[d] = 0;
     end
+    det_merge_restart();
   endfunction
 
   function void fail(string text);
@@ -425,7 +452,150 @@ class rd2d_scoreboard;
         det_late[die]++;
         det_late_stack[die][flit.stack]++;
       end
+      if (taken == 1) det_unpack(die, flit);
     end
+    det_merge_resolve(die);
+  endfunction
+
+  // groups and publish cycles start again, as the turns and receive buffers do at a link reset
+  function void det_merge_restart();
+    for (int d = 0; d < DIES; d++) begin
+      for (int s = 0; s < 2; s++) begin
+        det_commit_last[d][s] = -1;
+        for (int c = 0; c < MC_COUNT; c++) begin
+          det_publish_last[d][s][c] = -1;
+          det_publish_before[d][s][c] = -1;
+          det_beat_slots[d][s][c] = 0;
+          det_beat_last[d][s][c] = 1'b0;
+          det_group[d][s][c] = 0;
+          det_group_beats[d][s][c] = 0;
+          det_group_end[d][s][c].delete();
+        end
+      end
+      det_merge_wait[d].delete();
+    end
+  endfunction
+
+  function string det_key(model_chan_e chan, logic [SLOT_W-1:0] value);
+    return $sformatf("%s %h", chan.name(), value);
+  endfunction
+
+  // Commit cycle of a taken copy. An on-time DATA flit commits OFFSET link clocks after its
+  // launch, and a late one 3 after its arrival at D, but never before the link clock after
+  // the flit taken ahead of it on its stack.
+  function longint det_commit(int die, flit_launch_t flit);
+    int source = model.partner(die);
+    longint period = det_period_ps;
+    longint skew = source == 0 ? det_phase_ps : -det_phase_ps;
+    longint launch = det_launch(source, flit) + skew;
+    longint commit;
+    if (flit.kind == KIND_REPLAY || det_small[die]) begin
+      if (det_d[die] < 0) fail($sformatf("%s late flit seq %0d taken with no D known to the scoreboard", route(source),
+                                         flit.seq));
+      commit = launch + (det_d[die] + 3) * period;
+      if (det_commit_last[die][flit.stack] + period > commit) commit = det_commit_last[die][flit.stack] + period;
+    end else begin
+      commit = launch + det_offset[die] * period;
+    end
+    det_commit_last[die][flit.stack] = commit;
+    return commit;
+  endfunction
+
+  // The entries of a taken copy, in slot order. A W, R or S beat is complete with its eighth
+  // data slot, which may come in a later flit of its stack.
+  function void det_unpack(int die, flit_launch_t flit);
+    flit_hdr_t hdr = flit.content[HDR_W-1:0];
+    longint commit = det_commit(die, flit);
+    int stack = flit.stack;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOT_W-1:0] slot = flit.content[HDR_W+SLOT_W*s+:SLOT_W];
+      ax_slot_t request = slot;
+      b_slot_t responses = slot;
+      case (hdr.tags[s])
+        TAG_AW: det_entry_published(die, stack, MC_AW, det_key(MC_AW, SLOT_W'(request.req)), 1'b1, commit);
+        TAG_AR: det_entry_published(die, stack, MC_AR, det_key(MC_AR, SLOT_W'(request.req)), 1'b1, commit);
+        TAG_B:
+        for (int k = 0; k < int'(responses.count) && k < B_PER_SLOT; k++)
+          det_entry_published(die, stack, MC_B, det_key(MC_B, SLOT_W'(responses.rsp[k])), 1'b1, commit);
+        TAG_W_DATA, TAG_W_DATA_LAST: det_beat_slot(die, stack, MC_W, slot, hdr.tags[s] == TAG_W_DATA_LAST, commit);
+        TAG_R_DATA, TAG_R_DATA_LAST: det_beat_slot(die, stack, MC_R, slot, hdr.tags[s] == TAG_R_DATA_LAST, commit);
+        TAG_S_DATA, TAG_S_DATA_LAST: det_beat_slot(die, stack, MC_S, slot, hdr.tags[s] == TAG_S_DATA_LAST, commit);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function void det_beat_slot(int die, int stack, model_chan_e chan, logic [SLOT_W-1:0] slot, bit last,
+                              longint commit);
+    if (det_beat_slots[die][stack][chan] == 0) begin
+      det_beat_key[die][stack][chan]  = slot;
+      det_beat_last[die][stack][chan] = 1'b0;
+    end
+    det_beat_last[die][stack][chan] |= last;
+    if (++det_beat_slots[die][stack][chan] < BEAT_SLOTS) return;
+    det_beat_slots[die][stack][chan] = 0;
+    det_entry_published(die, stack, chan, det_key(chan, det_beat_key[die][stack][chan]),
+                        det_beat_last[die][stack][chan], commit);
+  endfunction
+
+  // AW, AR and B are published one entry per link clock behind the commit pointer, and W, R
+  // and S two. A group of AW, AR or B is one entry, and one of W, R or S ends after two beats
+  // or a LAST beat.
+  function void det_entry_published(int die, int stack, model_chan_e chan, string key, bit last, longint commit);
+    longint publish = commit;
+    int group = det_group[die][stack][chan];
+    if (chan inside {MC_AW, MC_AR, MC_B}) begin
+      if (det_publish_last[die][stack][chan] + det_period_ps > publish)
+        publish = det_publish_last[die][stack][chan] + det_period_ps;
+      last = 1'b1;
+    end else if (det_publish_before[die][stack][chan] + det_period_ps > publish) begin
+      publish = det_publish_before[die][stack][chan] + det_period_ps;
+    end
+    det_publish_before[die][stack][chan] = det_publish_last[die][stack][chan];
+    det_publish_last[die][stack][chan] = publish;
+    det_merge_wait[die].push_back('{stack, chan, group, publish, key});
+    det_entries[die]++;
+    if (last || ++det_group_beats[die][stack][chan] == 2) begin
+      det_group_end[die][stack][chan][group] = publish;
+      det_group[die][stack][chan]++;
+      det_group_beats[die][stack][chan] = 0;
+    end
+  endfunction
+
+  // An entry is held when the group ahead of it in merge order, which is on the other stack,
+  // ends with an entry published in a later link clock. Group 0 of stack 0 has none ahead.
+  function void det_merge_resolve(int die);
+    sb_merge_entry_t waiting[$];
+    for (int i = 0; i < det_merge_wait[die].size(); i++) begin
+      sb_merge_entry_t entry = det_merge_wait[die][i];
+      int other = 1 - entry.stack;
+      int ahead = entry.stack == 1 ? entry.group : entry.group - 1;
+      bit held;
+      if (ahead < 0) begin
+        held = 1'b0;
+      end else if (det_group_end[die][other][entry.chan].exists(ahead)) begin
+        held = det_group_end[die][other][entry.chan][ahead] - entry.publish > det_period_ps / 2;
+      end else begin
+        waiting.push_back(entry);
+        continue;
+      end
+      det_held[die][entry.key] = held;
+      if (held) det_held_stack[die][entry.stack]++;
+    end
+    det_merge_wait[die] = waiting;
+  endfunction
+
+  // 1 when the merge held the entry, 0 when not, -1 while undecided or unknown
+  function int det_held_of(int die, model_chan_e chan, logic [SLOT_W-1:0] value);
+    string key = det_key(chan, value);
+    det_scan(die);
+    if (!det_held[die].exists(key)) return -1;
+    return det_held[die][key];
+  endfunction
+
+  // entries whose merge decision waits on the other stack
+  function int det_held_pending(int die);
+    return det_merge_wait[die].size();
   endfunction
 
   // logged flits that the bonded scan has not yet resolved

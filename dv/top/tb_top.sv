@@ -23,6 +23,8 @@ module tb_top;
   localparam int STEP_LIMIT = 50000;
   localparam string dies[DIES] = '{"A", "B"};
   localparam string route[DIES] = '{"A->B", "B->A"};
+  // merge-hold counts of stack 0 and stack 1 in the bonded register map
+  localparam logic [APB_ADDR_W-1:0] HELD_COUNT_ADDR[2] = '{12'h0D0, 12'h0D4};
 
   logic [DIES-1:0] link_clk = '0;
   logic [DIES-1:0] fab_clk = '0;
@@ -756,6 +758,7 @@ module tb_top;
       "replay": if (stack == 0) read_reg(die, RI_CNT_REPLAY, value); else read_addr(die, REG_S1_CNT_REPLAY, value);
       "timer": if (stack == 0) read_reg(die, RI_CNT_TIMER, value); else read_addr(die, REG_S1_CNT_TIMER, value);
       "late": if (stack == 0) read_reg(die, RI_CNT_LATE, value); else read_addr(die, REG_S1_CNT_LATE, value);
+      "held": read_addr(die, HELD_COUNT_ADDR[stack], value);
       default: $fatal(1, "%s: unknown stack counter %s", test_name, what);
     endcase
   endtask

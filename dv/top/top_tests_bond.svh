@@ -418,6 +418,8 @@ task automatic test_bond_stack_errors(bit det, bit shared);
   logic [31:0] start[DIES][2][3];
   longint unsigned replays_start[DIES][2];
   longint unsigned late_start[DIES][2];
+  logic [31:0] held_start[DIES][2];
+  longint unsigned held_model_start[DIES][2];
   // crc and late are counted by the receiving die, replay by the sending one
   string names[3] = '{"crc", "replay", "late"};
   bond_only();
@@ -446,7 +448,14 @@ task automatic test_bond_stack_errors(bit det, bit shared);
     env.sb.det_period_ps = LINK_PERIOD_PS[RATE_17G07];
     for (int d = 0; d < DIES; d++) begin
       env.sb.det_small[d] = 1'b0;
+      env.sb.det_offset[d] = DET_OFFSET;
+      read_reg(d, RI_LATENCY, value);
+      env.sb.det_d[d] = int'(value[LATENCY_D_W-1:0]);
       env.phy[d].launch_log = 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        read_stack_counter(d, s, "held", held_start[d][s]);
+        held_model_start[d][s] = env.sb.det_held_stack[d][s];
+      end
     end
   end
   for (int d = 0; d < DIES; d++) begin
@@ -474,6 +483,8 @@ task automatic test_bond_stack_errors(bit det, bit shared);
     die_edges("sb", d, 16);
     if (det) env.sb.det_scan(d);
   end
+  for (int d = 0; d < DIES && det; d++)
+    check_merge_holds("errors on stack 1", d, held_start[d], held_model_start[d], 1'b0);
 
   for (int d = 0; d < DIES; d++) begin
     logic [31:0] seen[2][3];

@@ -442,22 +442,39 @@ function automatic void dump_flits(int to, target_beat_t beat, real period);
 endfunction
 
 
+// whether the merge held a beat or request behind the other stack, from the scoreboard
+function automatic int target_held_entry(int to, target_beat_t beat);
+  case (beat.what)
+    "AW": return env.sb.det_held_of(to, MC_AW, SLOT_W'(beat.data[AX_REQ_W-1:0]));
+    "AR": return env.sb.det_held_of(to, MC_AR, SLOT_W'(beat.data[AX_REQ_W-1:0]));
+    "W": return env.sb.det_held_of(to, MC_W, beat.data[SLOT_W-1:0]);
+    "R": return env.sb.det_held_of(to, MC_R, beat.data[SLOT_W-1:0]);
+    default: return env.sb.det_held_of(to, MC_S, beat.data[SLOT_W-1:0]);
+  endcase
+endfunction
+
+function automatic string held_text(int held);
+  return held < 0 ? "merge hold undecided" : "not held by the merge";
+endfunction
+
 // Latencies of one round against the reference round. Every beat must match it
 // after a retrain. With flit errors, a beat on a flit that was hit or replayed
 // is committed soon after it arrives, which with a large OFFSET can be earlier
-// than on time, so it is only counted. The first beat of each transfer finds
+// than on time, so it is only counted, and so is a beat that the merge held
+// behind the other stack by the scoreboard's count. The first beat of each transfer finds
 // its send queue empty and must match exactly. A later beat may wait on the
 // send side, so it is measured from the on-time commit of its own flits, and
 // must reach the fabric within one fabric clock of the first round.
 task automatic target_compare(string phase, int round, rate_e rate, ref real reference[DIES][$],
                               ref real reference_commit[DIES][$], ref string labels[DIES][$], output bit same,
-                              output int replayed_beats, output int forced_beats);
+                              output int replayed_beats, output int forced_beats, output int held_beats);
   real period = real'(LINK_PERIOD_PS[rate]);
   bit errors = phase != "retrains";
   bit request_replayed[DIES] = '{1'b0, 1'b0};
   same = 1'b1;
   replayed_beats = 0;
   forced_beats = 0;
+  held_beats = 0;
   // A read whose request was on a replayed flit is answered at another phase of the fabric
   // clock against the link clock, so its R beats are only counted.
   foreach (target_beats[from, i]) begin
@@ -484,6 +501,7 @@ task automatic target_compare(string phase, int round, rate_e rate, ref real ref
       bit first = i == 0 || beat.what != target_beats[from][i-1].what || beat.what inside {"AW", "AR"};
       int stacks;
       bit replayed;
+      int held;
       real commit;
       real after_commit;
       beat_flits(to, beat, period, stacks, replayed, commit);
@@ -514,17 +532,24 @@ task automatic target_compare(string phase, int round, rate_e rate, ref real ref
         if (stacks[1]) forced_beats++;
         continue;
       end
+      held = target_held_entry(to, beat);
+      if (held == 1) begin
+        held_beats++;
+        text = {text, "h"};
+        continue;
+      end
       if (errors && beat.what == "R" && request_replayed[to]) continue;
       if ((!errors || first) && (latency - reference[from][i] > 0.001 || reference[from][i] - latency > 0.001)) begin
         same = 1'b0;
-        fail($sformatf("%s: %s %s round %0d %s beat %0d on flits of stacks %b, none replayed, delivered after %.2f fabric clocks, expected %.2f as in the first round",
-                       test_name, route[from], phase, round, beat.what, i, stacks[1:0], latency, reference[from][i]));
+        fail($sformatf("%s: %s %s round %0d %s beat %0d on flits of stacks %b, none replayed, %s, delivered after %.2f fabric clocks, expected %.2f as in the first round",
+                       test_name, route[from], phase, round, beat.what, i, stacks[1:0], held_text(held), latency,
+                       reference[from][i]));
         dump_flits(to, beat, period);
       end else if (errors && (after_commit - reference_commit[from][i] > 1.001 || reference_commit[from][i] - after_commit > 1.001)) begin
         same = 1'b0;
-        fail($sformatf("%s: %s %s round %0d %s beat %0d on flits of stacks %b, none replayed, reached the fabric %.2f fabric clocks after its on-time commit, expected %.2f as in the first round",
-                       test_name, route[from], phase, round, beat.what, i, stacks[1:0], after_commit,
-                       reference_commit[from][i]));
+        fail($sformatf("%s: %s %s round %0d %s beat %0d on flits of stacks %b, none replayed, %s, reached the fabric %.2f fabric clocks after its on-time commit, expected %.2f as in the first round",
+                       test_name, route[from], phase, round, beat.what, i, stacks[1:0], held_text(held),
+                       after_commit, reference_commit[from][i]));
         dump_flits(to, beat, period);
       end
     end
@@ -532,27 +557,33 @@ task automatic target_compare(string phase, int round, rate_e rate, ref real ref
   end
 endtask
 
-// late flits counted by each stack of each receiver since the phase began
+// late flits and merge holds counted by each stack of each receiver since the phase began
 task automatic target_late_start(output logic [31:0] start_late[DIES][2], output longint unsigned start_model[DIES][2],
-                                 output int base[DIES]);
+                                 output logic [31:0] start_held[DIES][2],
+                                 output longint unsigned start_held_model[DIES][2], output int base[DIES]);
   for (int d = 0; d < DIES; d++) begin
     env.sb.det_scan(d);
     base[d] = env.phy[d].launches.size();
     for (int s = 0; s < 2; s++) begin
       read_stack_counter(d, s, "late", start_late[d][s]);
       start_model[d][s] = env.sb.det_late_stack[d][s];
+      read_stack_counter(d, s, "held", start_held[d][s]);
+      start_held_model[d][s] = env.sb.det_held_stack[d][s];
     end
   end
 endtask
 
 // Each stack's late count against the REPLAY copies that the scoreboard finds
-// taken. The distinct REPLAY flits seen are printed beside it.
+// taken, and its merge-hold count against the entries that the scoreboard finds
+// held, both exactly. The distinct REPLAY flits seen are printed beside them.
 task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_late[DIES][2],
-                                 longint unsigned start_model[DIES][2], int base[DIES]);
+                                 longint unsigned start_model[DIES][2], logic [31:0] start_held[DIES][2],
+                                 longint unsigned start_held_model[DIES][2], int base[DIES]);
   real period = real'(LINK_PERIOD_PS[rate]);
   expect_within("the late flit counts to be read", 10000);
+  // a held entry is counted 22 link clocks and 16 sideband clocks after its publish cycle
   for (int d = 0; d < DIES; d++) begin
-    die_edges("link", d, 18);
+    die_edges("link", d, 22);
     die_edges("sb", d, 16);
   end
   for (int d = 0; d < DIES; d++) begin
@@ -560,6 +591,7 @@ task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_l
     if (env.sb.det_unscanned(d) != 0)
       fail($sformatf("%s: %s %s %0d of %0d logged flits left unresolved by the scoreboard, so its late count is incomplete",
                      test_name, phase, route[1-d], env.sb.det_unscanned(d), env.phy[d].launches.size()));
+    check_merge_holds(phase, d, start_held[d], start_held_model[d], phase == "retrains");
     for (int s = 0; s < 2; s++) begin
       logic [31:0] value;
       logic [31:0] timers;
@@ -572,6 +604,28 @@ task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_l
         fail($sformatf("%s: %s die %s stack %0d late flit count expected to rise by %0d, seen %0d", test_name, phase,
                        dies[d], s, expected, value - start_late[d][s]));
     end
+  end
+endtask
+
+// Each stack's merge-hold count of receiver to against the scoreboard's own count
+// of held entries. A run without dropped flits must count none.
+task automatic check_merge_holds(string phase, int to, logic [31:0] start_held[2], longint unsigned start_model[2],
+                                 bit clean);
+  if (env.sb.det_held_pending(to) != 0)
+    fail($sformatf("%s: %s %s %0d entries left without a merge decision by the scoreboard, so its hold count is incomplete",
+                   test_name, phase, route[1-to], env.sb.det_held_pending(to)));
+  for (int s = 0; s < 2; s++) begin
+    logic [31:0] value;
+    longint unsigned expected = env.sb.det_held_stack[to][s] - start_model[s];
+    read_stack_counter(to, s, "held", value);
+    $display("%s: %s %s stack %0d entries held by the merge %0d, model %0d, of %0d entries", test_name, phase,
+             route[1-to], s, value - start_held[s], expected, env.sb.det_entries[to]);
+    if (longint'(value - start_held[s]) != longint'(expected))
+      fail($sformatf("%s: %s die %s stack %0d merge-hold count expected to rise by %0d, seen %0d", test_name, phase,
+                     dies[to], s, expected, value - start_held[s]));
+    if (clean && expected != 0)
+      fail($sformatf("%s: %s %s stack %0d expected no entry held by the merge without dropped flits, model %0d",
+                     test_name, phase, route[1-to], s, expected));
   end
 endtask
 
@@ -602,6 +656,7 @@ task automatic target_det_retrain(rate_e rate, int retrain, output int latency_d
   for (int d = 0; d < DIES; d++) begin
     read_reg(d, RI_LATENCY, value);
     latency_d[d] = int'(value[LATENCY_D_W-1:0]);
+    env.sb.det_d[d] = latency_d[d];
   end
 
   // a killed lane must be in the receive map of its module on both dies
@@ -623,7 +678,8 @@ endtask
 
 // Twenty retrains at one rate, each followed by a round whose latencies must
 // equal the first round's. Rounds with flit errors on stack 0 follow, in which
-// a beat held behind a replayed one must itself be on a replayed flit.
+// a beat held behind a replayed one must itself be on a replayed flit or be
+// counted as held by the merge.
 task automatic test_bond_det_latency(rate_e rate);
   real reference[DIES][$];
   real reference_commit[DIES][$];
@@ -635,8 +691,11 @@ task automatic test_bond_det_latency(rate_e rate);
   int on_time = 0;
   int replayed_total = 0;
   int forced_total = 0;
+  int held_total = 0;
   logic [31:0] start_late[DIES][2];
   longint unsigned start_model[DIES][2];
+  logic [31:0] start_held[DIES][2];
+  longint unsigned start_held_model[DIES][2];
   int base[DIES];
 
   target_guard();
@@ -652,10 +711,14 @@ task automatic test_bond_det_latency(rate_e rate);
   end
   randomize_modules();
   env.sb.det_phase_ps = int'(link_phase_ps);
+  for (int d = 0; d < DIES; d++) begin
+    env.sb.det_offset[d] = DET_OFFSET;
+    env.sb.det_small[d]  = 1'b0;
+  end
   expect_clean = 1'b0;
   bring_up(1'b0);
   det_settings(rate, DET_OFFSET, 1'b0);
-  target_late_start(start_late, start_model, base);
+  target_late_start(start_late, start_model, start_held, start_held_model, base);
   for (int d = 0; d < DIES; d++) begin
     automatic int die = d;
     env.phy[d].launch_log = 1'b1;
@@ -668,6 +731,7 @@ task automatic test_bond_det_latency(rate_e rate);
     bit same;
     int replayed_beats;
     int forced_beats;
+    int held_beats;
     target_det_retrain(rate, retrain, latency_d);
     for (int d = 0; d < DIES; d++) begin
       if (latency_d[d] < d_low) d_low = latency_d[d];
@@ -675,7 +739,8 @@ task automatic test_bond_det_latency(rate_e rate);
       expect_direction(d, PLACE_SPLIT, WIDTH_X64, WIDTH_X64, $sformatf("after retrain %0d", retrain));
     end
     target_round(rate);
-    target_compare("retrains", retrain, rate, reference, reference_commit, labels, same, replayed_beats, forced_beats);
+    target_compare("retrains", retrain, rate, reference, reference_commit, labels, same, replayed_beats, forced_beats,
+                   held_beats);
     if (same && replayed_beats == 0) identical++;
   end
   $display("%s: D from %0d to %0d link clocks over %0d retrains, OFFSET %0d", test_name, d_low, d_high, DET_RETRAINS,
@@ -690,10 +755,10 @@ task automatic test_bond_det_latency(rate_e rate);
   if (identical != DET_RETRAINS)
     fail($sformatf("%s: fabric-to-fabric latency expected identical after every retrain, %0d of %0d rounds differ",
                    test_name, DET_RETRAINS - identical, DET_RETRAINS));
-  target_check_late("retrains", rate, start_late, start_model, base);
+  target_check_late("retrains", rate, start_late, start_model, start_held, start_held_model, base);
 
   // flit errors on stack 0 alone
-  target_late_start(start_late, start_model, base);
+  target_late_start(start_late, start_model, start_held, start_held_model, base);
   for (int d = 0; d < DIES; d++) begin
     for (int m = 0; m < MODULES; m++) begin
       env.mod_cfg[d][m].tag_error_rate = TARGET_TAG_ERROR_RATE;
@@ -705,14 +770,16 @@ task automatic test_bond_det_latency(rate_e rate);
     bit same;
     int replayed_beats;
     int forced_beats;
+    int held_beats;
     target_round(rate, TARGET_ERROR_DRAIN_SLOTS);
     target_compare("flit errors", round + 1, rate, reference, reference_commit, labels, same, replayed_beats,
-                   forced_beats);
+                   forced_beats, held_beats);
     replayed_total += replayed_beats;
     forced_total += forced_beats;
+    held_total += held_beats;
     for (int d = 0; d < DIES; d++) on_time += target_beats[d].size();
   end
-  on_time -= replayed_total;
+  on_time -= replayed_total + held_total;
   for (int d = 0; d < DIES; d++)
   for (int m = 0; m < MODULES; m++) begin
     env.mod_cfg[d][m].tag_error_rate = 0.0;
@@ -722,12 +789,12 @@ task automatic test_bond_det_latency(rate_e rate);
   expect_within("the last replays to settle", 10000);
   repeat (2000) @(posedge link_clk[0]);
   expect_within("the late counts read after the error rounds", 8000);
-  $display("%s: flit errors on stack 0, %0d beats on replayed flits (%0d of them on stack 1, dropped with stack 0), %0d on flits that were not replayed and checked against the first round (make test)",
-           test_name, replayed_total, forced_total, on_time);
+  $display("%s: flit errors on stack 0, %0d beats on replayed flits (%0d of them on stack 1, dropped with stack 0), %0d held by the merge, %0d on flits that were not replayed and checked against the first round (make test)",
+           test_name, replayed_total, forced_total, held_total, on_time);
   if (replayed_total == 0 || forced_total == 0)
     fail($sformatf("%s: flit errors on stack 0 expected to send beats of both stacks in replayed flits, seen %0d beats, %0d on stack 1",
                    test_name, replayed_total, forced_total));
-  target_check_late("flit errors", rate, start_late, start_model, base);
+  target_check_late("flit errors", rate, start_late, start_model, start_held, start_held_model, base);
 endtask
 
 // DR12: a retrain under traffic after which module 1 no longer trains A->B, and one after which it trains again
