@@ -63,9 +63,10 @@ Missed targets and weaknesses
   (``flit_rx_lock``, seed 1: 484 of 6,992 on-time flits held, at a small
   ``OFFSET`` - D and heavy errors). Holding the other stack through the whole
   replay made two stacks with unequal replays force each other's new flits
-  for as long as traffic lasted. The throughput cost of the hold in
-  deterministic mode was not measured; the efficiency and port-rate figures
-  are taken in low-latency mode.
+  for as long as traffic lasted. The efficiency in deterministic mode was
+  measured only at 12.8 GT/s and a flit error rate of 1e-3
+  (``top_bond_efficiency_12g8_err_det``, ``make test``), and the port-rate
+  figures are taken in low-latency mode.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
   stack 0's D, which is one below the D of a stack on an x32 module, and in
   deterministic mode the merge can hold an on-time entry behind the slower

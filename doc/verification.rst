@@ -197,7 +197,11 @@ saturation, workload and retrain tests, the two-die suite covers:
   to the drift headroom retrain, and at x32 with drift steps in both halves
   of a flit, where every code move must follow a first half;
 * deterministic release over 20 retrains at each rate and at x32, a small
-  ``OFFSET``, and a link-domain reset in deterministic mode.
+  ``OFFSET``, and a link-domain reset in deterministic mode;
+* the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
+  at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
+  requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
+  218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``.
 
 Bonded build
 ------------
@@ -212,7 +216,21 @@ receiver's ``SBM_MAP`` and checks sequence numbers and credit rotation per
 stack, splitting the flits of a shared module by the slot rule. In
 deterministic mode the copy of each flit that the receiver took is found from
 its acks, because a lockstep drop can discard a good flit, and the late counts
-of both stacks must equal ``REG_CNT_LATE`` and ``REG_S1_CNT_LATE``. The model
+of both stacks must equal ``REG_CNT_LATE`` and ``REG_S1_CNT_LATE``.
+The scoreboard also counts the entries that the merge holds behind the other
+stack, by the rule of Merge holds in the interface document (section Bonded
+latency modes). Each taken copy is given its commit cycle, ``OFFSET`` link
+clocks after its launch when on time, and when late 3 link clocks after its
+arrival at D but no earlier than the link clock after the flit taken ahead of
+it on its stack. Its slots are unpacked per stack and channel into entries
+(a request, a response, or a beat at its eighth data slot), each entry is
+given its publish cycle, and the entries are grouped as the merge turn takes
+them. An entry is held when the group ahead of it on the other stack ends
+with an entry published in a later link clock. The held entries of each stack
+must equal the rise of ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD`` exactly,
+read 22 link clocks and 16 sideband clocks after the last traffic, and a
+run without dropped flits must count none. The group count starts when the
+flit log starts, so the log must start while both turns are at stack 0. The model
 measures the loop from a copy to its covering ack on copies that were sent
 once. Before its first decision on a stack it takes eight such samples and
 uses the least, because the lockstep drop can resend the first copies after
@@ -237,11 +255,21 @@ within 67,838 to 68,675 link cycles, with 54,400 of 54,400 lanes within one
 step of the true centre.
 
 In the flit-error rounds of the bonded deterministic test a beat on a flit
-that was hit or replayed is only counted. The first beat of each transfer
-must keep its latency exactly. A later beat can wait on the sending side
-behind the replay, so it is measured from the on-time commit of its own flits
-and must reach the fabric within one fabric clock of the first round, which is
-how the x64 test checks the release under errors.
+that was hit or replayed is only counted, and so is a beat that the
+scoreboard finds held by the merge. Every other beat must arrive on time. The
+first beat of each transfer must keep its latency exactly. A later beat can
+wait on the sending side behind the replay, so it is measured from the
+on-time commit of its own flits and must reach the fabric within one fabric
+clock of the first round, which is how the x64 test checks the release under
+errors. A late beat that the scoreboard has not decided fails as well. The
+hold counts are checked in the retrain rounds (none allowed), in the error
+rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
+
+``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
+12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
+64, where the lockstep drop makes both stacks replay together, against the
+78% of the requirements. Both dies must also count late flits. On seed 219 it
+measured 84.2% (A to B) and 82.9% (B to A) under ``make test``.
 
 Unit benches of the bonded units: the protocol testbench and its case tests
 with two stacks of different and changing flight times (``proto_x2`` and its
