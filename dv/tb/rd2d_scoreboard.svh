@@ -490,8 +490,8 @@ class rd2d_scoreboard;
     longint launch = det_launch(source, flit) + skew;
     longint commit;
     if (flit.kind == KIND_REPLAY || det_small[die]) begin
-      if (det_d[die] < 0) fail($sformatf("%s late flit seq %0d taken with no D known to the scoreboard", route(source),
-                                         flit.seq));
+      if (det_d[die] < 0)
+        fail($sformatf("%s late flit seq %0d taken with no D known to the scoreboard", route(source), flit.seq));
       commit = launch + (det_d[die] + 3) * period;
       if (det_commit_last[die][flit.stack] + period > commit) commit = det_commit_last[die][flit.stack] + period;
     end else begin
@@ -525,8 +525,7 @@ class rd2d_scoreboard;
     end
   endfunction
 
-  function void det_beat_slot(int die, int stack, model_chan_e chan, logic [SLOT_W-1:0] slot, bit last,
-                              longint commit);
+  function void det_beat_slot(int die, int stack, model_chan_e chan, logic [SLOT_W-1:0] slot, bit last, longint commit);
     if (det_beat_slots[die][stack][chan] == 0) begin
       det_beat_key[die][stack][chan]  = slot;
       det_beat_last[die][stack][chan] = 1'b0;
@@ -552,7 +551,7 @@ class rd2d_scoreboard;
       publish = det_publish_before[die][stack][chan] + det_period_ps;
     end
     det_publish_before[die][stack][chan] = det_publish_last[die][stack][chan];
-    det_publish_last[die][stack][chan] = publish;
+    det_publish_last[die][stack][chan]   = publish;
     det_merge_wait[die].push_back('{stack, chan, group, publish, key});
     det_entries[die]++;
     if (last || ++det_group_beats[die][stack][chan] == 2) begin
