@@ -68,6 +68,14 @@ Missed targets and weaknesses
   was measured only at 12.8 GT/s and a flit error rate of 1e-3
   (``top_bond_efficiency_12g8_err_det``, ``make test``), and the port-rate
   figures are taken in low-latency mode.
+- Bonded build, deterministic mode, under load: with saturated traffic,
+  fabric backpressure and a flit error rate of 5e-3 on stack 1, the merge
+  held 1,802 to 2,557 of 7,846 to 8,455 entries per direction behind the
+  other stack (``top_bond_stack_errors_det``, seeds 111, 2 and 3, ``make
+  test``). These entries are counted in ``REG_CNT_HELD`` and
+  ``REG_S1_CNT_HELD`` but reach the fabric late, so under such load the
+  latency of deterministic mode is fixed for 70% to 78% of the entries only.
+  The share held under load without flit errors was not measured.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
   stack 0's D, which is one below the D of a stack on an x32 module.
 - Continuous integration on a machine of two cores: with the bonded tests

@@ -201,7 +201,8 @@ saturation, workload and retrain tests, the two-die suite covers:
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
-  218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``.
+  218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
+  87.2% to 89.5% on seeds 2 and 3.
 
 Bonded build
 ------------
@@ -269,7 +270,20 @@ rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
 64, where the lockstep drop makes both stacks replay together, against the
 78% of the requirements. Both dies must also count late flits. On seed 219 it
-measured 84.2% (A to B) and 82.9% (B to A) under ``make test``.
+measured 84.2% (A to B) and 82.9% (B to A) under ``make test``, and 83.0% to
+84.7% on seeds 2 and 3.
+
+With the design's hold counters, ``top_bond_det_latency_17g07`` (seeds 210 and 2),
+``top_bond_det_latency_12g8`` (seeds 209 and 2) and
+``top_bond_stack_errors_det`` (seeds 111, 2 and 3) passed under ``make
+test``, and the scoreboard's hold count of every stack equalled the design's
+in every phase. No retrain round counted a hold. In the error rounds of the
+latency tests every held entry was on a replayed flit (11 to 26 entries per
+direction, all on stack 1), so no beat of an on-time flit was excused from
+the latency check by a hold, and that path of the check has not been
+exercised in a two-die test. ``top_bond_stack_errors_det``, with saturated
+traffic, backpressure and a flit error rate of 5e-3 on stack 1, counted
+1,802 to 2,557 held entries of 7,846 to 8,455 per direction.
 
 Unit benches of the bonded units: the protocol testbench and its case tests
 with two stacks of different and changing flight times (``proto_x2`` and its
