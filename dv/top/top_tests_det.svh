@@ -6,6 +6,7 @@ localparam int DET_SMALL_OFFSET = 2;
 localparam int DET_DWELL = 64;
 localparam int DET_SLOT = 768;
 localparam int DET_ERROR_ROUNDS = 12;
+localparam int DET_ERROR_DRAIN_SLOTS = 40;
 
 // fields that the testbench register map does not name
 localparam int CFG_LINK_LAT_DET = 3;
@@ -119,7 +120,7 @@ endtask
 
 // one stream beat, one write and one read from each die, each handshaken at
 // the same point of the multiframe and of the fabric clock
-task automatic det_round(rate_e rate);
+task automatic det_round(rate_e rate, int drain_slots = 4);
   for (int d = 0; d < DIES; d++) env.sb.det_round_base[d] = env.phy[d].launches.size();
   for (int slot = 0; slot < 3 * DIES; slot++) begin
     int die = slot % DIES;
@@ -131,7 +132,7 @@ task automatic det_round(rate_e rate);
       default: env.mgr[die].reads_left++;
     endcase
   end
-  drain(4 * DET_SLOT);
+  drain(drain_slots * DET_SLOT);
 endtask
 
 function automatic string det_list(const ref real values[$]);
@@ -273,9 +274,10 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
     env.phy[d].tag_threshold = rate_threshold(0.2);
   end
   env.sb.det_on = 1'b1;
+  // a lost replay is recovered only by the replay timer
   for (int i = 0; i < DET_ERROR_ROUNDS; i++) begin
     det_clear();
-    det_round(rate);
+    det_round(rate, DET_ERROR_DRAIN_SLOTS);
   end
   env.sb.det_on = 1'b0;
   for (int d = 0; d < DIES; d++) begin
