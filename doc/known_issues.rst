@@ -78,6 +78,12 @@ Missed targets and weaknesses
   The share held under load without flit errors was not measured.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
   stack 0's D, which is one below the D of a stack on an x32 module.
+- The scoreboard's merge-hold count takes the D of both stacks from
+  ``REG_LATENCY``, which is right only when both modules run at one width,
+  and numbers the merge groups from the start of its flit log, which must
+  start with both turns at stack 0 and must not span a link reset. It runs
+  only in the split x64 tests named in Verification (Bonded build), not at
+  unequal widths, on a shared module or across a link reset.
 - Continuous integration on a machine of two cores: with the bonded tests
   the run was not measured on two cores and is estimated to exceed the
   120-minute limit. The eight-core run of this tree (``.ci/run``) used 380
