@@ -204,6 +204,12 @@ saturation, workload and retrain tests, the two-die suite covers:
   218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
   87.2% to 89.5% on seeds 2 and 3.
 
+The error rounds of ``top_det_latency_17g07`` may take 40 round slots to
+drain, because a lost replay is recovered only by the replay timer. With 4
+slots the test ran out of time on seed 2 in an error round, on the tree before
+the hold count as well. With 40 it passes on seeds 43 (its own) and 2, and it
+passed on seed 3 before the change.
+
 Bonded build
 ------------
 
@@ -273,12 +279,12 @@ rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
 measured 84.2% (A to B) and 82.9% (B to A) under ``make test``, and 83.0% to
 84.7% on seeds 2 and 3.
 
-With the design's hold counters, ``top_bond_det_latency_17g07`` (seeds 210 and 2),
-``top_bond_det_latency_12g8`` (seeds 209 and 2) and
+With the design's hold counters, ``top_bond_det_latency_17g07`` (seeds 210,
+2 and 3), ``top_bond_det_latency_12g8`` (seeds 209, 2 and 3) and
 ``top_bond_stack_errors_det`` (seeds 111, 2 and 3) passed under ``make
 test``, and the scoreboard's hold count of every stack equalled the design's
 in every phase. No retrain round counted a hold. In the error rounds of the
-latency tests every held entry was on a replayed flit (11 to 26 entries per
+latency tests every held entry was on a replayed flit (11 to 31 entries per
 direction, all on stack 1), so no beat of an on-time flit was excused from
 the latency check by a hold, and that path of the check has not been
 exercised in a two-die test. ``top_bond_stack_errors_det``, with saturated
