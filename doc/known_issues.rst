@@ -82,12 +82,26 @@ Missed targets and weaknesses
   ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD`` (interface document, Merge holds),
   but they still reach the fabric late. Holding the other stack through the
   whole replay made two stacks with unequal replays force each other's new
-  flits for as long as traffic lasted. The throughput cost of the hold in
-  deterministic mode was not measured; the efficiency and port-rate figures
-  are taken in low-latency mode. The two-die scoreboard does not yet check
-  the held count.
+  flits for as long as traffic lasted. The efficiency in deterministic mode
+  was measured only at 12.8 GT/s and a flit error rate of 1e-3
+  (``top_bond_efficiency_12g8_err_det``, ``make test``), and the port-rate
+  figures are taken in low-latency mode.
+- Bonded build, deterministic mode, under load: with saturated traffic,
+  fabric backpressure and a flit error rate of 5e-3 on stack 1, the merge
+  held 1,802 to 2,557 of 7,846 to 8,455 entries per direction behind the
+  other stack (``top_bond_stack_errors_det``, seeds 111, 2 and 3, ``make
+  test``). These entries are counted in ``REG_CNT_HELD`` and
+  ``REG_S1_CNT_HELD`` but reach the fabric late, so under such load the
+  latency of deterministic mode is fixed for 70% to 78% of the entries only.
+  The share held under load without flit errors was not measured.
 - Bonded build with the modules at different widths: ``REG_LATENCY`` holds
   stack 0's D, which is one below the D of a stack on an x32 module.
+- The scoreboard's merge-hold count takes the D of both stacks from
+  ``REG_LATENCY``, which is right only when both modules run at one width,
+  and numbers the merge groups from the start of its flit log, which must
+  start with both turns at stack 0 and must not span a link reset. It runs
+  only in the split x64 tests named in Verification (Bonded build), not at
+  unequal widths, on a shared module or across a link reset.
 - Continuous integration on a machine of two cores: with the bonded tests
   the run was not measured on two cores and is estimated to exceed the
   120-minute limit. The eight-core run of this tree (``.ci/run``) used 380

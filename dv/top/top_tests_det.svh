@@ -6,6 +6,7 @@ localparam int DET_SMALL_OFFSET = 2;
 localparam int DET_DWELL = 64;
 localparam int DET_SLOT = 768;
 localparam int DET_ERROR_ROUNDS = 12;
+localparam int DET_ERROR_DRAIN_SLOTS = 40;
 
 // fields that the testbench register map does not name
 localparam int CFG_LINK_LAT_DET = 3;
@@ -35,6 +36,24 @@ task automatic det_settings(rate_e rate, int offset, bit x32);
     read_reg(d, RI_CFG_DWELL, value);
     value[15:0] = DET_DWELL;
     env.apb[d].write(RI_CFG_DWELL, value);
+  end
+endtask
+
+// Deterministic mode at OFFSET 64 and the given rate on a link that is up. Both
+// are shadowed settings, so a retrain takes them.
+task automatic det_mode(rate_e rate);
+  logic [31:0] value;
+  det_settings(rate, DET_OFFSET, 1'b0);
+  retrain_from(0, "deterministic mode");
+  wait_link_up("both dies back in TS_ACTIVE in deterministic mode");
+  for (int d = 0; d < DIES; d++) begin
+    read_reg(d, RI_STATUS, value);
+    if (value[rd2d_reg_map::field[RF_STATUS_RATE]+:2] != rate)
+      fail($sformatf("%s: die %s rate expected %0d in deterministic mode, seen %0d", test_name, dies[d], rate,
+                     value[rd2d_reg_map::field[RF_STATUS_RATE]+:2]));
+    if (value[STATUS_OFFSET_SMALL] !== 1'b0)
+      fail($sformatf("%s: die %s REG_STATUS.OFFSET_SMALL expected clear at OFFSET %0d, seen %08h", test_name, dies[d],
+                     DET_OFFSET, value));
   end
 endtask
 
@@ -101,7 +120,7 @@ endtask
 
 // one stream beat, one write and one read from each die, each handshaken at
 // the same point of the multiframe and of the fabric clock
-task automatic det_round(rate_e rate);
+task automatic det_round(rate_e rate, int drain_slots = 4);
   for (int d = 0; d < DIES; d++) env.sb.det_round_base[d] = env.phy[d].launches.size();
   for (int slot = 0; slot < 3 * DIES; slot++) begin
     int die = slot % DIES;
@@ -113,7 +132,7 @@ task automatic det_round(rate_e rate);
       default: env.mgr[die].reads_left++;
     endcase
   end
-  drain(4 * DET_SLOT);
+  drain(drain_slots * DET_SLOT);
 endtask
 
 function automatic string det_list(const ref real values[$]);
@@ -255,9 +274,10 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
     env.phy[d].tag_threshold = rate_threshold(0.2);
   end
   env.sb.det_on = 1'b1;
+  // a lost replay is recovered only by the replay timer
   for (int i = 0; i < DET_ERROR_ROUNDS; i++) begin
     det_clear();
-    det_round(rate);
+    det_round(rate, DET_ERROR_DRAIN_SLOTS);
   end
   env.sb.det_on = 1'b0;
   for (int d = 0; d < DIES; d++) begin
