@@ -704,40 +704,52 @@ function automatic void bond_check_codes(int die, int module_index, logic [LANES
                                                  BOND_TRACK_LIMIT, worst, clock_distance, model.drift, model.cycle));
 endfunction
 
-// every code move in TS_ACTIVE; the check stops at a calibrate request and resumes in TS_ACTIVE
+logic [LANES-1:0][DCODE_W-1:0] bond_codes[DIES][MAX_MODULES];
+logic [CCODE_W-1:0] bond_clock[DIES][MAX_MODULES];
+int bond_drift_at[DIES][MAX_MODULES];
+bit bond_armed[DIES][MAX_MODULES];
+bit bond_seen_inactive[DIES][MAX_MODULES];
+
+// Every code move in TS_ACTIVE. The check stops at a calibrate request and resumes in TS_ACTIVE.
+// Each watch keeps its state in the arrays above and reads the model through env on every edge,
+// because Verilator 5.052 shares the locals of forked calls between the watches.
 task automatic bond_watch_codes(int die, int module_index);
-  rd2d_phy_model model = env.mod_phy[die][module_index];
-  logic [LANES-1:0][DCODE_W-1:0] codes;
-  logic [CCODE_W-1:0] clock;
-  int drift;
-  bit armed = 1'b0;
-  bit seen_inactive = 1'b0;
   bond_worst[die][module_index] = 0;
   bond_clock_worst[die][module_index] = 0;
   bond_moves[die][module_index] = 0;
   bond_code_faults[die][module_index] = 0;
+  bond_armed[die][module_index] = 1'b0;
+  bond_seen_inactive[die][module_index] = 1'b0;
   forever begin
     die_edges("link", die);
-    if (model.vif.cal_req === 1'b1) armed = 1'b0;
-    if (!armed) begin
-      if (!env.active[die]) seen_inactive = 1'b1;
-      if (seen_inactive && env.active[die] && model.vif.cal_req !== 1'b1) begin
-        armed = 1'b1;
-        seen_inactive = 1'b0;
-        codes = model.vif.dcode;
-        clock = model.vif.ccode;
-        drift = model.drift;
-        bond_check_codes(die, module_index, codes, clock, 1'b0);
+    if (env.mod_phy[die][module_index].vif.cal_req === 1'b1) bond_armed[die][module_index] = 1'b0;
+    if (!bond_armed[die][module_index]) begin
+      if (!env.active[die]) bond_seen_inactive[die][module_index] = 1'b1;
+      if (bond_seen_inactive[die][module_index] && env.active[die] &&
+          env.mod_phy[die][module_index].vif.cal_req !== 1'b1) begin
+        bond_armed[die][module_index] = 1'b1;
+        bond_seen_inactive[die][module_index] = 1'b0;
+        bond_take_codes(die, module_index);
+        bond_check_codes(die, module_index, bond_codes[die][module_index], bond_clock[die][module_index], 1'b0);
       end
       continue;
     end
-    if (model.vif.dcode === codes && model.vif.ccode === clock && model.drift == drift) continue;
-    bond_check_codes(die, module_index, codes, clock, model.vif.dcode !== codes || model.vif.ccode !== clock);
-    codes = model.vif.dcode;
-    clock = model.vif.ccode;
-    drift = model.drift;
+    if (env.mod_phy[die][module_index].vif.dcode === bond_codes[die][module_index] &&
+        env.mod_phy[die][module_index].vif.ccode === bond_clock[die][module_index] &&
+        env.mod_phy[die][module_index].drift == bond_drift_at[die][module_index])
+      continue;
+    bond_check_codes(die, module_index, bond_codes[die][module_index], bond_clock[die][module_index],
+                     env.mod_phy[die][module_index].vif.dcode !== bond_codes[die][module_index] ||
+                     env.mod_phy[die][module_index].vif.ccode !== bond_clock[die][module_index]);
+    bond_take_codes(die, module_index);
   end
 endtask
+
+function automatic void bond_take_codes(int die, int module_index);
+  bond_codes[die][module_index] = env.mod_phy[die][module_index].vif.dcode;
+  bond_clock[die][module_index] = env.mod_phy[die][module_index].vif.ccode;
+  bond_drift_at[die][module_index] = env.mod_phy[die][module_index].drift;
+endfunction
 
 // module 0 of each direction drifts up and module 1 down, then the other way, under saturated traffic
 task automatic test_bond_drift();

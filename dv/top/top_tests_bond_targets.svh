@@ -291,23 +291,31 @@ endfunction
 // Every beat, AW and AR that enters the link at this die, and every one that
 // leaves it here. The R beats enter at the manager port that the memory answers.
 task automatic watch_beats(int die);
-  virtual rd2d_axi_if s_axi = env.mgr[die].vif;
-  virtual rd2d_axi_if m_axi = env.mem[die].vif;
-  virtual rd2d_axis_if s_axis = env.src[die].vif;
-  virtual rd2d_axis_if m_axis = env.sink[die].vif;
+  // Read the ports through env on every edge, never through task locals. Verilator 5.052 shares
+  // the locals of the two forked calls, so die A's copy would watch die B's ports.
   forever begin
     die_edges("fab", die);
-    if (!target_watch_on || s_axi.rst_n !== 1'b1) continue;
-    if (s_axis.tvalid === 1'b1 && s_axis.tready === 1'b1) target_sent(die, "S", s_axis.t.data);
-    if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) target_sent(die, "AW", DATA_W'(s_axi.aw));
-    if (s_axi.wvalid === 1'b1 && s_axi.wready === 1'b1) target_sent(die, "W", s_axi.w.data);
-    if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) target_sent(die, "AR", DATA_W'(s_axi.ar));
-    if (m_axi.rvalid === 1'b1 && m_axi.rready === 1'b1) target_sent(die, "R", m_axi.r.data);
-    if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1) target_delivered("S", m_axis.t.data);
-    if (m_axi.awvalid === 1'b1 && m_axi.awready === 1'b1) target_delivered("AW", DATA_W'(m_axi.aw));
-    if (m_axi.wvalid === 1'b1 && m_axi.wready === 1'b1) target_delivered("W", m_axi.w.data);
-    if (m_axi.arvalid === 1'b1 && m_axi.arready === 1'b1) target_delivered("AR", DATA_W'(m_axi.ar));
-    if (s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1) target_delivered("R", s_axi.r.data);
+    if (!target_watch_on || env.mgr[die].vif.rst_n !== 1'b1) continue;
+    if (env.src[die].vif.tvalid === 1'b1 && env.src[die].vif.tready === 1'b1)
+      target_sent(die, "S", env.src[die].vif.t.data);
+    if (env.mgr[die].vif.awvalid === 1'b1 && env.mgr[die].vif.awready === 1'b1)
+      target_sent(die, "AW", DATA_W'(env.mgr[die].vif.aw));
+    if (env.mgr[die].vif.wvalid === 1'b1 && env.mgr[die].vif.wready === 1'b1)
+      target_sent(die, "W", env.mgr[die].vif.w.data);
+    if (env.mgr[die].vif.arvalid === 1'b1 && env.mgr[die].vif.arready === 1'b1)
+      target_sent(die, "AR", DATA_W'(env.mgr[die].vif.ar));
+    if (env.mem[die].vif.rvalid === 1'b1 && env.mem[die].vif.rready === 1'b1)
+      target_sent(die, "R", env.mem[die].vif.r.data);
+    if (env.sink[die].vif.tvalid === 1'b1 && env.sink[die].vif.tready === 1'b1)
+      target_delivered("S", env.sink[die].vif.t.data);
+    if (env.mem[die].vif.awvalid === 1'b1 && env.mem[die].vif.awready === 1'b1)
+      target_delivered("AW", DATA_W'(env.mem[die].vif.aw));
+    if (env.mem[die].vif.wvalid === 1'b1 && env.mem[die].vif.wready === 1'b1)
+      target_delivered("W", env.mem[die].vif.w.data);
+    if (env.mem[die].vif.arvalid === 1'b1 && env.mem[die].vif.arready === 1'b1)
+      target_delivered("AR", DATA_W'(env.mem[die].vif.ar));
+    if (env.mgr[die].vif.rvalid === 1'b1 && env.mgr[die].vif.rready === 1'b1)
+      target_delivered("R", env.mgr[die].vif.r.data);
   end
 endtask
 
