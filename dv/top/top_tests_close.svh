@@ -637,6 +637,29 @@ function automatic void check_probe(string kind, bit taken, longint unsigned tak
                    test_name, kind, taken_cycle, up_cycle, resp));
 endfunction
 
+// SB_UP on both dies after a sideband-domain reset of die, with die's APB held by the test. Each of the
+// four session requests is allowed one retransmission timeout and a frame and gap each way.
+task automatic wait_sb_up(int die, realtime released);
+  int partner = 1 - die;
+  int sb_up_shift = rd2d_reg_map::field[RF_STATUS_SB_UP];
+  int sb_timeout = field_value(header_value("CFG_SB_RESET"), header_value("CFG_SB_TIMEOUT_SHIFT"), 16);
+  int sb_up_limit = 4 * (sb_timeout + 2 * (SB_FRAME_W * SB_OVERSAMPLE + SB_GAP_CLOCKS));
+  int waited;
+  logic [31:0] value;
+  logic [31:0] partner_value;
+  do begin
+    die_edges("sb", die, 8);
+    apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_STATUS], '0, "while the sideband re-initializes", value);
+    read_reg(partner, RI_STATUS, partner_value);
+    waited = int'(($realtime - released) / SB_PERIOD_PS[die]);
+  end while ((value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1) && waited <= sb_up_limit);
+  $display("%s: REG_STATUS.SB_UP on dies %s and %s %b and %b, %0d sideband clocks after the last sideband-domain reset",
+           test_name, dies[die], dies[partner], value[sb_up_shift], partner_value[sb_up_shift], waited);
+  if (value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1)
+    fail($sformatf("%s: REG_STATUS.SB_UP expected set on both dies within %0d sideband clocks of the last sideband-domain reset of die %s, seen %08h on die %s and %08h on die %s after %0d",
+                   test_name, sb_up_limit, dies[die], value, dies[die], partner_value, dies[partner], waited));
+endtask
+
 // each domain reset alone on one die in mid-traffic, with APB reads of status and counters and a fabric request
 // from the first clock after it
 task automatic test_reset_first_access();
@@ -655,10 +678,6 @@ task automatic test_reset_first_access();
   logic [31:0] second[];
   logic [31:0] settled[];
   logic [31:0] value;
-  logic [31:0] partner_value;
-  int sb_timeout = field_value(header_value("CFG_SB_RESET"), header_value("CFG_SB_TIMEOUT_SHIFT"), 16);
-  int sb_up_limit = 4 * (sb_timeout + 2 * (SB_FRAME_W * SB_OVERSAMPLE + SB_GAP_CLOCKS));
-  int waited;
   realtime released;
 
   expect_clean = 1'b0;
@@ -734,19 +753,8 @@ task automatic test_reset_first_access();
                      test_name, dies[die], settled[0], prior[retrain_index], settled[retrain_index]));
   end
 
-  // Checked only after the last reset, since the resets come closer together than a re-initialization takes.
-  // Each of the four session requests is allowed one retransmission timeout and a frame and gap each way.
-  do begin
-    die_edges("sb", die, 8);
-    apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_STATUS], '0, "while the sideband re-initializes", value);
-    read_reg(partner, RI_STATUS, partner_value);
-    waited = int'(($realtime - released) / SB_PERIOD_PS[die]);
-  end while ((value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1) && waited <= sb_up_limit);
-  $display("%s: REG_STATUS.SB_UP on dies %s and %s %b and %b, %0d sideband clocks after the last sideband-domain reset",
-           test_name, dies[die], dies[partner], value[sb_up_shift], partner_value[sb_up_shift], waited);
-  if (value[sb_up_shift] !== 1'b1 || partner_value[sb_up_shift] !== 1'b1)
-    fail($sformatf("%s: REG_STATUS.SB_UP expected set on both dies within %0d sideband clocks of the last sideband-domain reset of die %s, seen %08h on die %s and %08h on die %s after %0d",
-                   test_name, sb_up_limit, dies[die], value, dies[die], partner_value, dies[partner], waited));
+  // checked only after the last reset, since the resets come closer together than a re-initialization takes
+  wait_sb_up(die, released);
   env.apb[die].busy = 1'b0;
   env.poll_on = 1'b1;
   clear_irqs();

@@ -855,6 +855,7 @@ task automatic test_reset_alone(string domain, int die);
   logic [31:0] value;
   int partner = 1 - die;
   string what = {domain, "-domain reset"};
+  realtime released;
   expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
     env.phy_cfg[d].randomize_lanes();
@@ -963,8 +964,10 @@ task automatic test_reset_alone(string domain, int die);
       die_edges("sb", die);
     end
     sb_rst_n[die] <= 1'b1;
+    released = $realtime;
     $display("%s: %s of die %s released at %0t", test_name, what, dies[die], $time);
     apb_first_access(die, what, header_value("CFG_OFFSET_RESET"));
+    wait_sb_up(die, released);
   end
   env.apb[die].busy = 1'b0;
   env.poll_on = 1'b1;
