@@ -118,9 +118,6 @@ Missed targets and weaknesses
   target tests and ``bond_watch_codes`` of the bonded drift test keep per-die
   locals in forked tasks in the same way and can misread in the coverage
   build, where neither test runs in continuous integration.
-- ``top_reset_sideband_a`` and ``top_reset_sideband_b`` do not check that the
-  sideband comes back up after the reset. ``top_reset_first_access`` checks
-  it (within 6,400 sideband clocks, about 3,140 seen).
 
 Failing tests
 =============

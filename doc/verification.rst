@@ -189,8 +189,10 @@ saturation, workload and retrain tests, the two-die suite covers:
   a die that was never up, an ``ATTEMPTS`` value written while the link
   domain is in reset, and a retrain that brings the link back;
 * each domain reset alone on each die in mid-traffic, with an access on every
-  port in the first cycle after the reset, and ``REG_CNT_DROP`` on both dies
-  when a stream packet is held open across a link-domain reset of its sender;
+  port in the first cycle after the reset, ``SB_UP`` set again on both dies
+  within 6,400 sideband clocks of a sideband-domain reset, and
+  ``REG_CNT_DROP`` on both dies when a stream packet is held open across a
+  link-domain reset of its sender;
 * software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
   is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
