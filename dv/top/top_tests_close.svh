@@ -664,7 +664,7 @@ endtask
 // from the first clock after it
 task automatic test_reset_first_access();
   int die = $urandom_range(1, 0);
-  int partner = 1 - die;
+  int partner;
   int crc_index = 2;
   int replay_index = 3;
   int retrain_index = 6;
@@ -680,6 +680,9 @@ task automatic test_reset_first_access();
   logic [31:0] value;
   realtime released;
 
+  // +reset_die=0 or 1 names the die in place of the seed's draw
+  void'($value$plusargs("reset_die=%d", die));
+  partner = 1 - die;
   expect_clean = 1'b0;
   for (int d = 0; d < DIES; d++) begin
     env.phy_cfg[d].randomize_lanes();
