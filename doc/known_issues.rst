@@ -139,10 +139,16 @@ excuse a failure under ``make test``.
 - ``top_reset_first_access``: with seed 94 the coverage build resets die B
   (the simulator picks die A). After die B's first sideband-domain reset
   (126.72 us) its ``REG_CNT_CRC`` and ``REG_CNT_REPLAY`` still read 0, where
-  the flit corrupted each way during the reset must be counted, and its
-  ``REG_LINKUP_CYCLES`` reads 0 in the test's back-to-back reads although the
-  same register read 63,133 after link-up. Not analysed, so a fault of the
-  design's status path on die B is not ruled out.
+  the flit corrupted each way during the reset must be counted. The reads
+  driven by hand from the test give 0 for every counter and for
+  ``REG_LINKUP_CYCLES`` already before that reset, while ``REG_STATUS`` and
+  ``REG_LATENCY`` read the link's values and the APB agent read
+  ``REG_LINKUP_CYCLES`` as 63,133 at link-up. ``top_reset_first_access_b``
+  runs the same seed on die B and passes in the simulator (``make test``),
+  where both counters read 1 after the reset and ``REG_LINKUP_CYCLES``
+  63,133 in every read, so the status path of die B is correct there. The
+  cause in the coverage build was not found, and
+  ``top_reset_first_access_b`` was not run in it.
 
 Mutants that cannot be caught
 =============================
