@@ -111,13 +111,15 @@ Missed targets and weaknesses
   current one (``make xstart`` was, and passes).
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
-  of die A read die B's ports. The watch now reads the ports through the
-  environment and passes in the simulator with seed 212 (seeds 2 to 6
-  passed before the change), but it was not run again in the coverage
-  build. ``watch_beats`` of the bonded
-  target tests and ``bond_watch_codes`` of the bonded drift test keep per-die
-  locals in forked tasks in the same way and can misread in the coverage
-  build, where neither test runs in continuous integration.
+  of die A read die B's ports. That watch, ``watch_beats`` of the bonded
+  target tests and ``bond_watch_codes`` of the bonded drift test now read
+  the ports through the environment, and the drift watch keeps its state per
+  die and module. In the simulator (``make test``) ``top_bond_dr13`` passed
+  with seed 212 after its change, and ``top_bond_drift`` (seed 117) and
+  ``top_bond_det_latency_17g07`` (seed 210) after theirs. The other three
+  ``top_bond_det_latency`` tests were not run after the change, and none of
+  the bonded tests that use the three watches was run in the coverage build,
+  where none of them runs in continuous integration.
 
 Failing tests
 =============
