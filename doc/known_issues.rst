@@ -149,8 +149,9 @@ excuse a failure under ``make test``.
   runs the same seed on die B and passes in the simulator (``make test``),
   where both counters read 1 after the reset and ``REG_LINKUP_CYCLES``
   63,133 in every read, so the status path of die B is correct there. The
-  cause in the coverage build was not found, and
-  ``top_reset_first_access_b`` was not run in it.
+  coverage bench of the same tree gives the zero reads on seeds 2 and 3 as
+  well, which also reset die B there. The cause in the coverage build was
+  not found, and ``top_reset_first_access_b`` was not run in it.
 
 Mutants that cannot be caught
 =============================
