@@ -115,11 +115,10 @@ Missed targets and weaknesses
   target tests and ``bond_watch_codes`` of the bonded drift test now read
   the ports through the environment, and the drift watch keeps its state per
   die and module. In the simulator (``make test``) ``top_bond_dr13`` passed
-  with seed 212 after its change, and ``top_bond_drift`` (seed 117) and
-  ``top_bond_det_latency_8g53``, ``_12g8`` and ``_17g07`` (seeds 208 to 210)
-  after theirs. ``top_bond_det_latency_4g27`` was not run after the change,
-  and none of the bonded tests that use the three watches was run in the
-  coverage build, where none of them runs in continuous integration.
+  with seed 212 after its change, and ``top_bond_drift`` (seed 117) and the
+  four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
+  of the bonded tests that use the three watches was run in the coverage
+  build, where none of them runs in continuous integration.
 
 Failing tests
 =============
