@@ -146,16 +146,14 @@ Missed targets and weaknesses
   current one (``make xstart`` was, and passes).
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
-  of die A read die B's ports. The watch now reads the ports through the
-  environment and passes in the simulator with seed 212 (seeds 2 to 6
-  passed before the change), but it was not run again in the coverage
-  build. ``watch_beats`` of the bonded
-  target tests and ``bond_watch_codes`` of the bonded drift test keep per-die
-  locals in forked tasks in the same way and can misread in the coverage
-  build, where neither test runs in continuous integration.
-- ``top_reset_sideband_a`` and ``top_reset_sideband_b`` do not check that the
-  sideband comes back up after the reset. ``top_reset_first_access`` checks
-  it (within 6,400 sideband clocks, about 3,140 seen).
+  of die A read die B's ports. That watch, ``watch_beats`` of the bonded
+  target tests and ``bond_watch_codes`` of the bonded drift test now read
+  the ports through the environment, and the drift watch keeps its state per
+  die and module. In the simulator (``make test``) ``top_bond_dr13`` passed
+  with seed 212 after its change, and ``top_bond_drift`` (seed 117) and the
+  four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
+  of the bonded tests that use the three watches was run in the coverage
+  build, where none of them runs in continuous integration.
 
 Failing tests
 =============
@@ -173,10 +171,17 @@ excuse a failure under ``make test``.
 - ``top_reset_first_access``: with seed 94 the coverage build resets die B
   (the simulator picks die A). After die B's first sideband-domain reset
   (126.72 us) its ``REG_CNT_CRC`` and ``REG_CNT_REPLAY`` still read 0, where
-  the flit corrupted each way during the reset must be counted, and its
-  ``REG_LINKUP_CYCLES`` reads 0 in the test's back-to-back reads although the
-  same register read 63,133 after link-up. Not analysed, so a fault of the
-  design's status path on die B is not ruled out.
+  the flit corrupted each way during the reset must be counted. The reads
+  driven by hand from the test give 0 for every counter and for
+  ``REG_LINKUP_CYCLES`` already before that reset, while ``REG_STATUS`` and
+  ``REG_LATENCY`` read the link's values and the APB agent read
+  ``REG_LINKUP_CYCLES`` as 63,133 at link-up. ``top_reset_first_access_b``
+  runs the same seed on die B and passes in the simulator (``make test``),
+  where both counters read 1 after the reset and ``REG_LINKUP_CYCLES``
+  63,133 in every read, so the status path of die B is correct there. The
+  coverage bench of the same tree gives the zero reads on seeds 2 and 3 as
+  well, which also reset die B there. The cause in the coverage build was
+  not found, and ``top_reset_first_access_b`` was not run in it.
 
 Mutants that cannot be caught
 =============================
