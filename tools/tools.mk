@@ -4,7 +4,9 @@ SIM_BIN       ?= poppy
 SYNTH_BIN     ?= gatesyn
 
 # {filelist} {top} {seed} {dpi} {plusargs} are filled in per test by dv/run_tests.py
-export SIM_RUN         = $(SIM_BIN) sim -f {filelist} --top {top} --seed {seed} -sv_lib {dpi} {plusargs}
+# One thread per run, because runs go side by side in the job slots. With the default of one
+# thread per core a two-die run took about half as much processor time again.
+export SIM_RUN         = $(SIM_BIN) sim -f {filelist} --top {top} --seed {seed} -sv_lib {dpi} --threads 1 --build-threads 1 {plusargs}
 export SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 export SIM_TOOL        = $(SIM_BIN)
 
