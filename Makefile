@@ -153,7 +153,11 @@ ci-coverage:
 
 # Continuous integration and the full regression run their steps side by side under one make
 # jobserver, so that the steps and the tests inside them share nproc job slots.
-CI_STEPS := ci-coverage $(PROOFS:formal/%.sby=proof-%) ci-test mutants lint-verilator lint-slang elab
+# The longest proofs start first, so that none of them is left to run alone at the end.
+PROOFS_FIRST := rd2d_lane_map rd2d_credit rd2d_retry
+PROOF_NAMES := $(PROOFS:formal/%.sby=%)
+PROOF_ORDER := $(filter $(PROOF_NAMES),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(PROOF_NAMES))
+CI_STEPS := ci-coverage $(PROOF_ORDER:%=proof-%) ci-test mutants lint-verilator lint-slang elab
 REGRESS_STEPS := coverage test
 
 .PHONY: ci-steps regress-steps regress
