@@ -46,8 +46,8 @@ Missed targets and weaknesses
 - Tests not covered: continuous integration runs every unit test but only a
   marked subset of the two-die tests (in the simulator and, a smaller one, in
   the coverage build), and each error-path test on one seed. Every test runs
-  under ``make regress``. The runs on further seeds are given in the
-  verification summary.
+  under ``make regress``. The Verification document lists the tests left to
+  it under Continuous integration and gives the runs on further seeds.
 - The macro build runs in three tests of ``dv/tests.txt``
   (``flit_rx_macros``, ``flit_rx_release_macros`` and
   ``top_traffic_macros``). Every other test runs the RAM wrapper on its flop
@@ -70,14 +70,20 @@ Missed targets and weaknesses
   stack 0's D, which is one below the D of a stack on an x32 module, and in
   deterministic mode the merge can hold an on-time entry behind the slower
   stack, as the interface document allows.
-- Continuous integration on a machine of two cores: with the bonded tests
-  the run was not measured on two cores and is estimated to exceed the
-  120-minute limit. The eight-core run of this tree (``.ci/run``) used 380
-  minutes of processor time, which on two cores comes to about 190 minutes.
-  The simulator subset took 7,189 s of it and the builds of the x64, the
-  bonded and the mixed coverage bench 7,528 s.
+- Continuous integration on a machine of two cores misses the 100-minute
+  target and the 120-minute limit by estimate. The run was not measured on
+  two cores. The last eight-core run (``.ci/run``) used 380 minutes of
+  processor time, about 190 minutes of two cores. The simulator subset now
+  keeps one two-die test per feature and design-review row and runs the
+  simulator on one thread, which brought it from 7,189 s to 2,655 s
+  (``dv/run_tests.py --ci`` on the shared machine, as the Verification
+  document gives under Continuous integration). With the other steps at
+  their eight-core figures the run
+  takes about 18,266 s, or 152 minutes of two cores. The coverage subset
+  is most of it (7,528 s of bench builds and about 4,300 s of tests), and no
+  cheaper coverage subset or build setting was measured.
 - ``make regress`` was not run as one run on the final tree. The two-die
-  tests outside the simulator subset ran on the tree before the last
+  tests outside the earlier simulator subset ran on the tree before the last
   fabric-clock changes, and the drift tests again after them, and the
   coverage build ran over the bonded tests before the last testbench fixes.
 - Coverage of the bonded build was measured over its unit tests and 18 of

@@ -530,23 +530,140 @@ counts once and every other step once.
        ``make coverage``
 
 The simulator subset holds every unit test (a testbench under ``dv/unit/``)
-and the two-die tests whose line in ``dv/tests.txt`` ends with a comment
-``# ci:`` and a short reason, which names the feature or the design-review
-row that the test stands for. It has at least one two-die test of every
-feature and of every design-review row. The coverage subset holds the
-two-die tests marked ``# cov:``, and a test marked ``# ci cov:`` is in both.
-Its coverage must reach the targets of the full run, which are 90% of the
-lines and of the branches of ``rtl/`` and every cover point that the full
-run hits. A new two-die test runs only under ``make regress`` until its line
-is marked. ``make ci-test`` and ``make ci-coverage`` run either subset alone.
+and one two-die test for each feature and for each row of the design review
+that a two-die test covers (DR1 to DR15 and the lettered rows). Each is marked
+in ``dv/tests.txt`` with a comment ``# ci:`` (or ``# ci cov:``) and the
+feature or the rows that it stands for, and a test that stands for several names them all. A new
+feature or a new row of the design review gets one marked test. Further
+tests of a feature that is already marked (other rates, widths, seeds,
+workloads and figures) run only under ``make regress``.
+
+The coverage subset holds the two-die tests marked ``# cov:``, each chosen
+for the cover points that it reaches, and a test marked ``# ci cov:`` is in
+both subsets. On its own the coverage subset must reach the targets of the
+full run, which are 90% of the lines and of the branches of ``rtl/`` and every
+cover point. A new two-die test runs only under ``make regress`` until its
+line is marked. ``make ci-test`` and ``make ci-coverage`` run either subset
+alone.
+
+Tests left to the full regression
+---------------------------------
+
+Continuous integration runs none of the two-die tests below, in either
+build. ``make regress`` runs each of them in the simulator and in the
+coverage build.
+
+- x64 build: ``top_hdr_change``, ``top_sat_r``, ``top_retrain``,
+  ``top_efficiency_err``, ``top_classifier``, ``top_halo``,
+  ``top_sat_s_12g8``, ``top_drift_x32``, ``top_drift_hyst_min``,
+  ``top_drift_hyst_max``, ``top_corr_repair``, ``top_nak_replay_ack``,
+  ``top_partner_reset_sat``, ``top_rate_replay``, ``top_x32_errors_degrade``,
+  ``top_x32_errors_forced``, ``top_failed_lanes``, ``top_reset_link_b``,
+  ``top_reset_fabric_a``, ``top_reset_fabric_b``, ``top_reset_sideband_a``,
+  ``top_reset_sideband_b``, ``top_sb_retx_limit``, ``top_corr_shifted``,
+  ``top_det_latency_4g27``, ``top_det_latency_8g53``,
+  ``top_det_latency_12g8``, ``top_det_latency_x32``, ``top_det_offset_small``,
+  ``top_sb_retx_training``, ``top_drop_link_reset``, ``top_drift_x32_halves``,
+  ``top_skew_rates_s2``, ``top_corr_repair_s2``, ``top_rate_replay_s4``,
+  ``top_reset_fabric_a_s4``, ``top_reset_fabric_a_s6``,
+  ``top_reset_fabric_a_s9``, ``top_reset_fabric_b_s5``,
+  ``top_reset_fabric_b_s7``, ``top_reset_fabric_b_s8``, ``top_caps_churn``
+  and ``top_caps_churn_stop`` (43 tests).
+- Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
+  ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
+  ``top_bond_sideband_loss``, ``top_bond_drift``,
+  ``top_bond_efficiency_12g8_err``, ``top_bond_port_rate``,
+  ``top_bond_port_rate_err``, ``top_bond_latency``,
+  ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
+  ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
+  ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
+  ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
+  (21 tests).
+
+Continuous integration also leaves these to ``make regress``:
+
+- in the coverage build, every unit test and the two-die tests of the
+  simulator subset that have no ``cov`` mark (``top_linkup``,
+  ``top_traffic``, ``top_rxb_full``, ``top_hdr_change_crc``, ``top_sat_w``,
+  ``top_sat_s``, ``top_sideband_loss``, ``top_latency``, ``top_efficiency``,
+  ``top_drift_headroom``, ``top_repair``, ``top_regs``,
+  ``top_partner_reset``, ``top_remote``, ``top_timer_retrain``,
+  ``top_fail_ports``, ``top_fail_settings``, ``top_det_link_reset``,
+  ``top_retrain_sb_waiting``, ``top_traffic_macros``, ``top_bond_linkup``,
+  ``top_bond_flit_errors``, ``top_bond_skew``, ``top_bond_regs``,
+  ``top_bond_regs_x64`` and ``top_bond_efficiency_12g8``), of which
+  ``top_traffic_macros`` is left out of every coverage run;
+- in the simulator, the coverage-subset tests without a ``ci`` mark
+  (``top_force_x32``, ``top_fail_lane_map``, ``top_fail_echo``,
+  ``top_det_latency_17g07``, ``top_reset_first_access``,
+  ``top_bond_x32_x64``, ``top_bond_stack_errors_shared``,
+  ``top_bond_shared_x32`` and ``top_bond_d_unequal``).
 
 ``make regress`` runs every test of ``dv/tests.txt`` in the simulator and
 the coverage run over every test, in the same way and with the same closing
 line. It is run before every submission.
 
+Run time on two cores
+---------------------
+
 The subsets are sized for a machine of two cores, where a run must end within
-100 minutes. The figures below were measured by ``.ci/run`` on clean clones,
-as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
+100 minutes. Every simulation runs on one thread, because the steps share the
+job slots and a thread per core oversubscribed the machine. On two two-die
+tests this cut the processor time by a third and left the logs unchanged
+(the figures are given with the tool settings).
+
+The run on two cores was not measured on this tree. The table gives the
+processor time of each step, from ``dv/run_tests.py`` on this tree where the
+step changed and from the last eight-core run of ``.ci/run`` (below) where it
+did not. The simulator runs were made one test at a time in each of two
+runners, on the shared eight-core machine under a load of 20 to 60, which
+inflates processor time (``top_bond_linkup`` took 42.8 s under a lighter load
+and 57.7 s here). All 137 tests passed. With one thread, mutant ``M35``,
+whose row names ``top_drift_headroom``, was still killed and took 106 s
+(``make mutants MUTANTS=M35``).
+
+.. list-table:: Processor time of a continuous-integration run
+   :header-rows: 1
+   :widths: 44 18 38
+
+   * - Step
+     - Processor time
+     - Source
+   * - ``ci-test``, 95 unit tests
+     - 200 s
+     - ``dv/run_tests.py``, measured
+   * - ``ci-test``, 42 two-die tests
+     - 2,455 s
+     - ``dv/run_tests.py``, measured
+   * - ``ci-coverage``, builds of the x64, bonded and mixed benches
+     - 7,528 s
+     - eight-core ``.ci/run``
+   * - ``ci-coverage`` tests and report, lint and elaboration
+     - 4,323 s
+     - eight-core ``.ci/run``, the rest of its 380 minutes
+   * - ``mutants`` (47 rows, simulator on every core)
+     - 1,882 s
+     - eight-core ``.ci/run``
+   * - proofs
+     - 1,878 s
+     - eight-core ``.ci/run``
+   * - whole run
+     - 18,266 s
+     -
+
+The longest single jobs, the lane-map proof (937 s, two tasks in turn) and
+the single-threaded front end of each bench build (about 225 s for the
+mixed bench), are far shorter than the run, so two cores kept busy take
+about half the processor time, 9,133 s or about 152 minutes. This is over the
+100-minute target and over the 120-minute limit. The coverage subset takes about
+two thirds of it, and its three bench builds alone 63 minutes of two cores.
+Each of its tests is marked for the cover points that it was chosen for. No
+coverage data of single tests was recorded, so no cheaper set could be shown
+to meet the targets, and the subset was left as it was. The bench builds at
+other optimisation levels were not measured.
+
+The figures below were measured by ``.ci/run`` on clean clones of earlier
+trees, as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
 two cores of this machine (``nproc`` gives 2 there) while other work used the
 remaining six, so it is not a run on an idle machine.
 
@@ -599,7 +716,7 @@ map, two tasks), the mutants 1,882 s and the simulator subset (153 tests)
 failure, and reached 1,726 of 1,811 lines (95.3%, 121 excluded), 1,087 of
 1,142 branches (95.2%, 20 excluded) and all 82 cover points.
 
-The two-die tests outside the simulator subset (12 bonded and 34 x64) were
+The two-die tests outside that run's simulator subset (12 bonded and 34 x64) were
 run in the simulator on the tree before the last fabric-clock changes,
 pinned to two cores, and all passed but ``top_bond_latency_shared``, which
 the known issues list. The drift tests among them passed again after those
