@@ -435,7 +435,12 @@ Run time
 --------
 
 The coverage benches are compiled with ``OPT_FAST=-O2``, except the bonded
-build's, which take ``-O1``. The bonded top splits into dozens of files that
+build's, which take ``-O1``, and the mixed bench's, which takes ``-O0``
+because it runs one short test. At ``-O0`` the mixed bench was built in
+1,117 s of processor time and ran ``top_bond_other_build`` in 271 s, which
+hit ``c_fail_build`` (``dv/coverage/run.py``, shared machine). Its build at
+``-O1`` was not measured alone, but it holds the bonded top and an x64 top,
+so it is larger than the bonded bench. The bonded top splits into dozens of files that
 each hold one function of some 18,000 lines, and at ``-O2`` each took 10 to
 16 minutes to compile. At ``-O1`` the bonded two-die bench was built in
 2,086 s of processor time, and ``top_bond_linkup`` ran in 138 s. The initial blocks
@@ -659,8 +664,11 @@ about half the processor time, 9,133 s or about 152 minutes. This is over the
 two thirds of it, and its three bench builds alone 63 minutes of two cores.
 Each of its tests is marked for the cover points that it was chosen for. No
 coverage data of single tests was recorded, so no cheaper set could be shown
-to meet the targets, and the subset was left as it was. The bench builds at
-other optimisation levels were not measured.
+to meet the targets, and the subset was left as it was. The mixed bench is
+now built at ``-O0`` (see Coverage, Run time), which takes 1,388 s with its
+test against at least 2,086 s for the build alone at ``-O1``, so the run
+above is an upper bound by some 700 s or more. The x64 and bonded benches
+were not measured at other optimisation levels.
 
 The figures below were measured by ``.ci/run`` on clean clones of earlier
 trees, as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
