@@ -6,8 +6,8 @@ check, an assertion or the testbench's cycle watchdog; a build error or a
 wall-clock time-out is reported as such and never counts as a kill.
 
 A mutant with an equivalence script (dv/mutants/<id>.eqy) is proved equal to
-the design by eqy instead of being run. The script reads the design from gold/
-and the faulty copy from rtl/. A mutant with dv/mutants/<id>.equiv, which names
+the design by eqy instead of being run, and one with a miter (dv/mutants/<id>.sby)
+by SymbiYosys. Both read the design from gold/ and the faulty copy from rtl/. A mutant with dv/mutants/<id>.equiv, which names
 a unit's top and its parameters, is proved equal in the context of that unit
 by the equivalence checker, through the command in MUTANT_EQUIV (tools/tools.mk).
 Anything but a finished proof fails the run, whether or not the mutant is
@@ -49,7 +49,7 @@ def known_issues():
 
 
 def proof_of(row):
-    for suffix in (".eqy", ".equiv"):
+    for suffix in (".eqy", ".sby", ".equiv"):
         path = ROOT / "dv" / "mutants" / f"{row['id']}{suffix}"
         if path.exists():
             return path
@@ -81,6 +81,8 @@ def apply_and_run(row, jobs):
     proof = proof_of(row)
     if proof is not None and proof.suffix == ".equiv":
         return prove_in_unit(work, proof)
+    if proof is not None and proof.suffix == ".sby":
+        return prove_by_miter(work, proof)
     if proof is not None:
         return prove_equivalent(work, proof, jobs)
 
@@ -116,6 +118,26 @@ def prove_equivalent(work, proof, jobs):
     text = log.read_text(errors="replace")
     if result.returncode == 0 and re.search(r"^EQY .*Successfully proved designs equivalent", text, re.M):
         return "PROVED", proof.name
+    return "NOT PROVED", f"exit {result.returncode}, {log}"
+
+
+def prove_by_miter(work, proof):
+    (work / "gold").symlink_to(ROOT / "rtl")
+    log = work / "sby.log"
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(["sby", "--sequential", "-f", str(proof), "--prefix", "miter"],
+                                    cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=PROOF_TIMEOUT, env=run_tests.child_environment())
+    except FileNotFoundError:
+        return "NOT PROVED", "sby not found"
+    except subprocess.TimeoutExpired:
+        return "NOT PROVED", f"time-out after {PROOF_TIMEOUT} s, {log}"
+    text = log.read_text(errors="replace")
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return "PROVED", proof.name
+    if re.search(r"DONE \(FAIL, rc=2\)", text):
+        return "NOT EQUIVALENT", f"counterexample in {work / 'miter'}, {log}"
     return "NOT PROVED", f"exit {result.returncode}, {log}"
 
 
