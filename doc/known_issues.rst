@@ -163,11 +163,9 @@ Mutants that cannot be caught
 =============================
 
 Ten rows of the mutant table change no behaviour at the ports of the top or
-of their unit, so no test can catch them. Six were proved equivalent, one is
+of their unit, so no test can catch them. Eight were proved equivalent, one is
 caught by a unit test since the specification defines the routing that it
-changes, and three are waived. The requirements allow at most two waived
-rows, so one of ``M44``, ``M21`` and ``M27`` is over that limit. ``M44``
-stays waived because the equivalence checker did not decide it.
+changes, and one is waived.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
@@ -200,20 +198,28 @@ stays waived because the equivalence checker did not decide it.
   crossbar with driven ports. At the top the fault is still not
   seen, because in that clock the sequencer names ``PLACE_SPLIT`` and the
   lane maps send PRBS.
-- ``M44``: waived as equivalent. The fault loads the sent-map register of
+- ``M44``: proved equivalent by ``dv/mutants/M44.sby``, which ``make
+  mutants`` runs. The fault loads the sent-map register of
   ``rd2d_train_seq_maps`` in every clock but the one in which the receive
-  maps are set. That clock also sends the step message, so the register is
-  first read at least one clock later, after it has been loaded again, and
-  the maps do not change from then until the attempt leaves ``TS_AGREE``.
-  The maps unit alone shows the difference, so the equivalence checker
-  compared the sequencer of the bonded build, synthesized from the faulty
-  copy, with the design from reset. It gave no answer: its search used up
-  its share of a 1,500 s budget at 1,316 s without finding a relation
-  between the registers of the two designs.
+  maps are set. The maps unit alone shows the difference, so the proof is
+  made on the whole sequencer, in the x64 and the bonded build. It compares
+  the sequencer of the design with that of the faulty copy, both run from
+  reset with the same inputs, and proves by induction over 4 steps that
+  every output and register stays equal but the sent maps, and the data
+  registers without a reset while they hold no loaded data. The
+  induction rests on a second property of each copy, also proved, that the
+  sent maps equal the maps they are built from while they can be read.
+  The equivalence checker gave no answer for this row within 1,500 s.
 - ``M21``: waived as equivalent. The fault changes the reset value of
   ``b_drop_r`` in ``rd2d_flit_rx``, which is read only together with
   ``b_valid_r``. Both are cleared by the same reset and loaded again in the
-  first cycle after it, so the value is never observed.
-- ``M27``: waived as equivalent. The fault changes the reset value of the
-  sequencer's capabilities-resend flag, which is read only in ``TS_CAPS``.
-  Every path into ``TS_CAPS`` passes ``TS_SB_UP``, which clears the flag.
+  first cycle after it, so the value is never observed. A miter of the
+  receiver built like the one of ``M44`` was tried and did not close. Its
+  counterexamples came from the stage registers and the release buffer,
+  which no reset sets and which start from different values in the two
+  copies, and not from the faulty flag.
+- ``M27``: proved equivalent by ``dv/mutants/M27.sby``, which ``make
+  mutants`` runs. The fault changes the reset value of the sequencer's
+  capabilities-resend flag, which is read only in ``TS_CAPS``. Every path
+  into ``TS_CAPS`` passes ``TS_SB_UP``, which clears the flag. The proof is
+  the one of ``M44`` with the flag compared only in ``TS_CAPS``.

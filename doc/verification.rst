@@ -567,8 +567,9 @@ release queue, the split sequencer and the lines that the bonded build added
 or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
 ``rtl/`` and runs its test, a unit test except where the unit's bench cannot
 reach the line. Four rows are proved equivalent by the eqy scripts beside the
-table, which ``make mutants`` runs, and three are waived with their reasons in
-the known issues.
+table and two by SymbiYosys miters of the whole sequencer, all of which
+``make mutants`` runs, and one is waived with its reason in the known
+issues.
 
 The rows of the crypto units (``M54`` to ``M61``, drawn with
 ``dv/mutants/units_crypt.txt``) are left out of ``enabled.txt`` and so out of
