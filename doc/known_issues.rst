@@ -208,11 +208,11 @@ changes, and one is waived.
   mutants`` runs. The fault changes the reset value of the sideband engine's
   stored-reply flag, which is written before any read that needs it.
 - ``M58``: proved equivalent by ``dv/mutants/M58.eqy``, which ``make
-  mutants`` runs when the row is named. The fault runs the shift-rows loop of
+  mutants`` runs. The fault runs the shift-rows loop of
   the AES round over a fifth column, whose writes fall outside the state and
   are dropped.
 - ``M59``: proved equivalent by ``dv/mutants/M59.eqy``, which ``make
-  mutants`` runs when the row is named. The fault runs the key-word loop of
+  mutants`` runs. The fault runs the key-word loop of
   the key expansion over a fifth word, whose write falls outside the round
   key and is dropped.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make

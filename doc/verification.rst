@@ -653,12 +653,11 @@ table and two by SymbiYosys miters of the whole sequencer, all of which
 issues.
 
 The rows of the crypto units (``M54`` to ``M67``, drawn with
-``dv/mutants/units_crypt.txt``) are left out of ``enabled.txt`` and so out of
-continuous integration, because the proof of ``M59`` takes 12 minutes and that
-of ``M58`` a minute and a half. ``make mutants MUTANTS='M54 M55 M56 M57 M58
-M59 M60 M61'`` runs the first eight, and on this tree six were caught and
-two proved equivalent. ``make mutants MUTANTS='M62 M63 M64 M65 M66 M67'``
-runs the key unit's six, which were all caught.
+``dv/mutants/units_crypt.txt``) are in ``enabled.txt``, so continuous
+integration runs them, although the units are not yet instantiated in the
+top. The proof of ``M59`` takes about 12 minutes of one core and that of
+``M58`` a minute and a half. On this tree twelve were caught by the crypto
+unit tests and two proved equivalent.
 
 Continuous integration
 ======================
