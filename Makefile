@@ -108,7 +108,7 @@ pnr:
 # synthesized top in one top-level test, and its reset from unknown state
 .PHONY: gate xstart
 gate: $(BUILD)/gate/rd2d_top.v
-	python3 dv/run_tests.py --list dv/gate/tests.txt --out $(BUILD)/gate/test --timeout 7200 gate_top_linkup
+	python3 dv/run_tests.py --list dv/gate/tests.txt --out $(BUILD)/gate/test --timeout 7200 --wall-timeout 21600 gate_top_linkup
 
 xstart: $(BUILD)/gate/rd2d_top.v
 	python3 dv/run_tests.py --list dv/gate/tests.txt --out $(BUILD)/gate/test xstart

@@ -10,9 +10,11 @@ import concurrent.futures
 import contextlib
 import os
 import re
+import resource
 import select
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -168,7 +170,7 @@ def error_in_log(log):
                      log.read_text(errors="replace"), re.M)
 
 
-def run_one(test, dpi, outdir, timeout):
+def run_one(test, dpi, outdir, cpu_limit, wall_limit):
     name, filelist, top, seed, extra = test
     plusargs, init = [], []
     for word in extra:
@@ -185,28 +187,40 @@ def run_one(test, dpi, outdir, timeout):
             process = subprocess.Popen(cmd + init, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                        env=child_environment())
 
+        # The limit is on processor time, so a loaded machine does not fail a test that is only
+        # slowed. The kernel stops the run with SIGXCPU at the limit. The wall-clock limit catches
+        # a run that waits.
+        try:
+            resource.prlimit(process.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 30))
+        except ProcessLookupError:
+            pass
+
         # waited on here rather than by subprocess, which drops the processor time
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 code = os.waitstatus_to_exitcode(status)
                 break
-            if time.time() - start > timeout:
+            if time.time() - start > wall_limit:
                 process.kill()
                 pid, status, usage = os.wait4(process.pid, 0)
-                code = "timeout"
+                code = f"timeout, {wall_limit} s"
                 break
             time.sleep(0.2)
+    cpu = usage.ru_utime + usage.ru_stime
+    if code == -signal.SIGXCPU or (code == -signal.SIGKILL and cpu >= cpu_limit):
+        code = f"timeout, {cpu_limit} s of processor time"
     if code == 0 and error_in_log(log):
         code = "error in log"
-    return name, code, time.time() - start, usage.ru_utime + usage.ru_stime, log
+    return name, code, time.time() - start, cpu, log
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*", help="regular expressions of test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="processor seconds a test may take")
+    parser.add_argument("--wall-timeout", type=int, default=7200, help="seconds a test may take")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     parser.add_argument("--seeds", help="comma-separated seeds, each run in place of the listed seed as NAME_sSEED")
@@ -233,7 +247,7 @@ def main():
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout) for test in tests]
+        jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout, args.wall_timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
             name, code, seconds, cpu, log = job.result()
             if code == 0:

@@ -25,7 +25,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seeds", type=int, default=200)
     parser.add_argument("--first", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="processor seconds a run may take")
+    parser.add_argument("--wall-timeout", type=int, default=7200, help="seconds a run may take")
     parser.add_argument("--bonded", action="store_true", help="the bonded build (x128)")
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -48,7 +49,7 @@ def main():
     results = {}
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_tests.run_one, test, dpi, outdir, args.timeout) for test in tests]
+        jobs = [pool.submit(run_tests.run_one, test, dpi, outdir, args.timeout, args.wall_timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
             name, code, seconds, _, log = job.result()
             seed = int(name.split("_")[1])
