@@ -544,10 +544,12 @@ reg_index_e mirrored[] = '{
 
 // one read of each, back to back, driven by hand from the current sideband edge, lead first
 task automatic read_mirrored(int die, string what, output logic [31:0] values[], input int lead = 0);
+  int order[$];
   values = new[mirrored.size()];
-  apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[lead]], '0, what, values[lead]);
-  foreach (mirrored[i])
-    if (i != lead) apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[i]], '0, what, values[i]);
+  order.push_back(lead);
+  foreach (mirrored[i]) if (i != lead) order.push_back(i);
+  foreach (order[k])
+    apb_raw(die, 1'b0, rd2d_reg_map::addr[mirrored[order[k]]], '0, what, values[order[k]], k == order.size() - 1);
 endtask
 
 function automatic string mirrored_text(logic [31:0] values[]);

@@ -237,9 +237,12 @@ task automatic grab_apb(int die);
   env.apb[die].busy = 1'b1;
 endtask
 
-// one APB access driven by hand, its setup phase in the cycle after the current edge
+// One APB access driven by hand, its setup phase in the cycle after the current edge. An access with
+// another one right behind it passes last = 0 and keeps PSEL high, so that PSEL gets one write per time
+// step. Verilator 5.052 with --timing commits two writes from one process in the order of their
+// statements in the code, so a clear here and a set at the top of the next call could leave PSEL low.
 task automatic apb_raw(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata, string what,
-                       output logic [31:0] rdata);
+                       output logic [31:0] rdata, input bit last = 1'b1);
   virtual rd2d_apb_if bus = env.apb[die].vif;
   bus.psel <= 1'b1;
   bus.penable <= 1'b0;
@@ -251,6 +254,9 @@ task automatic apb_raw(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [3
   bus.penable <= 1'b1;
   die_edges("sb", die);
   rdata = bus.prdata;
+  if (bus.psel !== 1'b1 || bus.penable !== 1'b1)
+    fail($sformatf("%s: die %s APB %s of %03h %s expected PSEL and PENABLE high at its access edge, seen %b and %b",
+                   test_name, dies[die], write ? "write" : "read", addr, what, bus.psel, bus.penable));
   if (bus.pready !== 1'b1 || bus.pslverr !== 1'b0)
     fail($sformatf(
          "%s: die %s APB %s of %03h %s expected PREADY with no wait state and OKAY, seen PREADY %b PSLVERR %b",
@@ -262,14 +268,14 @@ task automatic apb_raw(int die, bit write, logic [APB_ADDR_W-1:0] addr, logic [3
          bus.pready,
          bus.pslverr
          ));
-  bus.psel <= 1'b0;
+  if (last) bus.psel <= 1'b0;
   bus.penable <= 1'b0;
 endtask
 
 // a read in the first sideband cycle after a reset, then a write and a read right behind it
 task automatic apb_first_access(int die, string what, logic [31:0] offset);
   logic [31:0] value;
-  apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_CFG_OFFSET], '0, {"in the first cycle after the ", what}, value);
+  apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_CFG_OFFSET], '0, {"in the first cycle after the ", what}, value, 1'b0);
   if (value != offset)
     fail($sformatf(
          "%s: die %s REG_CFG_OFFSET in the first cycle after the %s expected %0h, seen %0h",
@@ -279,7 +285,7 @@ task automatic apb_first_access(int die, string what, logic [31:0] offset);
          offset,
          value
          ));
-  apb_raw(die, 1'b1, rd2d_reg_map::addr[RI_CFG_OFFSET], 32'h66, {"right after the ", what}, value);
+  apb_raw(die, 1'b1, rd2d_reg_map::addr[RI_CFG_OFFSET], 32'h66, {"right after the ", what}, value, 1'b0);
   apb_raw(die, 1'b0, rd2d_reg_map::addr[RI_ID], '0, {"right after the ", what}, value);
   if (value != rd2d_id_value())
     fail($sformatf(
