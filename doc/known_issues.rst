@@ -168,20 +168,27 @@ The tests below pass in the simulator but fail in the Verilator build of
 own random stream. Their items apply to the coverage run alone, so they never
 excuse a failure under ``make test``.
 
-- ``top_reset_first_access``: with seed 94 the coverage build resets die B
-  (the simulator picks die A). After die B's first sideband-domain reset
-  (126.72 us) its ``REG_CNT_CRC`` and ``REG_CNT_REPLAY`` still read 0, where
-  the flit corrupted each way during the reset must be counted. The reads
-  driven by hand from the test give 0 for every counter and for
-  ``REG_LINKUP_CYCLES`` already before that reset, while ``REG_STATUS`` and
-  ``REG_LATENCY`` read the link's values and the APB agent read
-  ``REG_LINKUP_CYCLES`` as 63,133 at link-up. ``top_reset_first_access_b``
-  runs the same seed on die B and passes in the simulator (``make test``),
-  where both counters read 1 after the reset and ``REG_LINKUP_CYCLES``
-  63,133 in every read, so the status path of die B is correct there. The
-  coverage bench of the same tree gives the zero reads on seeds 2 and 3 as
-  well, which also reset die B there. The cause in the coverage build was
-  not found, and ``top_reset_first_access_b`` was not run in it.
+- ``top_reset_first_access``: the reads that the test drives by hand read 0
+  in the coverage build from the third access of each back-to-back group on,
+  so ``REG_CNT_CRC``, ``REG_CNT_REPLAY``, ``REG_CNT_DROP`` and
+  ``REG_LINKUP_CYCLES`` read 0 on either die (seed 1 resets die A there and
+  fails the same way as seeds 94, 2 and 3, which reset die B). The design is
+  not at fault. Each access ended by clearing ``PSEL`` and the next one set it
+  again in the same time step. Verilator 5.052 with ``--timing`` commits two
+  non-blocking writes to one variable from one process in the order of the
+  statements in the code, not in the order they ran. Between two accesses from
+  the same call in a loop the clear therefore wins, the access phase has
+  ``PENABLE`` without ``PSEL``, and ``PRDATA`` is 0 with ``PREADY`` high. The
+  first two reads of a group come from two different calls and were read
+  correctly, which is why ``REG_STATUS`` and ``REG_LATENCY`` looked right. The
+  test now keeps ``PSEL`` high between accesses that follow each other, so it
+  is written once per time step, and fails any access whose access edge does
+  not see ``PSEL`` and ``PENABLE`` high. With this change
+  ``top_reset_first_access``, ``top_reset_first_access_b``,
+  ``top_reset_sideband_a`` and ``top_reset_link_a`` pass in the simulator on
+  their listed seeds. The coverage build of the changed test was started but
+  had not finished building when this was written, so the item stays until the
+  test passes there.
 
 Mutants that cannot be caught
 =============================
