@@ -713,31 +713,33 @@ build. ``make regress`` runs each of them in the simulator and in the
 coverage build.
 
 - x64 build: ``top_hdr_change``, ``top_sat_r``, ``top_retrain``,
-  ``top_efficiency_err``, ``top_classifier``, ``top_halo``,
-  ``top_sat_s_12g8``, ``top_drift_x32``, ``top_drift_hyst_min``,
-  ``top_drift_hyst_max``, ``top_corr_repair``, ``top_nak_replay_ack``,
-  ``top_partner_reset_sat``, ``top_rate_replay``, ``top_x32_errors_degrade``,
-  ``top_x32_errors_forced``, ``top_failed_lanes``, ``top_reset_link_b``,
-  ``top_reset_fabric_a``, ``top_reset_fabric_b``, ``top_reset_sideband_a``,
+  ``top_latency_x32``, ``top_efficiency_err``, ``top_efficiency_err_det``,
+  ``top_classifier``, ``top_halo``, ``top_sat_s_12g8``, ``top_drift_x32``,
+  ``top_drift_hyst_min``, ``top_drift_hyst_max``, ``top_corr_repair``,
+  ``top_nak_replay_ack``, ``top_partner_reset_sat``, ``top_rate_replay``,
+  ``top_x32_errors_degrade``, ``top_x32_errors_forced``,
+  ``top_failed_lanes``, ``top_reset_link_b``, ``top_reset_fabric_a``,
+  ``top_reset_fabric_b``, ``top_reset_sideband_a``,
   ``top_reset_sideband_b``, ``top_sb_retx_limit``, ``top_corr_shifted``,
   ``top_det_latency_4g27``, ``top_det_latency_8g53``,
-  ``top_det_latency_12g8``, ``top_det_latency_x32``, ``top_det_offset_small``,
-  ``top_sb_retx_training``, ``top_drop_link_reset``, ``top_drift_x32_halves``,
-  ``top_skew_rates_s2``, ``top_corr_repair_s2``, ``top_rate_replay_s4``,
-  ``top_reset_fabric_a_s4``, ``top_reset_fabric_a_s6``,
-  ``top_reset_fabric_a_s9``, ``top_reset_fabric_b_s5``,
-  ``top_reset_fabric_b_s7``, ``top_reset_fabric_b_s8``, ``top_caps_churn``
-  and ``top_caps_churn_stop`` (43 tests).
+  ``top_det_latency_12g8``, ``top_det_latency_x32``,
+  ``top_det_offset_small``, ``top_sb_retx_training``,
+  ``top_drop_link_reset``, ``top_drift_x32_halves``, ``top_skew_rates_s2``,
+  ``top_corr_repair_s2``, ``top_rate_replay_s4``, ``top_reset_fabric_a_s4``,
+  ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
+  ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
+  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop`` and
+  ``top_reset_first_access_b`` (46 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,
-  ``top_bond_efficiency_12g8_err``, ``top_bond_port_rate``,
-  ``top_bond_port_rate_err``, ``top_bond_latency``,
+  ``top_bond_efficiency_12g8_err``, ``top_bond_efficiency_12g8_err_det``,
+  ``top_bond_port_rate``, ``top_bond_port_rate_err``, ``top_bond_latency``,
   ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
   ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
-  (21 tests).
+  (22 tests).
 
 Continuous integration also leaves these to ``make regress``:
 
