@@ -7,3 +7,4 @@ rtl/rd2d_crypt_expand.sv
 rtl/rd2d_crypt_gfmul.sv
 rtl/rd2d_crypt_powers.sv
 rtl/rd2d_crypt_key.sv
+rtl/rd2d_crypt_ghash.sv
