@@ -106,3 +106,44 @@ int rd2d_aes256_gcm_tag(const svBitVecVal *key, const svBitVecVal *iv, const svB
   EVP_CIPHER_CTX_free(context);
   return status;
 }
+
+/* aes-256-gcm of up to 15 blocks of plaintext with a 16-byte aad and a 96-bit iv */
+int rd2d_aes256_gcm_encrypt(const svBitVecVal *key, const svBitVecVal *iv, const svBitVecVal *aad,
+                            const svBitVecVal *plain, int blocks, svBitVecVal *cipher,
+                            svBitVecVal *tag)
+{
+  unsigned char key_bytes[32];
+  unsigned char iv_bytes[12];
+  unsigned char aad_bytes[16];
+  unsigned char plain_bytes[15 * 16];
+  unsigned char cipher_bytes[15 * 16 + 16];
+  unsigned char tag_bytes[16];
+  unsigned char unused[16];
+  int length = 0;
+  int status = -1;
+  EVP_CIPHER_CTX *context;
+
+  if (blocks < 0 || blocks > 15)
+    return -1;
+  to_bytes(key, key_bytes, 32);
+  to_bytes(iv, iv_bytes, 12);
+  to_bytes(aad, aad_bytes, 16);
+  to_bytes(plain, plain_bytes, 15 * 16);
+  memset(cipher_bytes, 0, sizeof(cipher_bytes));
+  context = EVP_CIPHER_CTX_new();
+  if (context && EVP_EncryptInit_ex(context, EVP_aes_256_gcm(), NULL, NULL, NULL) == 1
+      && EVP_CIPHER_CTX_ctrl(context, EVP_CTRL_GCM_SET_IVLEN, 12, NULL) == 1
+      && EVP_EncryptInit_ex(context, NULL, NULL, key_bytes, iv_bytes) == 1
+      && EVP_EncryptUpdate(context, NULL, &length, aad_bytes, 16) == 1
+      && (blocks == 0
+          || (EVP_EncryptUpdate(context, cipher_bytes, &length, plain_bytes, 16 * blocks) == 1
+              && length == 16 * blocks))
+      && EVP_EncryptFinal_ex(context, unused, &length) == 1
+      && EVP_CIPHER_CTX_ctrl(context, EVP_CTRL_GCM_GET_TAG, 16, tag_bytes) == 1) {
+    from_bytes(cipher_bytes, cipher, 15 * 16);
+    from_bytes(tag_bytes, tag, 16);
+    status = 0;
+  }
+  EVP_CIPHER_CTX_free(context);
+  return status;
+}
