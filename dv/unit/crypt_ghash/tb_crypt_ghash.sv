@@ -59,6 +59,7 @@ module tb_crypt_ghash;
   expected_t   pending         [$];
   int unsigned checked;
   int unsigned pushed;
+  int unsigned lost;
   int unsigned resets_done;
   int unsigned errors;
   int unsigned empty_masks;
@@ -262,6 +263,7 @@ module tb_crypt_ghash;
     for (int f = 0; f < flits; f++) begin
       if (f == abort_at) begin
         i_rst_n = 1'b0;
+        lost += pending.size();
         pending.delete();
         resets_done++;
         repeat ($urandom_range(3, 1)) drive_idle();
@@ -320,6 +322,7 @@ module tb_crypt_ghash;
     reset_seen = 1'b1;
     checked = 0;
     pushed = 0;
+    lost = 0;
     resets_done = 0;
     errors = 0;
     empty_masks = 0;
@@ -359,8 +362,8 @@ module tb_crypt_ghash;
 
     repeat (LATENCY + 2) drive_idle();
 
-    if (pending.size() != 0) begin
-      $error("%0d epochs never gave a ghash", pending.size());
+    if (pending.size() != 0 || checked + lost != pushed) begin
+      $error("%0d epochs ended, %0d checked and %0d lost to a reset", pushed, checked, lost);
       errors++;
     end
     if (empty_masks == 0 || full_masks == 0 || long_epochs == 0 || adjacent_epochs == 0
@@ -370,8 +373,9 @@ module tb_crypt_ghash;
       errors++;
     end
     if (errors != 0) $fatal(1, "tb_crypt_ghash failed: %0d errors", errors);
-    $display("tb_crypt_ghash passed: %0d epochs matched (%0d against libcrypto), %0d resets",
-             checked, GCM_EPOCHS, resets_done);
+    $display(
+        "tb_crypt_ghash passed: %0d epochs matched (%0d against libcrypto), %0d resets, %0d lost",
+        checked, GCM_EPOCHS, resets_done, lost);
     $finish;
   end
 
