@@ -406,7 +406,27 @@ bits 8k+7 to 8k, as a flit slot does, and the GHASH multiplier reads the most
 significant bit of byte 0 as the coefficient of x^0. The GHASH expectation is
 taken from AES-256-GCM over an empty message with a 96-bit IV, whose tag is
 the GHASH of the AAD blocks and the length block XOR the encryption of the
-first counter block. Keys, blocks and AAD are drawn from the test's seed.
+first counter block. Keys, blocks and AAD are drawn from the test's seed. The
+GHASH of a longer epoch comes from a model written from the specification's
+Authentication section (``dv/c/rd2d_ghash_model.c``), which the same test
+checks against AES-256-GCM on every one-flit epoch.
+
+The GHASH unit takes one flit per clock: a valid, the mask of the stream's
+slots, the header block, the 15 slot blocks, epoch start and end flags and
+H^1 to H^16 of the stream's active set. The powers are taken with every flit
+whose valid, start or end is set, so an epoch under another key set may
+start in the clock after the last one ended. A flit of the epoch with valid
+low adds no block, and its start or end still counts. A flit with k blocks
+X_1 to X_k adds S = X_1 H^k + ... + X_k H^1, where the power of a slot is
+one more than the count of the stream's slots above it. The two multiplier
+stages hold two chains, one for the even and one for the odd flits, with
+V_j = V_(j-2) H^(k_(j-1) + k_j) + S_j, and a second multiplier forms each
+step from the powers of the two flits that follow. The first two flits of an
+epoch start both chains from their own sums. At the last flit N the length
+block L is added to S_N, the step of flit N-1 becomes H^(k_N + 1) and that of
+flit N becomes H, so the output is V_(N-1) H^(k_N + 1) + V_N H, with the
+term of V_(N-1) left out of a one-flit epoch. This equals GHASH, because
+the running value of GCM after flit N is V_N + V_(N-1) H^(k_N).
 
 .. list-table::
    :header-rows: 1
@@ -460,19 +480,42 @@ first counter block. Keys, blocks and AAD are drawn from the test's seed.
        refused and taken switch requests, sets left at a switch, retirements,
        exchanges, integrity failures, resets and waiting commits all occur
        and every side and stream has been written
+   * - ``rd2d_crypt_ghash``
+     - 8 clocks from the edge that takes an epoch's last flit to the edge
+       that registers its GHASH, at one flit per clock
+     - ``crypt_ghash``
+     - 300 one-flit epochs against AES-256-GCM with the header block as AAD
+       and 0 to 15 slots as plaintext, whose ciphertext the unit hashes;
+       690 epochs of 1 to 32 flits against the GHASH model, 300 of them
+       back to back or up to three clocks apart, 300 with gaps between
+       flits, and 90 around 30 resets part way through an epoch, each
+       reset followed at once by a new epoch. Masks are drawn empty,
+       full and random, one flit in ten carries no block of the stream,
+       every epoch has its own hash key, and gaps carry random inputs.
+       Every GHASH is checked with its latency
 
-All six tests pass on this tree (``make test TESTS='crypt_.*'``), each in
-under four seconds. With its seed ``crypt_key`` publishes 626 sets, refuses
+All seven tests pass on this tree (``make test TESTS='crypt_.*'``), each in
+under six seconds on a loaded machine, and ``crypt_ghash`` also passes with
+seeds 2 to 7. With its seed ``crypt_key`` publishes 626 sets, refuses
 360 commits and cancels 156 expansions by an invalidation, and
 ``crypt_key_single`` publishes 610, refuses 290 and cancels 175. Rebuilt
 with Verilator (``make coverage TESTS='crypt_key crypt_key_single'``), both
-pass and reach all 145 lines and 48 branches of the RTL they build. A wrong first round constant, a wrong reduction
+pass and reach all 145 lines and 48 branches of the RTL they build.
+``crypt_ghash`` passes in the same build (``make coverage
+TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL. In
+the GHASH unit, a second chain that is not cleared at an epoch's second
+flit, a one-flit epoch that keeps the other chain's term and a last step
+that ignores the epoch's end, each planted by hand, failed ``crypt_ghash``. A wrong first round constant, a wrong reduction
 polynomial, a stage reading the key select of another stage, a multiplier
 valid that skips a stage and a powers unit that squares, each planted by
 hand, failed the unit's test or assertions. Eight mutant rows were drawn
 from the crypto units' lines (``M54`` to ``M61``). Six are caught by their
 unit's test and two are proved equivalent. Six more (``M62`` to ``M67``)
-were drawn from the key unit's lines and are all caught by ``crypt_key``. The units are not yet in a
+were drawn from the key unit's lines and are all caught by ``crypt_key``. Six
+(``M68`` to ``M73``) were drawn from the GHASH unit's lines. Four are caught
+by ``crypt_ghash``, and two run a loop one step past its array, whose extra
+write is dropped, and are proved equivalent with the multipliers read as
+black boxes (``make mutants MUTANTS='--all M68 M69 M70 M71 M72 M73'``). The units are not yet in a
 two-die test or a proof.
 
 Coverage
