@@ -199,9 +199,9 @@ excuse a failure under ``make test``.
 Mutants that cannot be caught
 =============================
 
-Ten rows of the mutant table change no behaviour at the ports of the top or
-of their unit, so no test can catch them. Eight were proved equivalent, one is
-caught by a unit test since the specification defines the routing that it
+Twelve rows of the mutant table change no behaviour at the ports of the top
+or of their unit, so no test can catch them. Ten were proved equivalent, one
+is caught by a unit test since the specification defines the routing that it
 changes, and one is waived.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
@@ -222,6 +222,10 @@ changes, and one is waived.
   mutants`` runs. The fault runs the key-word loop of
   the key expansion over a fifth word, whose write falls outside the round
   key and is dropped.
+- ``M72`` and ``M73``: proved equivalent by ``dv/mutants/M72.eqy`` and
+  ``dv/mutants/M73.eqy``, which ``make mutants`` runs. Each runs a loop of
+  the GHASH unit one step past its array, whose extra write is dropped. The
+  proofs read the multipliers as black boxes.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every

@@ -515,8 +515,8 @@ were drawn from the key unit's lines and are all caught by ``crypt_key``. Six
 (``M68`` to ``M73``) were drawn from the GHASH unit's lines. Four are caught
 by ``crypt_ghash``, and two run a loop one step past its array, whose extra
 write is dropped, and are proved equivalent with the multipliers read as
-black boxes (``make mutants MUTANTS='--all M68 M69 M70 M71 M72 M73'``). The units are not yet in a
-two-die test or a proof.
+black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
+are not yet in a two-die test or a proof.
 
 Coverage
 ========
@@ -695,12 +695,12 @@ table and two by SymbiYosys miters of the whole sequencer, all of which
 ``make mutants`` runs, and one is waived with its reason in the known
 issues.
 
-The rows of the crypto units (``M54`` to ``M67``, drawn with
+The rows of the crypto units (``M54`` to ``M73``, drawn with
 ``dv/mutants/units_crypt.txt``) are in ``enabled.txt``, so continuous
 integration runs them, although the units are not yet instantiated in the
 top. The proof of ``M59`` takes about 12 minutes of one core and that of
-``M58`` a minute and a half. On this tree twelve were caught by the crypto
-unit tests and two proved equivalent.
+``M58`` a minute and a half. On this tree sixteen were caught by the crypto
+unit tests and four proved equivalent.
 
 Continuous integration
 ======================
