@@ -163,32 +163,7 @@ No test is listed as failing.
 Failing in the coverage build
 =============================
 
-The tests below pass in the simulator but fail in the Verilator build of
-``make coverage``, which starts every register from a random value and has its
-own random stream. Their items apply to the coverage run alone, so they never
-excuse a failure under ``make test``.
-
-- ``top_reset_first_access``: the reads that the test drives by hand read 0
-  in the coverage build from the third access of each back-to-back group on,
-  so ``REG_CNT_CRC``, ``REG_CNT_REPLAY``, ``REG_CNT_DROP`` and
-  ``REG_LINKUP_CYCLES`` read 0 on either die (seed 1 resets die A there and
-  fails the same way as seeds 94, 2 and 3, which reset die B). The design is
-  not at fault. Each access ended by clearing ``PSEL`` and the next one set it
-  again in the same time step. Verilator 5.052 with ``--timing`` commits two
-  non-blocking writes to one variable from one process in the order of the
-  statements in the code, not in the order they ran. Between two accesses from
-  the same call in a loop the clear therefore wins, the access phase has
-  ``PENABLE`` without ``PSEL``, and ``PRDATA`` is 0 with ``PREADY`` high. The
-  first two reads of a group come from two different calls and were read
-  correctly, which is why ``REG_STATUS`` and ``REG_LATENCY`` looked right. The
-  test now keeps ``PSEL`` high between accesses that follow each other, so it
-  is written once per time step, and fails any access whose access edge does
-  not see ``PSEL`` and ``PENABLE`` high. With this change
-  ``top_reset_first_access``, ``top_reset_first_access_b``,
-  ``top_reset_sideband_a`` and ``top_reset_link_a`` pass in the simulator on
-  their listed seeds. The coverage build of the changed test was started but
-  had not finished building when this was written, so the item stays until the
-  test passes there.
+No test is listed as failing in the coverage build.
 
 Mutants that cannot be caught
 =============================

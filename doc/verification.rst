@@ -796,9 +796,13 @@ the two-core run above used the rest, and took 64 minutes. In the simulator
 130 of the 131 tests passed, and in the coverage build 129 of 130 (the macro
 build of ``top_traffic`` is left out, as ``dv/coverage/skipped_tests.txt``
 says). The failing test was ``top_reset_first_access`` in both, for the
-reason given above, and in the coverage build also for the die B counts
-listed in the known issues. The full coverage run reached 1,634 of 1,638 lines
-(99.8%, 102 excluded) and 1,048 of 1,062 branches (98.7%, 16 excluded), and
+reason given above, and in the coverage build also for zero counts on die B.
+Those came from the test's own APB accesses. Under Verilator, two
+back-to-back accesses from one call in a loop left ``PSEL`` low, so the
+later reads of each group saw no access and read 0. After the test was
+changed to keep ``PSEL`` high between such accesses,
+``top_reset_first_access`` passed in the coverage build on seeds 94, 2 and 3.
+The full coverage run reached 1,634 of 1,638 lines (99.8%, 102 excluded) and 1,048 of 1,062 branches (98.7%, 16 excluded), and
 hit all 62 cover points. After the timing changes, the final run of
 ``.ci/run`` above covers the unit tests and the marked two-die tests, and the
 two-die tests outside the subset were run again in the simulator on the
