@@ -146,10 +146,10 @@ Missed targets and weaknesses
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
   test ``top_drift_headroom``, which its row names.
-- The gate-level ``make gate`` run of the synthesized top took 98 minutes, so
-  it runs outside continuous integration. It was last run on the netlist
-  before this release's timing and reset fixes and was not repeated on the
-  current one (``make xstart`` was, and passes).
+- The gate-level ``make gate`` run of the synthesized top takes about 20
+  minutes of processor time and took 54 minutes of wall-clock time on a
+  loaded machine, so it runs outside continuous integration. It and ``make
+  xstart`` passed on this tree's netlist.
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
   of die A read die B's ports. That watch, ``watch_beats`` of the bonded
