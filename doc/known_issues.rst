@@ -164,7 +164,29 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-No test is listed as failing.
+- ``top_bond_drift``: with its listed seed 117 the transmit monitor of the
+  PHY model on module 0 (die A to B) saw stack 0's DATA flit with sequence
+  70 where 69 was due, at 181.24 us, shortly after link-up. Die B counted no
+  CRC error and no replay, no NAK was sent and every transfer was checked by
+  the scoreboard, so the flit was either sent in a form that the monitor
+  does not follow or the monitor missed it. The test passed with seed 117
+  before the training sequencer was split into ``rd2d_train_seq`` and
+  ``rd2d_train_seq_fsm`` and passes with that split on seeds 2 and 3 (``make
+  test``). With the sequencer of before the split and every other change of
+  this tree it passes on seed 117. No statement of the sequencer changed in
+  the split, but the registers now lie in another module, so the random
+  start state that the simulator draws from the seed differs. The cause was
+  not analysed.
+- ``top_bond_det_latency_4g27``: at 4.27 GT/s the clean retrain rounds
+  count 20 entries of stack 1 held by the merge on each die, where the test
+  expects none without dropped flits. The scoreboard's own count is also 20
+  and the latency of all 20 rounds is identical, so the design follows the
+  rule of Merge holds in the interface document, which counts an entry held
+  behind a send-side wait of the other stack. The requirement that a clean
+  deterministic run counts zero is therefore met at 12.8 and 17.07 GT/s
+  (``top_bond_det_latency_12g8``, ``top_bond_det_latency_17g07``) but not at
+  4.27 GT/s, where the fabric side runs four times as fast as the link and
+  the two stacks' send queues take entries in different link clocks.
 
 Failing in the coverage build
 =============================
