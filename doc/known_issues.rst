@@ -172,8 +172,8 @@ Failing tests
   does not follow or the monitor missed it. The test passed with seed 117
   before the training sequencer was split into ``rd2d_train_seq`` and
   ``rd2d_train_seq_fsm`` and passes with that split on seeds 2 and 3 (``make
-  test``). With the two sequencer files of before the split put back, the
-  same tree otherwise passes on seed 117. No statement of the sequencer changed in
+  test``). On the tree that made the split, putting back the sequencer of
+  before the split makes it pass on seed 117 again. No statement of the sequencer changed in
   the split, but the registers now lie in another module, so the random
   start state that the simulator draws from the seed differs. The cause was
   not analysed.
