@@ -135,13 +135,11 @@ Missed targets and weaknesses
   coverage build; the simulator runs of ``top_bond_stack_errors_det``, which
   the coverage subset includes, count held entries in deterministic mode. ``deskew_bond`` and ``deskew_bond_init``
   did not run in the coverage build.
-- Layout: ``rd2d_proto`` with two stacks (``rd2d_proto_x128``) missed hold at
-  WC by 0.3 ps on one output after detailed routing with a hold repair
-  margin of 10 ps. Its margin is now 25 ps. A layout with that margin had
-  25.0 ps of hold and 10.4 ps of setup after the clock tree, and its
-  detailed routing was ended by signal 9 (peak memory 6 GB) while the
-  shared machine ran continuous integration, so it has no sign-off figures. The laid-out units come from the tree before the
-  last fabric-clock changes (``syn/pnr/README.rst`` says which rows).
+- Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
+  utilization of 28% and a hold repair margin of 25 ps to route cleanly and
+  meet hold. Most laid-out units come from trees before this one
+  (``syn/pnr/README.rst`` says which rows), and only ``rd2d_proto_x128`` was
+  laid out again on this tree.
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
