@@ -311,7 +311,7 @@ module rd2d_regs_link
     always @(posedge i_clk) begin
       if (i_rst_n) begin
         for (int stack = 0; stack < 2; stack++) begin
-          held_total[stack] <= held_total[stack] + 64'(g_bond.ev_held_r[stack]);
+          held_total[stack] <= held_total[stack] + 64'(i_ev_held[stack]);
         end
       end
     end
@@ -327,13 +327,13 @@ module rd2d_regs_link
     final
       $display(
           "%m: late flits %0d and %0d, held entries %0d and %0d (stack 0 and 1), %0d and %0d held since time zero",
-          cnt_late_r[0], cnt_late_r[1], g_bond.cnt_held_r[0], g_bond.cnt_held_r[1], held_total[0],
+          cnt_late_r[0], cnt_late_r[1], o_bond.held0, o_bond.held1, held_total[0],
           held_total[1]);
 
     a_held0_monotonic :
-    assert property (p_counter_monotonic(g_bond.cnt_held_r[0]));
+    assert property (p_counter_monotonic(o_bond.held0));
     a_held1_monotonic :
-    assert property (p_counter_monotonic(g_bond.cnt_held_r[1]));
+    assert property (p_counter_monotonic(o_bond.held1));
     a_place_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active |-> i_tx_place inside {PLACE_SPLIT, PLACE_M0, PLACE_M1}
