@@ -817,10 +817,16 @@ module tb_proto;
   int unsigned held_checked = 0;
 
   function automatic bit entry_last(int ch, entry_t value);
+    w_beat_t w_beat;
+    r_beat_t r_beat;
+    s_beat_t s_beat;
+    w_beat = value[$bits(w_beat_t)-1:0];
+    r_beat = value[$bits(r_beat_t)-1:0];
+    s_beat = value[$bits(s_beat_t)-1:0];
     case (ch)
-      CH_W: return w_beat_t'(value[$bits(w_beat_t)-1:0]).last;
-      CH_R: return r_beat_t'(value[$bits(r_beat_t)-1:0]).last;
-      CH_S: return s_beat_t'(value[$bits(s_beat_t)-1:0]).last;
+      CH_W: return w_beat.last;
+      CH_R: return r_beat.last;
+      CH_S: return s_beat.last;
       default: return 1'b1;
     endcase
   endfunction
