@@ -103,21 +103,39 @@ Missed targets and weaknesses
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
 - Continuous integration on a machine of two cores misses the 100-minute
-  target and the 120-minute limit by estimate. The run was not measured on
-  two cores. The last eight-core run (``.ci/run``) used 380 minutes of
-  processor time, about 190 minutes of two cores. The simulator subset now
+  target and the 120-minute limit, by estimate. The simulator subset now
   keeps one two-die test per feature and design-review row and runs the
-  simulator on one thread, which brought it from 7,189 s to 2,655 s
-  (``dv/run_tests.py --ci`` on the shared machine, as the Verification
-  document gives under Continuous integration). With the other steps at
-  their eight-core figures the run
-  takes about 18,266 s, or 152 minutes of two cores. The coverage subset
-  is most of it (7,528 s of bench builds and about 4,300 s of tests), and no
-  cheaper coverage subset or build setting was measured.
-- ``make regress`` was not run as one run on the final tree. The two-die
-  tests outside the earlier simulator subset ran on the tree before the last
-  fabric-clock changes, and the drift tests again after them, and the
-  coverage build ran over the bonded tests before the last testbench fixes.
+  simulator on one thread, which brought it from 7,189 s to 2,655 s of
+  processor time (``dv/run_tests.py --ci``). With the other steps at their
+  figures of the last eight-core run, the run takes about 17,600 s of
+  processor time (the mixed coverage bench is now built at -O0), about 146
+  minutes of two cores. The coverage subset is most of it (about 6,800 s of
+  bench builds and 4,300 s of tests). A run of ``.ci/run`` pinned to two
+  cores was started on a tree of this release while the full regression used
+  the other six, and was stopped after 80 minutes, when its coverage step had
+  failed on the bonded bench's build fault that is fixed in this tree, so it
+  gives no figure. Dropping the testbench from the coverage instrumentation
+  was estimated from the generated code to save about 300 s and was not
+  adopted unmeasured. The full regression keeps each test's coverage data,
+  from which a cheaper coverage subset can be chosen.
+- ``make regress`` ran as one run (``.ci/run regress`` on six pinned cores)
+  on a tree of this release before its last testbench and runner changes.
+  In the simulator 216 of 220 tests passed. ``top_det_latency_17g07`` and
+  ``top_drift`` were stopped by the wall-clock limit of that runner after
+  196 s and 258 s of processor time on the loaded machine, and both passed
+  on this tree (``make test``), whose runner limits processor time instead.
+  The other two are the failing tests listed below. In the coverage build
+  175 tests passed. The bonded two-die bench, the mixed bench and the
+  protocol unit bench with one and two stacks did not build under Verilator,
+  because of a reference into a sibling generate block in a simulation-only
+  report of the register file and a cast under a member select in the
+  protocol unit test, both fixed in this tree, so their 42 tests did not run
+  there. ``top_reset_first_access`` and ``top_reset_first_access_b`` failed
+  there with the test of before its APB fix, which passes in the coverage
+  build on seeds 94, 2 and 3. Over the tests that ran, the coverage reached
+  1,990 of 1,993 lines (99.8%, 138 excluded) and 1,209 of 1,224 branches
+  (98.8%, 24 excluded), and 63 of the 83 cover points, the 20 missed ones
+  being those of the bonded build.
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
   every test. The new files with line or branch points
@@ -132,9 +150,10 @@ Missed targets and weaknesses
   hit in that run, and ``c_fail_build``, the twentieth, in the coverage
   subset of continuous integration. ``c_held_deterministic`` and
   ``rd2d_proto_held`` were added after that run and were not measured in the
-  coverage build; the simulator runs of ``top_bond_stack_errors_det``, which
-  the coverage subset includes, count held entries in deterministic mode. ``deskew_bond`` and ``deskew_bond_init``
-  did not run in the coverage build.
+  coverage build of the full regression (see the item above). The simulator
+  runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
+  count held entries in deterministic mode. ``deskew_bond`` and
+  ``deskew_bond_init`` did not run in the coverage build.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
   meet hold. Most laid-out units come from trees before this one
