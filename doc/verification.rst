@@ -816,7 +816,11 @@ job slots and a thread per core oversubscribed the machine. On two two-die
 tests this cut the processor time by a third and left the logs unchanged
 (the figures are given with the tool settings).
 
-The run on two cores was not measured on this tree. The table gives the
+The run on two cores was not measured on this tree. One run of ``.ci/run``
+pinned to two cores, on a tree of this release while the full regression
+used the other six cores, was stopped after 80 minutes, when its coverage
+step had failed on a build fault of the bonded bench that this tree fixes;
+its proofs had passed. The table gives the
 processor time of each step, from ``dv/run_tests.py`` on this tree where the
 step changed and from the last eight-core run of ``.ci/run`` (below) where it
 did not. The simulator runs were made one test at a time in each of two
