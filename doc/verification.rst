@@ -964,21 +964,22 @@ runs of each test, PHY model excluded.
      - 18.5 to 20.5
      - 21 (specification)
 
-``make regress`` was run on a clean clone of the tree before the last
-send-queue and packer timing changes, pinned to six cores while a layout and
-the two-core run above used the rest, and took 64 minutes. In the simulator
-130 of the 131 tests passed, and in the coverage build 129 of 130 (the macro
-build of ``top_traffic`` is left out, as ``dv/coverage/skipped_tests.txt``
-says). The failing test was ``top_reset_first_access`` in both, for the
-reason given above, and in the coverage build also for zero counts on die B.
-Those came from the test's own APB accesses. Under Verilator, two
-back-to-back accesses from one call in a loop left ``PSEL`` low, so the
-later reads of each group saw no access and read 0. After the test was
-changed to keep ``PSEL`` high between such accesses,
-``top_reset_first_access`` passed in the coverage build on seeds 94, 2 and 3.
-The full coverage run reached 1,634 of 1,638 lines (99.8%, 102 excluded) and 1,048 of 1,062 branches (98.7%, 16 excluded), and
-hit all 62 cover points. After the timing changes, the final run of
-``.ci/run`` above covers the unit tests and the marked two-die tests, and the
-two-die tests outside the subset were run again in the simulator on the
-final tree, where all 34 passed. Every test of ``dv/tests.txt`` therefore
-passes in the simulator on the final tree.
+On the tree with the merge-hold count, ``make regress`` ran as one run
+(``.ci/run regress`` on a clean clone, pinned to six cores while gate-level
+simulation, synthesis and a two-core run used the machine too). In the
+simulator 216 of 220 tests passed. Two were stopped by the runner's
+wall-clock limit of that time after 196 s and 258 s of processor time and
+passed on this tree, whose runner limits processor time, and the other two
+are listed as failing in the known issues (``top_bond_drift`` on its listed
+seed, and the clean rounds of ``top_bond_det_latency_4g27``). In the coverage
+build 175 tests passed. The bonded benches and the protocol unit benches did
+not build under Verilator, for two faults that are fixed in this tree, so
+their 42 tests and the 20 bonded cover points were not measured there, and
+the two first-access tests failed with the test of before its APB fix.
+Earlier, under Verilator two back-to-back accesses from one call in a loop
+left ``PSEL`` low, so the later reads of each group saw no access and read 0.
+With the test changed to keep ``PSEL`` high between such accesses,
+``top_reset_first_access`` passes in the coverage build on seeds 94, 2 and
+3. Over the tests that ran, the coverage reached 1,990 of 1,993 lines (99.8%,
+138 excluded), 1,209 of 1,224 branches (98.8%, 24 excluded) and 63 of 83
+cover points.
