@@ -102,22 +102,27 @@ Missed targets and weaknesses
   start with both turns at stack 0 and must not span a link reset. It runs
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
-- Continuous integration on a machine of two cores misses the 100-minute
-  target and the 120-minute limit, by estimate. The simulator subset now
-  keeps one two-die test per feature and design-review row and runs the
-  simulator on one thread, which brought it from 7,189 s to 2,655 s of
-  processor time (``dv/run_tests.py --ci``). With the other steps at their
-  figures of the last eight-core run, the run takes about 17,600 s of
-  processor time (the mixed coverage bench is now built at -O0), about 146
-  minutes of two cores. The coverage subset is most of it (about 6,800 s of
-  bench builds and 4,300 s of tests). A run of ``.ci/run`` pinned to two
-  cores was started on a tree of this release while the full regression used
-  the other six, and was stopped after 80 minutes, when its coverage step had
-  failed on the bonded bench's build fault that is fixed in this tree, so it
-  gives no figure. Dropping the testbench from the coverage instrumentation
-  was estimated from the generated code to save about 300 s and was not
-  adopted unmeasured. The full regression keeps each test's coverage data,
-  from which a cheaper coverage subset can be chosen.
+- Continuous integration on a machine of two cores was not measured on this
+  tree, so the 100-minute target is not shown. The final ``.ci/run`` on all
+  eight cores of an otherwise idle machine took 1,778 s and used 1,564 s of
+  processor time in the simulator subset and 6,435 s in the coverage subset
+  (3,742 s of it the three bench builds). With the proofs (about 600 s of
+  wall-clock time on one core each), lint and elaboration, and the mutants,
+  whose processor time was not recorded but is estimated at about 2,000 s
+  from the rows' tests and proofs, that comes to about 10,800 s, or about 90
+  minutes of two cores kept busy, with little margin. Earlier estimates of
+  146 to 190 minutes were taken from processor times measured on a machine
+  loaded several times over, which inflates them. A run of ``.ci/run``
+  pinned to two cores was started on a tree of this release while the full
+  regression used the other six, and was stopped after 80 minutes, when its
+  coverage step had failed on the bonded bench's build fault that is fixed
+  in this tree, so it gives no figure. The simulator subset now keeps one
+  two-die test per feature and design-review row and runs the simulator on
+  one thread, and the mixed coverage bench builds at -O0. Dropping the
+  testbench from the coverage instrumentation was estimated from the
+  generated code to save about 300 s and was not adopted unmeasured. The
+  full regression keeps each test's coverage data, from which a cheaper
+  coverage subset can be chosen.
 - ``make regress`` ran as one run (``.ci/run regress`` on six pinned cores)
   on a tree of this release before its last testbench and runner changes.
   In the simulator 216 of 220 tests passed. ``top_det_latency_17g07`` and
