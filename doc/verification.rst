@@ -916,6 +916,15 @@ known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
 
+The final ``.ci/run`` of this release ran on a clean clone with eight job
+slots on an otherwise idle machine, as root with an empty ``HOME`` and
+``CI`` set. It passed every step and closed with 155 passed and 0 failed in
+1,778 s. The simulator subset (144 tests) used 1,564 s of processor time and
+the coverage subset 6,435 s, of which 3,742 s went to the three bench builds.
+The coverage subset ran 25 tests and reached 1,757 of 1,842 lines (95.4%,
+129 excluded), 1,112 of 1,168 branches (95.2%, 24 excluded) and all 83 cover
+points. The mutants took 970 s and the proofs 31 s to 273 s each.
+
 On the tree with the bonded build, ``.ci/run`` was run on a clean clone with
 eight job slots while a layout took two of the cores. It passed every step
 and closed with 164 passed and 0 failed in 4,484 s (75 minutes), using 380
