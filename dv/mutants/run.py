@@ -96,7 +96,7 @@ def apply_and_run(row, jobs):
     result = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), f"^{re.escape(row['test'])}$",
                              "--out", "build/mutant-test", "--jobs", "1"],
                             cwd=work, env=env, capture_output=True, text=True)
-    if "(timeout)" in result.stdout:
+    if "(timeout" in result.stdout:
         return "TIMEOUT", row["test"]
     if result.returncode != 0 and re.search(r"^FAIL\s", result.stdout, re.M):
         return "KILLED", row["test"]
