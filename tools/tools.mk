@@ -20,6 +20,3 @@ ELAB_RUN_UNIT = $(SYNTH_BIN) lint --top $(1) --rules chip --no-latches -f $(2)
 
 # compile only, used to tell a mutant that does not build from one that is caught
 export SIM_COMPILE = $(SIM_BIN) sim -f {filelist} --top {top} --lint-only
-
-# a mutant's faulty copy of one unit against the design, for the rows with a .equiv file
-export MUTANT_EQUIV = env SYNTH_BIN=$(SYNTH_BIN) EQUIV_BIN=$(EQUIV_BIN) tools/mutant_equiv.sh
