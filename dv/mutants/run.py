@@ -7,9 +7,7 @@ wall-clock time-out is reported as such and never counts as a kill.
 
 A mutant with an equivalence script (dv/mutants/<id>.eqy) is proved equal to
 the design by eqy instead of being run, and one with a miter (dv/mutants/<id>.sby)
-by SymbiYosys. Both read the design from gold/ and the faulty copy from rtl/. A mutant with dv/mutants/<id>.equiv, which names
-a unit's top and its parameters, is proved equal in the context of that unit
-by the equivalence checker, through the command in MUTANT_EQUIV (tools/tools.mk).
+by SymbiYosys. Both read the design from gold/ and the faulty copy from rtl/.
 Anything but a finished proof fails the run, whether or not the mutant is
 listed as a known issue.
 """
@@ -49,7 +47,7 @@ def known_issues():
 
 
 def proof_of(row):
-    for suffix in (".eqy", ".sby", ".equiv"):
+    for suffix in (".eqy", ".sby"):
         path = ROOT / "dv" / "mutants" / f"{row['id']}{suffix}"
         if path.exists():
             return path
@@ -79,8 +77,6 @@ def apply_and_run(row, jobs):
     target.write_text("".join(lines))
 
     proof = proof_of(row)
-    if proof is not None and proof.suffix == ".equiv":
-        return prove_in_unit(work, proof)
     if proof is not None and proof.suffix == ".sby":
         return prove_by_miter(work, proof)
     if proof is not None:
@@ -139,27 +135,6 @@ def prove_by_miter(work, proof):
     if re.search(r"DONE \(FAIL, rc=2\)", text):
         return "NOT EQUIVALENT", f"counterexample in {work / 'miter'}, {log}"
     return "NOT PROVED", f"exit {result.returncode}, {log}"
-
-
-def prove_in_unit(work, spec):
-    words = [w for line in spec.read_text().splitlines() for w in line.split("#", 1)[0].split()]
-    if not os.environ.get("MUTANT_EQUIV"):
-        return "NOT PROVED", "MUTANT_EQUIV is not set, run through make"
-    log = work / "equiv.log"
-    cmd = shlex.split(os.environ["MUTANT_EQUIV"]) + [str(ROOT), str(work), *words]
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=PROOF_TIMEOUT, env=run_tests.child_environment())
-    except FileNotFoundError:
-        return "NOT PROVED", f"{cmd[0]} not found"
-    except subprocess.TimeoutExpired:
-        return "NOT PROVED", f"time-out after {PROOF_TIMEOUT} s, {log}"
-    if result.returncode == 0:
-        return "PROVED", spec.name
-    # exit 1 is a difference that the checker found, 2 a search that ended without an answer
-    verdict = {1: "NOT EQUIVALENT", 2: "NOT PROVED"}.get(result.returncode, "NOT PROVED")
-    return verdict, f"exit {result.returncode}, {log}"
 
 
 def main():
