@@ -3429,29 +3429,32 @@ Epochs
 Each link stack divides its DATA flits into epochs. An epoch begins with the
 first DATA flit that holds a slot other than ``TAG_MAC`` and ends with the
 flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
-flit of the epoch, or earlier in a flit after which no message is eligible
-for the next flit (see `Arbitration and packing`_). A queue blocked by
-credit therefore ends the epoch too. This keeps an entry from waiting for
-traffic that may never come, and keeps the credits that the epoch holds from
-blocking the entries that would end it. The remainder of a straddling beat
-is always eligible, so a flit from which a beat straddles ends its epoch
-only by count, and the remainder opens the next epoch. ``EPOCH`` is read
-at the start of each epoch. A retrain does not end an epoch, and an epoch
-that is open at a retrain goes on with the first flits packed after it.
+flit of the epoch. When an epoch is open at a flit enable at which no
+message is eligible (see `Arbitration and packing`_), the packer packs a
+DATA flit with ``eend`` set that holds no message, which ends the epoch. A
+queue blocked by credit therefore ends the epoch too. This keeps an entry
+from waiting for traffic that may never come, and keeps the credits that
+the epoch holds from blocking the entries that would end it. The remainder
+of a straddling beat is always eligible, so a flit from which a beat
+straddles ends its epoch only by count, and the remainder opens the next
+epoch. ``EPOCH`` is read at the start of each epoch. A retrain does not end
+an epoch, and an epoch that is open at a retrain goes on with the first
+flits packed after it.
 
-The MAC slots of an epoch are packed in the first DATA flit that the packer
-packs at least 4 flit enables after the epoch's last flit. When nothing
-else is eligible at that point, the packer packs a DATA flit of MAC slots
-alone. Because DATA flits are packed at most one per flit enable, the MAC
-slots of an epoch always arrive in the flit whose sequence number is 1 to 4
-above the epoch's last flit, and at one flit per link clock in the flit 4
-above it. All MAC slots of an epoch travel in one flit, in stream order, and
-those of an older epoch come first. The MAC slots come first in the flit,
-and the remainder of a straddling beat follows them, not in slot 0 as in
-`Messages`_. A beat does not straddle out of a flit after which more than 7
-MAC slots are still to be sent, and starts in the next flit instead, so the
-MAC slots and the remainder always fit in one flit. At most 8 MAC slots are
-ever due together.
+The MAC slots of an epoch whose last flit has sequence number ``s`` travel
+in flit ``s + 12``, and only there. While an epoch waits for its MAC slots,
+the packer packs a DATA flit at every flit enable at which the replay
+buffer takes one, holding no message when none is eligible. A flit holds
+the MAC slots of at most one epoch, at most 4, in stream order. They come
+first in the flit, and the remainder of a straddling beat follows them, not
+in slot 0 as in `Messages`_, so the MAC slots and a remainder of at most 8
+slots always fit. The distance of 12 flits leaves the send side's GHASH the
+time it needs at one flit per link clock, because the tag of an epoch is
+ready 9 link clocks after its last flit leaves the keystream XOR, and flit
+``s + 12`` reaches the MAC fill 12 link clocks after flit ``s`` at the
+earliest. At the receiver the MAC slots of an epoch at one flit per link
+clock arrive within the time that the keystream takes for the epoch's last
+flit, so they add no latency there.
 
 A secure stream sends a MAC for an epoch when it carried at least one slot
 in a flit of the epoch in which it was secure. An epoch in which no secure
@@ -3578,9 +3581,9 @@ Receive buffers and credits
 
 The receive buffers grow to cover the time that the crypto pipelines and the
 epoch hold add to the credit loop at one flit per link clock and the default
-``EPOCH``. That time is 16 + 20 + ``EPOCH`` + 3 link clocks, 47 at the
-default, in which one channel can fill 88 entries at 15/8 beats per link
-clock. AW, AR and B never hold more than 64 entries, because a subordinate
+``EPOCH``. That time is at most 16 + 20 + ``EPOCH`` + 12 link clocks, 56
+at the default, in which one channel can fill 105 entries at 15/8 beats per
+link clock. AW, AR and B never hold more than 64 entries, because a subordinate
 port has at most 64 writes and 64 reads outstanding.
 
 .. list-table::
@@ -3805,13 +3808,10 @@ Errors
      - Outcome
    * - MAC that does not match
      - integrity failure
-   * - MAC slots of an epoch not received by the flit 4 sequence numbers
-       above the epoch's last flit
-     - integrity failure
-   * - unexpected MAC slot: no epoch waits for one, its stream sent no
-       secure slot in the oldest waiting epoch, it repeats a stream, its
-       counter bits differ, it arrives out of order, or the
-       MAC slots of one epoch are split over two flits
+   * - flit ``s + 12`` does not hold exactly the MAC slots of the epoch
+       that ended at flit ``s``, one for each stream that carried a secure
+       slot in it, in stream order and with the counter bits of its epoch,
+       or a flit holds a MAC slot where no epoch ended 12 flits before
      - integrity failure
    * - key-set bit that names a set whose key-valid flag is clear
      - integrity failure
@@ -4102,7 +4102,7 @@ where its epoch may be released. The epoch hold comes on top of that.
    * - arrival at the receive check pipeline to the check of a flit
      - 3 + 20 link clocks
    * - last flit of an epoch to the flit with its MAC slots
-     - 4 flit enables when nothing holds the packer
+     - 12 flits, 12 link clocks when nothing holds the packer
    * - check of the last MAC slot of an epoch to the release of its first
        flit
      - included in the 20 link clocks above
@@ -4111,15 +4111,14 @@ In low-latency mode an epoch is released as soon as it checks. At x64, zero
 skew, ``EPOCH`` of 1 and a 533 MHz fabric clock, the adapter latency from a
 sending fabric port to the receiving fabric port is at most 56 link clocks
 each way, the PHY excluded: the 16 of `Low-latency mode`_, 16 on the send
-side, 20 on the receive side and 4 for the MAC slots. With no stream secure
+side and 20 on the receive side, within which the MAC slots arrive. With no stream secure
 at link-layer init the pipelines are bypassed and the bound is 16.
 
 In deterministic mode each entry still commits at ``OFFSET`` after its
 flit's launch, and ``OFFSET`` must cover D, the crypto pipelines and the
-epoch hold. For every flit of an epoch whose flits went out on consecutive
-flit enables and whose MAC slots followed 4 flit enables later, the commit
-is on time when ``OFFSET`` is at least D + 26 + ``EPOCH`` at x64, and
-D + 29 + 2 x ``EPOCH`` at x32. A flit whose epoch has not checked by its
+epoch hold. For every flit of an epoch whose flits and MAC slots went out
+on consecutive flit enables, the commit is on time when ``OFFSET`` is at
+least D + 34 + ``EPOCH`` at x64, and D + 45 + 2 x ``EPOCH`` at x32. A flit whose epoch has not checked by its
 commit cycle is late: it commits in the link clock after its epoch checks,
 and no earlier than a link clock after the flit before it, and counts in
 ``REG_CNT_LATE``. ``OFFSET_SMALL`` keeps its meaning of `Deterministic

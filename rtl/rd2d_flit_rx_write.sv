@@ -252,6 +252,7 @@ module rd2d_flit_rx_write
       s_data[p].data = beat_data(ext_slots, j);
       {s_data[p].user, s_data[p].dest} = s_ctx_at[j];
       s_data[p].last = tags[j] == TAG_S_DATA_LAST;
+      s_data[p].stream = '0;
     end
   end
 

@@ -101,7 +101,8 @@ package rd2d_pkg;
     TAG_R_DATA_LAST = 4'd9,
     TAG_S_HDR       = 4'd10,
     TAG_S_DATA      = 4'd11,
-    TAG_S_DATA_LAST = 4'd12
+    TAG_S_DATA_LAST = 4'd12,
+    TAG_MAC         = 4'd13
   } slot_tag_e;
 
   // credit channels, also the order of the credit report rotation
@@ -116,9 +117,18 @@ package rd2d_pkg;
     CH_S  = 3'd5
   } chan_e;
 
+  // crypto header fields, zero in the other builds
+  typedef struct packed {
+    logic eend;
+    logic ksetn;
+    logic kset0;
+    logic [1:0] sstream;
+  } crypt_hdr_t;
+
   // header, lowest field first on the wire
   typedef struct packed {
-    logic [5:0] rsvd;
+    logic rsvd;
+    crypt_hdr_t crypt;
     logic [SLOTS-1:0][TAG_W-1:0] tags;
     logic [CNT_CREDIT_W-1:0] credit_count;
     logic [CHAN_W-1:0] credit_ch;
@@ -188,7 +198,9 @@ package rd2d_pkg;
     logic [DATA_W-1:0] data;
   } r_beat_t;
 
+  // stream is the secure stream of the beat's packet in the crypto build, zero otherwise
   typedef struct packed {
+    logic [1:0] stream;
     logic last;
     logic [TUSER_W-1:0] user;
     logic [TDEST_W-1:0] dest;
@@ -305,6 +317,8 @@ package rd2d_pkg;
   localparam logic [SB_CODE_W-1:0] SBM_FAIL = 6'h15;
   localparam logic [SB_CODE_W-1:0] SBM_MAP1 = 6'h16;
   localparam logic [SB_CODE_W-1:0] SBM_MAP1_ECHO = 6'h17;
+  localparam logic [SB_CODE_W-1:0] SBM_CRYPT = 6'h18;
+  localparam logic [SB_CODE_W-1:0] SBM_CTR = 6'h19;
   localparam logic [SB_CODE_W-1:0] SBM_REG_READ = 6'h20;
   localparam logic [SB_CODE_W-1:0] SBM_REG_WRITE = 6'h21;
   localparam logic [SB_CODE_W-1:0] SBM_REG_RDATA = 6'h22;
@@ -325,8 +339,16 @@ package rd2d_pkg;
     FAIL_LANE_MAP = 3'd3,
     FAIL_ECHO     = 3'd4,
     FAIL_D_UNEQUAL = 3'd5,
-    FAIL_BUILD    = 3'd6
+    FAIL_BUILD    = 3'd6,
+    FAIL_CRYPTO   = 3'd7
   } fail_reason_e;
+
+  typedef enum logic [1:0] {
+    CRYPT_FAIL_NONE     = 2'd0,
+    CRYPT_FAIL_SETTINGS = 2'd1,
+    CRYPT_FAIL_KEY      = 2'd2,
+    CRYPT_FAIL_BUILD    = 2'd3
+  } crypt_fail_e;
 
   // bonded build: which module carries which link stack in one direction
   typedef enum logic [1:0] {
@@ -353,7 +375,8 @@ package rd2d_pkg;
   } step_payload_t;
 
   typedef struct packed {
-    logic [TRAIN_BODY_W-MAP_MAX_FAILED*LANE_IDX_W-MAP_COUNT_W-4-1:0] unused;
+    logic [TRAIN_BODY_W-MAP_MAX_FAILED*LANE_IDX_W-MAP_COUNT_W-5-1:0] unused;
+    logic crypto;
     place_e place;
     logic [MAP_MAX_FAILED-1:0][LANE_IDX_W-1:0] index;
     logic [MAP_COUNT_W-1:0] count;
@@ -367,16 +390,41 @@ package rd2d_pkg;
 
   typedef struct packed {
     logic [TRAIN_EPOCH_W-1:0] epoch;
-    logic [TRAIN_BODY_W-4-1:0] unused;
+    logic [TRAIN_BODY_W-6-1:0] unused;
+    crypt_fail_e crypt_reason;
     logic last;
     fail_reason_e reason;
   } fail_payload_t;
+
+  // crypto build: settings and next sequence numbers, and one counter half
+  typedef struct packed {
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    logic [TRAIN_BODY_W-4-1-2*SEQ_W-1:0] unused;
+    logic [SEQ_W-1:0] seq1;
+    logic [SEQ_W-1:0] seq0;
+    logic bypass;
+    logic [3:0] secure;
+  } crypt_payload_t;
+
+  typedef struct packed {
+    logic [TRAIN_EPOCH_W-1:0] epoch;
+    logic [TRAIN_BODY_W-7-32-1:0] unused;
+    logic [31:0] count;
+    logic failure;
+    logic valid;
+    logic set;
+    logic half;
+    logic link_stack;
+    logic [1:0] stream;
+  } ctr_payload_t;
 
   typedef union packed {
     caps_payload_t caps;
     step_payload_t step;
     map_payload_t  map;
     fail_payload_t fail;
+    crypt_payload_t crypt;
+    ctr_payload_t ctr;
   } train_payload_t;
 
   // run-time configuration, captured by the link domain at each retrain
@@ -518,6 +566,17 @@ package rd2d_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_S1_CNT_HELD = 12'h0D4;
   localparam logic [APB_ADDR_W-1:0] REG_M1_LANE_BASE = 12'h300;
 
+  // crypto build only
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_CFG = 12'h600;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_MATCH = 12'h604;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_CTRL = 12'h608;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_STATUS = 12'h60C;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_KEYVALID = 12'h610;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_INTEGRITY = 12'h614;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_EPOCH = 12'h618;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_KEY_BASE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] REG_CRYPT_KEY_LAST = 12'hBFC;
+
   localparam logic [31:0] RD2D_ID_VALUE = 32'h5244_3244;
 
   // interrupt causes
@@ -528,6 +587,11 @@ package rd2d_pkg;
   localparam int unsigned IRQ_OFFSET_SMALL = 3;
   localparam int unsigned IRQ_CRC_ERR = 4;
   localparam int unsigned IRQ_REMOTE_DONE = 5;
+  localparam int unsigned IRQ_CRYPT_W = 20;
+  localparam int unsigned IRQ_INTEGRITY = 16;
+  localparam int unsigned IRQ_SET_HELD = 17;
+  localparam int unsigned IRQ_CTR_MAX = 18;
+  localparam int unsigned IRQ_KEY_REFUSED = 19;
 
   // remote register access, sideband domain
   typedef struct packed {
@@ -596,5 +660,92 @@ package rd2d_pkg;
     logic bonded;
     credit_vec_t credit;
   } peer_caps_t;
+
+  // crypto build
+  localparam int unsigned CRYPT_STREAMS = 4;
+  localparam int unsigned CRYPT_STREAM_W = 2;
+  localparam int unsigned CRYPT_CTR_W = 64;
+  localparam int unsigned EPOCH_LEN_W = 6;
+  localparam int unsigned EPOCH_MAX = 32;
+  localparam int unsigned EPOCH_DEFAULT = 8;
+  localparam int unsigned EPOCH_INDEX_W = 5;
+  localparam int unsigned MAC_DISTANCE = 12;
+  localparam int unsigned MAC_W = 96;
+  localparam int unsigned MAC_CTR_W = 24;
+
+  typedef logic [CRYPT_STREAMS-1:0] stream_mask_t;
+  typedef logic [CRYPT_CTR_W-1:0] crypt_ctr_t;
+
+  typedef struct packed {
+    logic [MAC_CTR_W-1:0] ctr;
+    logic [SLOT_W-MAC_CTR_W-CRYPT_STREAM_W-MAC_W-1:0] rsvd;
+    logic [CRYPT_STREAM_W-1:0] stream;
+    logic [MAC_W-1:0] mac;
+  } mac_slot_t;
+
+  // shadowed settings
+  typedef struct packed {
+    logic [EPOCH_LEN_W-1:0] epoch;
+    stream_mask_t secure;
+  } crypt_cfg_t;
+
+  typedef struct packed {
+    logic [TDEST_W-1:0] mask3;
+    logic [TDEST_W-1:0] value3;
+    logic [TDEST_W-1:0] mask2;
+    logic [TDEST_W-1:0] value2;
+  } crypt_match_t;
+
+  localparam crypt_cfg_t CRYPT_CFG_DEFAULT = '{epoch: EPOCH_LEN_W'(EPOCH_DEFAULT), secure: '0};
+  localparam crypt_match_t CRYPT_MATCH_DEFAULT = '{
+      mask3: '0,
+      value3: '1,
+      mask2: '0,
+      value2: '1
+  };
+
+  // link-domain status and events, mirrored to the register file
+  typedef struct packed {
+    logic [31:0] cnt_epoch;
+    logic [1:0][CRYPT_STREAMS-1:0][1:0] key_valid;
+    stream_mask_t integrity;
+    stream_mask_t ctr_max;
+    stream_mask_t switch_pending;
+    stream_mask_t rx_set;
+    stream_mask_t tx_set;
+    logic set_held;
+    logic bypass;
+    stream_mask_t secure;
+  } crypt_status_t;
+
+  typedef struct packed {
+    logic key_refused;
+    logic ctr_max;
+    logic set_held;
+    logic integrity;
+    logic epoch_checked;
+  } crypt_event_t;
+
+  // one stream's counter exchange, from the sequencer to the receive side
+  typedef struct packed {
+    logic valid;
+    logic link_stack;
+    logic [CRYPT_STREAM_W-1:0] stream;
+    crypt_ctr_t ctr;
+    logic set;
+    logic key_valid;
+    logic failure;
+  } crypt_exchange_t;
+
+  // what travels beside a packed flit from the packer to the send unit
+  typedef struct packed {
+    crypt_ctr_t [CRYPT_STREAMS-1:0] ctr;
+    stream_mask_t secure;
+    logic [EPOCH_INDEX_W-1:0] index;
+    logic first;
+    logic member;
+    logic [SEQ_W-1:0] seq;
+    crypt_hdr_t hdr;
+  } crypt_pack_t;
 
 endpackage

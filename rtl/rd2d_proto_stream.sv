@@ -37,6 +37,7 @@ module rd2d_proto_stream
   assign o_s_axis_tready = out_drop || (i_up && i_tx_ready);
   assign o_tx_push = i_s_axis_tvalid && !out_drop && i_up && i_tx_ready;
   assign o_tx_beat = '{
+          stream: '0,
           last: i_s_axis_tlast,
           user: i_s_axis_tuser,
           dest: i_s_axis_tdest,
@@ -63,7 +64,10 @@ module rd2d_proto_stream
 
   // inbound packet sealed at a link loss
   logic in_hold_valid;
+  // the receive side leaves the stream field zero
+  /* verilator lint_off UNUSEDSIGNAL */
   s_beat_t in_hold_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic in_open_r;
   logic [TDEST_W-1:0] in_dest_r;
   logic [TUSER_W-1:0] in_user_r;

@@ -211,6 +211,7 @@ module rd2d_train_seq_fsm
         tx_msg_r.payload <= fail_payload_t'{
             epoch: epoch_r,
             unused: '0,
+            crypt_reason: CRYPT_FAIL_NONE,
             last: fail_last_r,
             reason: fail_reason_r
         };

@@ -515,7 +515,7 @@ class rd2d_phy_model;
       tag_count[hdr.tags[s]]++;
       if (hdr.tags[s] != TAG_EMPTY) any_tag = 1'b1;
     end
-    if (hdr.rsvd != '0) format_error("reserved header bits set", hdr);
+    if (hdr.rsvd != '0 || hdr.crypt != '0) format_error("reserved header bits set", hdr);
     if ((hdr.kind == KIND_IDLE || hdr.kind == KIND_MARKER) && (any_tag || hdr.seq != '0 || flit[HDR_W+:BODY_W] != '0))
       format_error("IDLE or MARKER flit with a tag, a slot or a sequence number", hdr);
     if (hdr.kind == KIND_DATA && !any_tag) format_error("DATA flit with every slot EMPTY", hdr);

@@ -13,6 +13,7 @@ class rd2d_packet;
     b.dest = dest;
     b.user = user[index];
     b.last = index == user.size() - 1;
+    b.stream = '0;
     return b;
   endfunction
 endclass

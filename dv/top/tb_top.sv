@@ -73,6 +73,7 @@ module tb_top;
     assign m_axi.rst_n = fab_rst_n[d];
     assign s_axis.rst_n = fab_rst_n[d];
     assign m_axis.rst_n = fab_rst_n[d];
+    assign m_axis.t.stream = '0;
     assign apb.rst_n = sb_rst_n[d];
     assign phy_if[d].rx_clk = link_clk[d];
     assign phy_if[1-d].tx_clk = link_clk[d];

@@ -311,6 +311,7 @@ module tb_flit_rx;
       end
       default: begin
         s_beat_t beat;
+        beat.stream = '0;
         beat.data = rand_beat();
         beat.last = 1'($urandom_range(1));
         {beat.user, beat.dest} = tx_s_ctx;
@@ -423,6 +424,7 @@ module tb_flit_rx;
     f.hdr.credit_count = CNT_CREDIT_W'($urandom());
     f.hdr.tags = tags;
     f.hdr.rsvd = '0;
+    f.hdr.crypt = '0;
     f.slots = slots;
     f.crc = crc_model(f[CRC_COVER_W-1:0]);
     return f;

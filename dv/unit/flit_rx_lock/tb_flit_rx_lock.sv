@@ -304,6 +304,7 @@ module tb_flit_rx_lock;
     f.hdr.credit_count = CNT_CREDIT_W'($urandom());
     f.hdr.tags = is_data_kind(kind) ? tags : '0;
     f.hdr.rsvd = '0;
+    f.hdr.crypt = '0;
     f.slots = is_data_kind(kind) ? slots : '0;
     f.crc = crc_model(f[CRC_COVER_W-1:0]);
     return f;

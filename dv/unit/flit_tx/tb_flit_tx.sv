@@ -570,7 +570,7 @@ module tb_flit_tx;
     end
     if (tx_flit.hdr.tags !== (carries ? m.tags : '0)) fail("slot tags differ");
     if (tx_flit.slots !== (carries ? m.slots : '0)) fail("slots differ");
-    if (tx_flit.hdr.rsvd !== '0) fail("reserved header bits set");
+    if (tx_flit.hdr.rsvd !== '0 || tx_flit.hdr.crypt !== '0) fail("reserved header bits set");
     if (tx_flit.crc !== zlib_crc(tx_flit[CRC_COVER_W-1:0]))
       fail("flit crc differs from zlib crc32");
   endtask

@@ -417,6 +417,7 @@ module tb_proto_cases;
 
   function automatic s_beat_t make_s(logic [TDEST_W-1:0] dest, logic [TUSER_W-1:0] user, bit last);
     s_beat_t beat;
+    beat.stream = '0;
     beat.data = random_data();
     beat.dest = dest;
     beat.user = user;
