@@ -1,7 +1,8 @@
 module rd2d_top
   import rd2d_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
     // clocks and resets
     input logic i_link_clk,
@@ -891,5 +892,9 @@ module rd2d_top
       .o_cnt_stream_drop(cnt_stream_drop),
       .o_fab_down       (fab_down)
   );
+
+  if (CRYPTO > 1) begin : g_crypto_check
+    $error("rd2d_top: CRYPTO %0d must be 0 or 1", CRYPTO);
+  end
 
 endmodule
