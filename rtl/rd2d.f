@@ -1,4 +1,5 @@
 rtl/rd2d_pkg.sv
+rtl/rd2d_crypt_pkg.sv
 rtl/rd2d_seed_pkg.sv
 rtl/lib/rd2d_sync.sv
 rtl/lib/rd2d_reset_seen.sv
@@ -12,6 +13,8 @@ rtl/rd2d_regs_link.sv
 rtl/rd2d_regs_cfg.sv
 rtl/rd2d_regs_remote.sv
 rtl/rd2d_regs_status.sv
+rtl/rd2d_regs_key.sv
+rtl/rd2d_regs_crypt.sv
 rtl/rd2d_regs.sv
 rtl/rd2d_sideband_phy.sv
 rtl/rd2d_sideband_engine.sv

@@ -1,60 +1,77 @@
 module rd2d_regs
   import rd2d_pkg::*;
+  import rd2d_crypt_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
-    input  logic                                     i_sb_clk,
-    input  logic                                     i_sb_rst_n,
-    input  logic                                     i_link_clk,
-    input  logic                                     i_link_rst_n,
-    input  logic                                     i_apb_psel,
-    input  logic                                     i_apb_penable,
-    input  logic                                     i_apb_pwrite,
-    input  logic         [APB_ADDR_W-1:0]            i_apb_paddr,
-    input  logic         [          31:0]            i_apb_pwdata,
-    input  logic         [           3:0]            i_apb_pstrb,
+    input  logic                                       i_sb_clk,
+    input  logic                                       i_sb_rst_n,
+    input  logic                                       i_link_clk,
+    input  logic                                       i_link_rst_n,
+    input  logic                                       i_apb_psel,
+    input  logic                                       i_apb_penable,
+    input  logic                                       i_apb_pwrite,
+    input  logic          [APB_ADDR_W-1:0]             i_apb_paddr,
+    input  logic          [          31:0]             i_apb_pwdata,
+    input  logic          [           3:0]             i_apb_pstrb,
     // every register is open to every master, so the protection type is not decoded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [           2:0]            i_apb_pprot,
+    input  logic          [           2:0]             i_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [          31:0]            o_apb_prdata,
-    output logic                                     o_apb_pready,
-    output logic                                     o_apb_pslverr,
-    output logic                                     o_irq,
-    output logic         [          15:0]            o_sb_timeout,
-    input  logic                                     i_sb_up,
-    input  logic         [          31:0]            i_cnt_sb_retx,
-    output logic                                     o_rra_valid,
-    output rra_req_t                                 o_rra_req,
-    input  logic                                     i_rra_ready,
-    input  logic                                     i_rra_rsp_valid,
-    input  rra_rsp_t                                 i_rra_rsp,
-    input  logic                                     i_rri_valid,
-    input  rra_req_t                                 i_rri_req,
-    output logic                                     o_rri_rsp_valid,
-    output logic         [          31:0]            o_rri_rdata,
-    output link_cfg_t                                o_cfg_pending,
-    output logic                                     o_cfg_seen,
-    output logic                                     o_sw_retrain,
-    input  train_state_e                             i_state,
-    input  logic                                     i_active,
-    input  logic                                     i_failed,
-    input  rate_e                                    i_rate,
-    input  lane_map_t    [   MODULES-1:0]            i_tx_map,
-    input  lane_map_t    [   MODULES-1:0]            i_rx_map,
-    input  place_e                                   i_tx_place,
-    input  place_e                                   i_rx_place,
-    input  logic         [      MF_W-1:0]            i_latency,
-    input  logic                                     i_offset_small,
-    input  lane_stat_t   [   MODULES-1:0][LANES-1:0] i_lane_stat,
-    input  logic         [   MODULES-1:0]            i_ev_crc,
-    input  logic         [   MODULES-1:0]            i_ev_replay,
-    input  logic         [   MODULES-1:0]            i_ev_timer,
-    input  logic         [   MODULES-1:0]            i_ev_late,
-    input  logic         [   MODULES-1:0][HELD_W-1:0] i_ev_held,
-    input  logic                                     i_ev_retrain,
-    input  logic         [          31:0]            i_linkup_cycles,
-    input  logic         [          31:0]            i_cnt_stream_drop
+    output logic          [          31:0]             o_apb_prdata,
+    output logic                                       o_apb_pready,
+    output logic                                       o_apb_pslverr,
+    output logic                                       o_irq,
+    output logic          [          15:0]             o_sb_timeout,
+    input  logic                                       i_sb_up,
+    input  logic          [          31:0]             i_cnt_sb_retx,
+    output logic                                       o_rra_valid,
+    output rra_req_t                                   o_rra_req,
+    input  logic                                       i_rra_ready,
+    input  logic                                       i_rra_rsp_valid,
+    input  rra_rsp_t                                   i_rra_rsp,
+    input  logic                                       i_rri_valid,
+    input  rra_req_t                                   i_rri_req,
+    output logic                                       o_rri_rsp_valid,
+    output logic          [          31:0]             o_rri_rdata,
+    output link_cfg_t                                  o_cfg_pending,
+    output logic                                       o_cfg_seen,
+    output logic                                       o_sw_retrain,
+    input  train_state_e                               i_state,
+    input  logic                                       i_active,
+    input  logic                                       i_failed,
+    input  rate_e                                      i_rate,
+    input  lane_map_t     [   MODULES-1:0]             i_tx_map,
+    input  lane_map_t     [   MODULES-1:0]             i_rx_map,
+    input  place_e                                     i_tx_place,
+    input  place_e                                     i_rx_place,
+    input  logic          [      MF_W-1:0]             i_latency,
+    input  logic                                       i_offset_small,
+    input  lane_stat_t    [   MODULES-1:0][ LANES-1:0] i_lane_stat,
+    input  logic          [   MODULES-1:0]             i_ev_crc,
+    input  logic          [   MODULES-1:0]             i_ev_replay,
+    input  logic          [   MODULES-1:0]             i_ev_timer,
+    input  logic          [   MODULES-1:0]             i_ev_late,
+    input  logic          [   MODULES-1:0][HELD_W-1:0] i_ev_held,
+    input  logic                                       i_ev_retrain,
+    input  logic          [          31:0]             i_linkup_cycles,
+    input  logic          [          31:0]             i_cnt_stream_drop,
+    output crypt_cfg_t                                 o_crypt_cfg,
+    output crypt_match_t                               o_crypt_match,
+    output stream_mask_t                               o_crypt_switch_req,
+    input  crypt_status_t                              i_crypt_status,
+    input  crypt_event_t                               i_crypt_event,
+    output logic                                       o_key_wr_valid,
+    // read in the crypto build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                       i_key_wr_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                       o_key_wr_side,
+    output stream_t                                    o_key_wr_stream,
+    output logic                                       o_key_wr_set,
+    output key_t                                       o_key_wr_key,
+    output fixed_t                                     o_key_wr_fixed
 );
 
   localparam logic [15:0] SB_TIMEOUT_DEFAULT = 16'd1024;
@@ -73,6 +90,7 @@ module rd2d_regs
 
   // the module 1 and stack 1 copies exist in the bonded build only
   localparam bit BONDED = MODULES > 1;
+  localparam bit CRYPT = CRYPTO != 0;
 
   function automatic logic [31:0] lane_value(input lane_stat_t stat);
     logic [31:0] value;
@@ -137,7 +155,11 @@ module rd2d_regs
   logic addr_lane;
   logic addr_m1_lane;
   logic addr_bond;
+  logic addr_crypt;
+  logic addr_crypt_writable;
+  logic addr_key;
   logic [31:0] read_value;
+  logic [31:0] crypt_read_value;
   logic [31:0] read_data;
   logic write_en;
 
@@ -157,6 +179,22 @@ module rd2d_regs
   logic mirror_active;
   link_status_t snapshot;
   bond_status_t bond_snapshot;
+  crypt_cfg_t crypt_cfg;
+  crypt_match_t crypt_match;
+  stream_mask_t switch_req;
+  crypt_cfg_t crypt_cfg_dst;
+  crypt_match_t crypt_match_dst;
+  stream_mask_t switch_toggle_dst;
+  crypt_status_t link_crypt;
+  logic [31:0] link_cnt_integrity;
+  logic [IRQ_CRYPT_W-1:IRQ_INTEGRITY] link_crypt_events;
+  // read in the crypto build only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IRQ_CRYPT_W-1:IRQ_INTEGRITY] mirror_crypt_events;
+  crypt_status_t crypt_snapshot;
+  logic [31:0] cnt_integrity_snapshot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic crypt_irq;
 
   // access select
   assign apb_access = i_apb_psel && i_apb_penable;
@@ -203,14 +241,16 @@ module rd2d_regs
             REG_M1_RX_FAIL1, REG_M1_RX_FAIL2, REG_M1_TX_FAIL0, REG_M1_TX_FAIL1, REG_M1_TX_FAIL2,
             REG_S1_CNT_CRC, REG_S1_CNT_REPLAY, REG_S1_CNT_TIMER, REG_S1_CNT_LATE, REG_CNT_HELD,
             REG_S1_CNT_HELD};
-        addr_mapped = addr_lane || addr_m1_lane || addr_bond;
+        addr_mapped = addr_lane || addr_m1_lane || addr_bond || addr_crypt;
+        addr_writable = addr_crypt_writable;
       end
     endcase
   end
 
-  // the window is not reachable from the partner, so a remote access cannot start another
+  // The window is not reachable from the partner, so a remote access cannot start another. Nor
+  // are the key sets, which only local software loads.
   assign write_en = access_valid && access_write && addr_mapped && addr_writable
-      && !(access_remote && addr_window);
+      && !(access_remote && (addr_window || addr_key));
 
   // read mux
   always_comb begin
@@ -323,6 +363,7 @@ module rd2d_regs
         end
       end
     endcase
+    read_value = read_value | crypt_read_value;
   end
 
   assign read_data = (addr_mapped && !(access_remote && addr_window)) ? read_value : '0;
@@ -437,7 +478,7 @@ module rd2d_regs
     end
   end
 
-  assign o_irq = |(irq_status_r & irq_enable_r);
+  assign o_irq = |(irq_status_r & irq_enable_r) || crypt_irq;
 
   // remote access window and incoming remote access
   rd2d_regs_remote u_remote (
@@ -468,79 +509,106 @@ module rd2d_regs
   );
 
   // settings mirror to the link domain
-  rd2d_regs_cfg u_cfg (
+  rd2d_regs_cfg #(
+      .CRYPTO(CRYPTO)
+  ) u_cfg (
       .i_sb_clk        (i_sb_clk),
       .i_sb_rst_n      (i_sb_rst_n),
       .i_cfg           (cfg_r),
       .i_retrain_req   (retrain_req),
       .i_clear_req     (clear_req),
+      .i_crypt_cfg     (crypt_cfg),
+      .i_crypt_match   (crypt_match),
+      .i_switch_req    (switch_req),
       .i_link_clk      (i_link_clk),
       .i_link_rst_n    (i_link_rst_n),
       .o_valid         (cfg_dst_valid),
       .o_cfg           (cfg_dst),
       .o_first         (cfg_dst_first),
       .o_retrain_toggle(cfg_dst_retrain_toggle),
-      .o_clear_toggle  (cfg_dst_clear_toggle)
+      .o_clear_toggle  (cfg_dst_clear_toggle),
+      .o_crypt_cfg     (crypt_cfg_dst),
+      .o_crypt_match   (crypt_match_dst),
+      .o_switch_toggle (switch_toggle_dst)
   );
 
   // link domain
   rd2d_regs_link #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_link (
-      .i_clk            (i_link_clk),
-      .i_rst_n          (i_link_rst_n),
-      .i_cfg_valid      (cfg_dst_valid),
-      .i_cfg            (cfg_dst),
-      .i_cfg_first      (cfg_dst_first),
-      .i_retrain_toggle (cfg_dst_retrain_toggle),
-      .i_clear_toggle   (cfg_dst_clear_toggle),
-      .o_cfg_pending    (o_cfg_pending),
-      .o_cfg_seen       (o_cfg_seen),
-      .o_sw_retrain     (o_sw_retrain),
-      .i_state          (i_state),
-      .i_active         (i_active),
-      .i_failed         (i_failed),
-      .i_rate           (i_rate),
-      .i_tx_map         (i_tx_map),
-      .i_rx_map         (i_rx_map),
-      .i_tx_place       (i_tx_place),
-      .i_rx_place       (i_rx_place),
-      .i_latency        (i_latency),
-      .i_offset_small   (i_offset_small),
-      .i_lane_stat      (i_lane_stat),
-      .i_ev_crc         (i_ev_crc),
-      .i_ev_replay      (i_ev_replay),
-      .i_ev_timer       (i_ev_timer),
-      .i_ev_late        (i_ev_late),
-      .i_ev_held        (i_ev_held),
-      .i_ev_retrain     (i_ev_retrain),
-      .i_linkup_cycles  (i_linkup_cycles),
-      .i_cnt_stream_drop(i_cnt_stream_drop),
-      .o_status_valid   (status_offer),
-      .i_status_ready   (status_src_ready),
-      .o_status         (link_status),
-      .o_bond           (link_bond),
-      .o_events         (link_events)
+      .i_clk             (i_link_clk),
+      .i_rst_n           (i_link_rst_n),
+      .i_cfg_valid       (cfg_dst_valid),
+      .i_cfg             (cfg_dst),
+      .i_cfg_first       (cfg_dst_first),
+      .i_retrain_toggle  (cfg_dst_retrain_toggle),
+      .i_clear_toggle    (cfg_dst_clear_toggle),
+      .o_cfg_pending     (o_cfg_pending),
+      .o_cfg_seen        (o_cfg_seen),
+      .o_sw_retrain      (o_sw_retrain),
+      .i_crypt_cfg       (crypt_cfg_dst),
+      .i_crypt_match     (crypt_match_dst),
+      .i_switch_toggle   (switch_toggle_dst),
+      .i_crypt_status    (i_crypt_status),
+      .i_crypt_event     (i_crypt_event),
+      .o_crypt_cfg       (o_crypt_cfg),
+      .o_crypt_match     (o_crypt_match),
+      .o_crypt_switch_req(o_crypt_switch_req),
+      .i_state           (i_state),
+      .i_active          (i_active),
+      .i_failed          (i_failed),
+      .i_rate            (i_rate),
+      .i_tx_map          (i_tx_map),
+      .i_rx_map          (i_rx_map),
+      .i_tx_place        (i_tx_place),
+      .i_rx_place        (i_rx_place),
+      .i_latency         (i_latency),
+      .i_offset_small    (i_offset_small),
+      .i_lane_stat       (i_lane_stat),
+      .i_ev_crc          (i_ev_crc),
+      .i_ev_replay       (i_ev_replay),
+      .i_ev_timer        (i_ev_timer),
+      .i_ev_late         (i_ev_late),
+      .i_ev_held         (i_ev_held),
+      .i_ev_retrain      (i_ev_retrain),
+      .i_linkup_cycles   (i_linkup_cycles),
+      .i_cnt_stream_drop (i_cnt_stream_drop),
+      .o_status_valid    (status_offer),
+      .i_status_ready    (status_src_ready),
+      .o_status          (link_status),
+      .o_bond            (link_bond),
+      .o_events          (link_events),
+      .o_crypt           (link_crypt),
+      .o_cnt_integrity   (link_cnt_integrity),
+      .o_crypt_events    (link_crypt_events)
   );
 
   // status mirror to the sideband domain
   rd2d_regs_status #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_status (
-      .i_link_clk     (i_link_clk),
-      .i_link_rst_n   (i_link_rst_n),
-      .i_valid        (status_offer),
-      .o_ready        (status_src_ready),
-      .i_status       (link_status),
-      .i_bond         (link_bond),
-      .i_events       (link_events),
-      .i_sb_clk       (i_sb_clk),
-      .i_sb_rst_n     (i_sb_rst_n),
-      .o_valid        (status_dst_valid),
-      .o_events       (mirror_events),
-      .o_active       (mirror_active),
-      .o_snapshot     (snapshot),
-      .o_bond_snapshot(bond_snapshot)
+      .i_link_clk              (i_link_clk),
+      .i_link_rst_n            (i_link_rst_n),
+      .i_valid                 (status_offer),
+      .o_ready                 (status_src_ready),
+      .i_status                (link_status),
+      .i_bond                  (link_bond),
+      .i_events                (link_events),
+      .i_crypt                 (link_crypt),
+      .i_cnt_integrity         (link_cnt_integrity),
+      .i_crypt_events          (link_crypt_events),
+      .i_sb_clk                (i_sb_clk),
+      .i_sb_rst_n              (i_sb_rst_n),
+      .o_valid                 (status_dst_valid),
+      .o_events                (mirror_events),
+      .o_active                (mirror_active),
+      .o_snapshot              (snapshot),
+      .o_bond_snapshot         (bond_snapshot),
+      .o_crypt_events          (mirror_crypt_events),
+      .o_crypt_snapshot        (crypt_snapshot),
+      .o_cnt_integrity_snapshot(cnt_integrity_snapshot)
   );
 
   always_ff @(posedge i_sb_clk) begin
@@ -551,6 +619,54 @@ module rd2d_regs
       status_valid_r  <= 1'b1;
       status_active_r <= mirror_active;
     end
+  end
+
+  // crypto registers, key sets and causes 16 to 19
+  if (CRYPT) begin : g_crypt
+    rd2d_regs_crypt u_crypt (
+        .i_sb_clk       (i_sb_clk),
+        .i_sb_rst_n     (i_sb_rst_n),
+        .i_addr         (access_addr),
+        .i_write_en     (write_en),
+        .i_wdata        (access_wdata),
+        .i_strb         (access_strb),
+        .o_mapped       (addr_crypt),
+        .o_writable     (addr_crypt_writable),
+        .o_key_window   (addr_key),
+        .o_read_value   (crypt_read_value),
+        .o_cfg          (crypt_cfg),
+        .o_match        (crypt_match),
+        .o_switch_req   (switch_req),
+        .i_mirror_valid (status_dst_valid),
+        .i_mirror_events(mirror_crypt_events),
+        .i_status       (crypt_snapshot),
+        .i_cnt_integrity(cnt_integrity_snapshot),
+        .o_irq          (crypt_irq),
+        .i_link_clk     (i_link_clk),
+        .i_link_rst_n   (i_link_rst_n),
+        .o_key_wr_valid (o_key_wr_valid),
+        .i_key_wr_ready (i_key_wr_ready),
+        .o_key_wr_side  (o_key_wr_side),
+        .o_key_wr_stream(o_key_wr_stream),
+        .o_key_wr_set   (o_key_wr_set),
+        .o_key_wr_key   (o_key_wr_key),
+        .o_key_wr_fixed (o_key_wr_fixed)
+    );
+  end else begin : g_plain
+    assign addr_crypt          = 1'b0;
+    assign addr_crypt_writable = 1'b0;
+    assign addr_key            = 1'b0;
+    assign crypt_read_value    = '0;
+    assign crypt_cfg           = CRYPT_CFG_DEFAULT;
+    assign crypt_match         = CRYPT_MATCH_DEFAULT;
+    assign switch_req          = '0;
+    assign crypt_irq           = 1'b0;
+    assign o_key_wr_valid      = 1'b0;
+    assign o_key_wr_side       = 1'b0;
+    assign o_key_wr_stream     = '0;
+    assign o_key_wr_set        = 1'b0;
+    assign o_key_wr_key        = '0;
+    assign o_key_wr_fixed      = '0;
   end
 
   // assertions

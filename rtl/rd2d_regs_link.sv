@@ -1,48 +1,63 @@
 module rd2d_regs_link
   import rd2d_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_cfg_valid,
-    input  link_cfg_t                             i_cfg,
-    input  logic                                  i_cfg_first,
-    input  logic                                  i_retrain_toggle,
-    input  logic                                  i_clear_toggle,
-    output link_cfg_t                             o_cfg_pending,
-    output logic                                  o_cfg_seen,
-    output logic                                  o_sw_retrain,
-    input  train_state_e                          i_state,
-    input  logic                                  i_active,
-    input  logic                                  i_failed,
-    input  rate_e                                 i_rate,
-    input  lane_map_t    [MODULES-1:0]            i_tx_map,
-    input  lane_map_t    [MODULES-1:0]            i_rx_map,
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_cfg_valid,
+    input  link_cfg_t                                               i_cfg,
+    input  logic                                                    i_cfg_first,
+    input  logic                                                    i_retrain_toggle,
+    input  logic                                                    i_clear_toggle,
+    output link_cfg_t                                               o_cfg_pending,
+    output logic                                                    o_cfg_seen,
+    output logic                                                    o_sw_retrain,
+    // read in the crypto build only, where the epoch count of the status is kept here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  crypt_cfg_t                                              i_crypt_cfg,
+    input  crypt_match_t                                            i_crypt_match,
+    input  stream_mask_t                                            i_switch_toggle,
+    input  crypt_status_t                                           i_crypt_status,
+    input  crypt_event_t                                            i_crypt_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output crypt_cfg_t                                              o_crypt_cfg,
+    output crypt_match_t                                            o_crypt_match,
+    output stream_mask_t                                            o_crypt_switch_req,
+    input  train_state_e                                            i_state,
+    input  logic                                                    i_active,
+    input  logic                                                    i_failed,
+    input  rate_e                                                   i_rate,
+    input  lane_map_t     [                MODULES-1:0]             i_tx_map,
+    input  lane_map_t     [                MODULES-1:0]             i_rx_map,
     // read in the bonded build only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  place_e                                i_tx_place,
-    input  place_e                                i_rx_place,
+    input  place_e                                                  i_tx_place,
+    input  place_e                                                  i_rx_place,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [   MF_W-1:0]            i_latency,
-    input  logic                                  i_offset_small,
-    input  lane_stat_t   [MODULES-1:0][LANES-1:0] i_lane_stat,
-    input  logic         [MODULES-1:0]            i_ev_crc,
-    input  logic         [MODULES-1:0]            i_ev_replay,
-    input  logic         [MODULES-1:0]            i_ev_timer,
-    input  logic         [MODULES-1:0]            i_ev_late,
+    input  logic          [                   MF_W-1:0]             i_latency,
+    input  logic                                                    i_offset_small,
+    input  lane_stat_t    [                MODULES-1:0][ LANES-1:0] i_lane_stat,
+    input  logic          [                MODULES-1:0]             i_ev_crc,
+    input  logic          [                MODULES-1:0]             i_ev_replay,
+    input  logic          [                MODULES-1:0]             i_ev_timer,
+    input  logic          [                MODULES-1:0]             i_ev_late,
     // read in the bonded build only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [MODULES-1:0][HELD_W-1:0] i_ev_held,
+    input  logic          [                MODULES-1:0][HELD_W-1:0] i_ev_held,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  i_ev_retrain,
-    input  logic         [       31:0]            i_linkup_cycles,
-    input  logic         [       31:0]            i_cnt_stream_drop,
-    output logic                                  o_status_valid,
-    input  logic                                  i_status_ready,
-    output link_status_t                          o_status,
-    output bond_status_t                          o_bond,
-    output logic         [  IRQ_W-1:0]            o_events
+    input  logic                                                    i_ev_retrain,
+    input  logic          [                       31:0]             i_linkup_cycles,
+    input  logic          [                       31:0]             i_cnt_stream_drop,
+    output logic                                                    o_status_valid,
+    input  logic                                                    i_status_ready,
+    output link_status_t                                            o_status,
+    output bond_status_t                                            o_bond,
+    output logic          [                  IRQ_W-1:0]             o_events,
+    output crypt_status_t                                           o_crypt,
+    output logic          [                       31:0]             o_cnt_integrity,
+    output logic          [IRQ_CRYPT_W-1:IRQ_INTEGRITY]             o_crypt_events
 );
 
   localparam logic [31:0] CNT_MAX = '1;
@@ -68,6 +83,8 @@ module rd2d_regs_link
   logic [IRQ_W-1:0] events_now;
   logic [IRQ_W-1:0] events_pending_r;
   logic status_offer_r;
+  logic [31:0] cnt_integrity_r;
+  logic [31:0] cnt_epoch_r;
 
   // The first mirror after either reset only sets the reference toggles. It may have been
   // launched before the link-domain reset and held there, so the settings are taken from the
@@ -276,6 +293,84 @@ module rd2d_regs_link
     assign o_bond = '0;
   end
 
+  // crypto build: settings, switch requests, counters and causes
+  if (CRYPTO != 0) begin : g_crypt
+    stream_mask_t switch_toggle_seen_r;
+    logic ev_integrity_r;
+    logic ev_epoch_r;
+    logic [IRQ_CRYPT_W-1:IRQ_INTEGRITY] crypt_events_now;
+    logic [IRQ_CRYPT_W-1:IRQ_INTEGRITY] crypt_events_pending_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        switch_toggle_seen_r <= '0;
+      end else if (i_cfg_valid) begin
+        switch_toggle_seen_r <= i_switch_toggle;
+      end
+    end
+
+    assign o_crypt_cfg = o_cfg_seen ? i_crypt_cfg : CRYPT_CFG_DEFAULT;
+    assign o_crypt_match = o_cfg_seen ? i_crypt_match : CRYPT_MATCH_DEFAULT;
+    assign o_crypt_switch_req = (i_cfg_valid && ref_seen_r && !i_cfg_first) ?
+        (i_switch_toggle ^ switch_toggle_seen_r) : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ev_integrity_r <= 1'b0;
+        ev_epoch_r     <= 1'b0;
+      end else begin
+        ev_integrity_r <= i_crypt_event.integrity;
+        ev_epoch_r     <= i_crypt_event.epoch_checked;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || cnt_clear) begin
+        cnt_integrity_r <= '0;
+        cnt_epoch_r     <= '0;
+      end else begin
+        cnt_integrity_r <= count_up(cnt_integrity_r, ev_integrity_r);
+        cnt_epoch_r     <= count_up(cnt_epoch_r, ev_epoch_r);
+      end
+    end
+
+    always_comb begin
+      o_crypt           = i_crypt_status;
+      o_crypt.cnt_epoch = cnt_epoch_r;
+    end
+
+    assign o_cnt_integrity = cnt_integrity_r;
+
+    always_comb begin
+      crypt_events_now                  = '0;
+      crypt_events_now[IRQ_INTEGRITY]   = i_crypt_event.integrity;
+      crypt_events_now[IRQ_SET_HELD]    = i_crypt_event.set_held;
+      crypt_events_now[IRQ_CTR_MAX]     = i_crypt_event.ctr_max;
+      crypt_events_now[IRQ_KEY_REFUSED] = i_crypt_event.key_refused;
+    end
+
+    assign o_crypt_events = crypt_events_pending_r | crypt_events_now;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        crypt_events_pending_r <= '0;
+      end else if (status_offer_r && i_status_ready) begin
+        crypt_events_pending_r <= '0;
+      end else begin
+        crypt_events_pending_r <= o_crypt_events;
+      end
+    end
+  end else begin : g_plain
+    assign o_crypt_cfg = CRYPT_CFG_DEFAULT;
+    assign o_crypt_match = CRYPT_MATCH_DEFAULT;
+    assign o_crypt_switch_req = '0;
+    assign cnt_integrity_r = '0;
+    assign cnt_epoch_r = '0;
+    assign o_crypt = '0;
+    assign o_cnt_integrity = '0;
+    assign o_crypt_events = '0;
+  end
+
   // assertions
 `ifndef SYNTHESIS
   property p_sw_retrain_pulse;
@@ -300,6 +395,14 @@ module rd2d_regs_link
     a_late_monotonic :
     assert property (p_counter_monotonic(cnt_late_r[stack]));
   end
+
+  a_crypt_switch_req_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_crypt_switch_req != '0 |=> o_crypt_switch_req == '0);
+  a_integrity_monotonic :
+  assert property (p_counter_monotonic(cnt_integrity_r));
+  a_epoch_monotonic :
+  assert property (p_counter_monotonic(cnt_epoch_r));
 
   if (MODULES > 1) begin : g_place_check
     // The end of a simulation reports both stacks' late and held counts, and the held entries
