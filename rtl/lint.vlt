@@ -10,6 +10,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_top.sv" -match "*Bits of signal are
 // the replay buffer's empty flag is only read by its own unit testbench
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_empty'*"
 
+// the crypto ports of the register file are left open until the top instantiates the crypto units
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_crypt_*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_key_wr_*'*"
+
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
 
