@@ -61,6 +61,30 @@
 #define RD2D_REG_M1_LANE_BASE    0x300u
 #define RD2D_REG_M1_LANE(lane)   (RD2D_REG_M1_LANE_BASE + 4u * (uint32_t)(lane))
 
+/* crypto build only, unmapped in the other builds */
+#define RD2D_REG_CRYPT_CFG       0x600u
+#define RD2D_REG_CRYPT_MATCH     0x604u
+#define RD2D_REG_CRYPT_CTRL      0x608u
+#define RD2D_REG_CRYPT_STATUS    0x60Cu
+#define RD2D_REG_CRYPT_KEYVALID  0x610u
+#define RD2D_REG_CNT_INTEGRITY   0x614u
+#define RD2D_REG_CNT_EPOCH       0x618u
+#define RD2D_REG_CRYPT_KEY_BASE  0x800u
+#define RD2D_REG_CRYPT_KEY_LAST  0xBFCu
+
+/* key window: word 0 to 7 hold the key, key byte 4 * word + i in bits 8 * i + 7 to 8 * i,
+   and a write of word 8, the fixed field, commits the set */
+#define RD2D_KEY_SIDE_TX     0u
+#define RD2D_KEY_SIDE_RX     1u
+#define RD2D_KEY_STREAMS     4u
+#define RD2D_KEY_SETS        2u
+#define RD2D_KEY_WORDS       8u
+#define RD2D_KEY_FIXED_WORD  8u
+#define RD2D_KEY_FIXED_MASK  0x7FFFFFFFu
+#define RD2D_REG_CRYPT_KEY(side, stream, set, word)                                      \
+  (RD2D_REG_CRYPT_KEY_BASE + 0x200u * (uint32_t)(side) + 0x80u * (uint32_t)(stream) + \
+   0x40u * (uint32_t)(set) + 4u * (uint32_t)(word))
+
 /* field access */
 #define RD2D_FIELD_GET(value, field) \
   (((uint32_t)(value) >> field##_SHIFT) & field##_MASK)
@@ -201,6 +225,54 @@
 #define RD2D_FAIL2_SHIFT  0u
 #define RD2D_FAIL2_MASK   0xFu
 
+/* REG_CRYPT_CFG */
+#define RD2D_CRYPT_CFG_SECURE_SHIFT  0u
+#define RD2D_CRYPT_CFG_SECURE_MASK   0xFu
+#define RD2D_CRYPT_CFG_EPOCH_SHIFT   8u
+#define RD2D_CRYPT_CFG_EPOCH_MASK    0x3Fu
+#define RD2D_CRYPT_CFG_RESET         0x00000800u
+
+/* REG_CRYPT_MATCH */
+#define RD2D_CRYPT_MATCH_VALUE2_SHIFT  0u
+#define RD2D_CRYPT_MATCH_VALUE2_MASK   0xFFu
+#define RD2D_CRYPT_MATCH_MASK2_SHIFT   8u
+#define RD2D_CRYPT_MATCH_MASK2_MASK    0xFFu
+#define RD2D_CRYPT_MATCH_VALUE3_SHIFT  16u
+#define RD2D_CRYPT_MATCH_VALUE3_MASK   0xFFu
+#define RD2D_CRYPT_MATCH_MASK3_SHIFT   24u
+#define RD2D_CRYPT_MATCH_MASK3_MASK    0xFFu
+#define RD2D_CRYPT_MATCH_RESET         0x00FF00FFu
+
+/* REG_CRYPT_CTRL, write 1 to act, reads 0 */
+#define RD2D_CRYPT_CTRL_SWITCH_SHIFT  0u
+#define RD2D_CRYPT_CTRL_SWITCH_MASK   0xFu
+
+/* REG_CRYPT_STATUS */
+#define RD2D_CRYPT_STATUS_SECURE_SHIFT          0u
+#define RD2D_CRYPT_STATUS_SECURE_MASK           0xFu
+#define RD2D_CRYPT_STATUS_BYPASS_SHIFT          4u
+#define RD2D_CRYPT_STATUS_BYPASS_MASK           0x1u
+#define RD2D_CRYPT_STATUS_SET_HELD_SHIFT        5u
+#define RD2D_CRYPT_STATUS_SET_HELD_MASK         0x1u
+#define RD2D_CRYPT_STATUS_TX_SET_SHIFT          8u
+#define RD2D_CRYPT_STATUS_TX_SET_MASK           0xFu
+#define RD2D_CRYPT_STATUS_RX_SET_SHIFT          12u
+#define RD2D_CRYPT_STATUS_RX_SET_MASK           0xFu
+#define RD2D_CRYPT_STATUS_SWITCH_PENDING_SHIFT  16u
+#define RD2D_CRYPT_STATUS_SWITCH_PENDING_MASK   0xFu
+#define RD2D_CRYPT_STATUS_CTR_MAX_SHIFT         20u
+#define RD2D_CRYPT_STATUS_CTR_MAX_MASK          0xFu
+#define RD2D_CRYPT_STATUS_INTEGRITY_SHIFT       24u
+#define RD2D_CRYPT_STATUS_INTEGRITY_MASK        0xFu
+
+/* REG_CRYPT_KEYVALID */
+#define RD2D_CRYPT_KEYVALID_TX_VALID_SHIFT  0u
+#define RD2D_CRYPT_KEYVALID_TX_VALID_MASK   0xFFu
+#define RD2D_CRYPT_KEYVALID_RX_VALID_SHIFT  8u
+#define RD2D_CRYPT_KEYVALID_RX_VALID_MASK   0xFFu
+#define RD2D_CRYPT_KEYVALID_BIT(side, stream, set) \
+  (1u << (8u * (uint32_t)(side) + 2u * (uint32_t)(stream) + (uint32_t)(set)))
+
 /* REG_IRQ_STATUS and REG_IRQ_ENABLE */
 #define RD2D_IRQ_LINK_UP       (1u << 0)
 #define RD2D_IRQ_LINK_DOWN     (1u << 1)
@@ -209,6 +281,13 @@
 #define RD2D_IRQ_CRC_ERR       (1u << 4)
 #define RD2D_IRQ_REMOTE_DONE   (1u << 5)
 #define RD2D_IRQ_ALL           0x3Fu
+
+/* crypto build only, reserved in the other builds */
+#define RD2D_IRQ_INTEGRITY     (1u << 16)
+#define RD2D_IRQ_SET_HELD      (1u << 17)
+#define RD2D_IRQ_CTR_MAX       (1u << 18)
+#define RD2D_IRQ_KEY_REFUSED   (1u << 19)
+#define RD2D_IRQ_CRYPT_ALL     0x000F0000u
 
 /* REG_RMT_ADDR */
 #define RD2D_RMT_ADDR_SHIFT  0u
