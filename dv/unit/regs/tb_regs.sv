@@ -5,11 +5,22 @@
 `define TB_REGS_MODULES 1
 `endif
 
+// and the crypto build's lists this to 1
+`ifndef TB_REGS_CRYPTO
+`define TB_REGS_CRYPTO 0
+`endif
+
 module tb_regs;
   import rd2d_pkg::*;
 
   localparam int unsigned MODULES = `TB_REGS_MODULES;
   localparam bit BONDED = MODULES > 1;
+  localparam int unsigned CRYPTO = `TB_REGS_CRYPTO;
+  localparam bit CRYPT = CRYPTO != 0;
+
+  typedef rd2d_crypt_pkg::key_t key_t;
+  typedef rd2d_crypt_pkg::fixed_t fixed_t;
+  typedef rd2d_crypt_pkg::stream_t stream_t;
 
   import "DPI-C" function int tb_regs_count(input int modules);
   import "DPI-C" function void tb_regs_entry(
@@ -53,6 +64,39 @@ module tb_regs;
     input int unsigned error
   );
   import "DPI-C" function int unsigned tb_regs_const(input int which);
+  import "DPI-C" function int tb_regs_crypt_count();
+  import "DPI-C" function void tb_regs_crypt_entry(
+    input int index,
+    output int unsigned addr,
+    output int unsigned reset_value,
+    output int unsigned mask,
+    output int kind
+  );
+  import "DPI-C" function int unsigned tb_regs_key_addr(
+    input int side,
+    input int stream,
+    input int set,
+    input int word
+  );
+  import "DPI-C" function int unsigned tb_regs_crypt_status(
+    input int unsigned secure,
+    input int unsigned bypass,
+    input int unsigned set_held,
+    input int unsigned tx_set,
+    input int unsigned rx_set,
+    input int unsigned switch_pending,
+    input int unsigned ctr_max,
+    input int unsigned integrity
+  );
+  import "DPI-C" function int unsigned tb_regs_keyvalid(
+    input int side,
+    input int stream,
+    input int unsigned sets
+  );
+  import "DPI-C" function int unsigned tb_regs_crypt_field(
+    input int field,
+    input int unsigned value
+  );
 
   // register kinds of the header table
   localparam int KIND_RO = 0;
@@ -62,6 +106,8 @@ module tb_regs;
   localparam int KIND_RMT_CTRL = 4;
   localparam int KIND_MIRROR = 5;
   localparam int KIND_SB = 6;
+  localparam int KIND_SWITCH = 7;
+  localparam int KIND_KEY = 8;
 
   // configuration fields of the header table
   localparam int F_RATE = 0;
@@ -92,7 +138,9 @@ module tb_regs;
   localparam int C_S1_LATE = 8;
   localparam int C_HELD = 9;
   localparam int C_S1_HELD = 10;
-  localparam int COUNTERS = 11;
+  localparam int C_INTEGRITY = 11;
+  localparam int C_EPOCH = 12;
+  localparam int COUNTERS = 13;
 
   localparam int unsigned MIRROR_SB_CLOCKS = 16;
   localparam int unsigned MIRROR_LINK_CLOCKS = 16;
@@ -170,6 +218,20 @@ module tb_regs;
   logic [31:0] linkup_cycles = '0;
   logic [31:0] cnt_stream_drop = '0;
 
+  // crypto build
+  crypt_cfg_t crypt_cfg;
+  crypt_match_t crypt_match;
+  stream_mask_t switch_req;
+  crypt_status_t crypt_status = '0;
+  crypt_event_t crypt_event = '0;
+  logic key_wr_valid;
+  logic key_wr_ready = 1'b1;
+  logic key_wr_side;
+  stream_t key_wr_stream;
+  logic key_wr_set;
+  key_t key_wr_key;
+  fixed_t key_wr_fixed;
+
   // module 1 and stack 1, driven in the bonded build only
   lane_map_t m1_tx_map = '0;
   lane_map_t m1_rx_map = '0;
@@ -212,7 +274,8 @@ module tb_regs;
   end
 
   rd2d_regs #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_dut (
       .i_sb_clk         (sb_clk),
       .i_sb_rst_n       (sb_rst_n),
@@ -261,7 +324,19 @@ module tb_regs;
       .i_ev_held        (dut_ev_held),
       .i_ev_retrain     (ev_retrain),
       .i_linkup_cycles  (linkup_cycles),
-      .i_cnt_stream_drop(cnt_stream_drop)
+      .i_cnt_stream_drop(cnt_stream_drop),
+      .o_crypt_cfg(crypt_cfg),
+      .o_crypt_match(crypt_match),
+      .o_crypt_switch_req(switch_req),
+      .i_crypt_status(crypt_status),
+      .i_crypt_event(crypt_event),
+      .o_key_wr_valid(key_wr_valid),
+      .i_key_wr_ready(key_wr_ready),
+      .o_key_wr_side(key_wr_side),
+      .o_key_wr_stream(key_wr_stream),
+      .o_key_wr_set(key_wr_set),
+      .o_key_wr_key(key_wr_key),
+      .o_key_wr_fixed(key_wr_fixed)
   );
 
   // reference model of the register file
@@ -271,7 +346,7 @@ module tb_regs;
   int reg_kind[$];
   int reg_index[int unsigned];
   int unsigned model_value[int unsigned];
-  logic [IRQ_W-1:0] model_irq;
+  logic [IRQ_CRYPT_W-1:0] model_irq;
   bit irq_known;
   int unsigned model_rmt_status;
   int unsigned model_rmt_rdata;
@@ -304,6 +379,18 @@ module tb_regs;
       reg_kind.push_back(kind);
       reg_index[addr] = index;
     end
+    if (CRYPT) begin
+      for (int index = 0; index < tb_regs_crypt_count(); index++) begin
+        tb_regs_crypt_entry(index, addr, reset_value, mask, kind);
+        reg_addr.push_back(addr);
+        reg_reset.push_back(reset_value);
+        reg_mask.push_back(mask);
+        reg_kind.push_back(kind);
+        reg_index[addr] = reg_addr.size() - 1;
+      end
+      reg_mask[reg_index[REG_IRQ_STATUS]] |= tb_regs_const(13);
+      reg_mask[reg_index[REG_IRQ_ENABLE]] |= tb_regs_const(13);
+    end
   endfunction
 
   function automatic void model_reset_sb();
@@ -316,6 +403,7 @@ module tb_regs;
     irq_known = 1'b1;
     model_rmt_status = 0;
     model_rmt_rdata = 0;
+    key_model_reset();
   endfunction
 
   function automatic bit is_window(input int unsigned addr);
@@ -330,7 +418,8 @@ module tb_regs;
     int kind;
     if (!is_mapped(addr)) return 1'b0;
     kind = reg_kind[reg_index[addr]];
-    return kind == KIND_RW || kind == KIND_WO || kind == KIND_W1C || kind == KIND_RMT_CTRL;
+    return kind == KIND_RW || kind == KIND_WO || kind == KIND_W1C || kind == KIND_RMT_CTRL
+        || kind == KIND_SWITCH || kind == KIND_KEY;
   endfunction
 
   function automatic int unsigned field(input int which);
@@ -404,6 +493,10 @@ module tb_regs;
       REG_S1_CNT_LATE: return 32'(model_count[C_S1_LATE]);
       REG_CNT_HELD: return 32'(model_count[C_HELD]);
       REG_S1_CNT_HELD: return 32'(model_count[C_S1_HELD]);
+      REG_CRYPT_STATUS: return crypt_status_value();
+      REG_CRYPT_KEYVALID: return keyvalid_value();
+      REG_CNT_INTEGRITY: return 32'(model_count[C_INTEGRITY]);
+      REG_CNT_EPOCH: return 32'(model_count[C_EPOCH]);
       default: begin
         if (addr >= REG_M1_LANE_BASE) begin
           lane = (addr - REG_M1_LANE_BASE) / 4;
@@ -472,14 +565,19 @@ module tb_regs;
                                      input logic [3:0] strobe, input bit remote);
     int index;
     if (!is_writable(addr) || (remote && is_window(addr))) return 1'b0;
+    if (remote && is_key(addr)) return 1'b0;
     index = reg_index[addr];
     case (reg_kind[index])
       KIND_RW, KIND_RMT_CTRL: begin
         model_value[addr] = merge_bytes(model_value[addr], data, strobe) & reg_mask[index];
       end
       KIND_W1C: begin
-        if (strobe[0]) model_irq &= ~data[IRQ_W-1:0];
+        if (strobe[0]) model_irq[IRQ_W-1:0] &= ~data[IRQ_W-1:0];
+        if (CRYPT && strobe[2]) begin
+          model_irq[IRQ_CRYPT_W-1:IRQ_INTEGRITY] &= ~data[IRQ_CRYPT_W-1:IRQ_INTEGRITY];
+        end
       end
+      KIND_KEY: key_model_write(addr, data, strobe);
       KIND_WO: begin
         if (strobe[0] && (data & tb_regs_const(1)) != 0) begin
           foreach (model_count[k]) model_count[k] = 0;
@@ -489,6 +587,92 @@ module tb_regs;
       default: ;
     endcase
     return 1'b0;
+  endfunction
+
+  // crypto build: staged key words per set, and the commits they make in written order
+  typedef struct {
+    int unsigned set_index;
+    key_t key;
+    fixed_t fixed;
+  } commit_t;
+
+  localparam int unsigned KEY_SETS = 16;
+  localparam int unsigned KEY_SET_WORDS = 9;
+  localparam int unsigned FIXED_WORD = 8;
+
+  logic [31:0] key_stage[KEY_SETS][KEY_SET_WORDS];
+  commit_t key_expected[$];
+
+  function automatic bit is_key(input int unsigned addr);
+    return is_mapped(addr) && reg_kind[reg_index[addr]] == KIND_KEY;
+  endfunction
+
+  function automatic void key_model_reset();
+    foreach (key_stage[set, word]) key_stage[set][word] = '0;
+  endfunction
+
+  // set index side * 8 + stream * 2 + set, as the window lays them out
+  function automatic void key_model_write(input int unsigned addr, input int unsigned data,
+                                          input logic [3:0] strobe);
+    int unsigned set_index;
+    int unsigned word;
+    commit_t commit;
+    set_index = (addr - REG_CRYPT_KEY_BASE) / 64;
+    word = ((addr - REG_CRYPT_KEY_BASE) % 64) / 4;
+    key_stage[set_index][word] = merge_bytes(key_stage[set_index][word], data, strobe);
+    if (word == FIXED_WORD) begin
+      commit.set_index = set_index;
+      for (int w = 0; w < FIXED_WORD; w++) commit.key[32*w+:32] = key_stage[set_index][w];
+      commit.fixed = fixed_t'(key_stage[set_index][FIXED_WORD]);
+      key_expected.push_back(commit);
+      for (int w = 0; w < KEY_SET_WORDS; w++) key_stage[set_index][w] = '0;
+    end
+  endfunction
+
+  function automatic crypt_cfg_t expected_crypt_cfg();
+    crypt_cfg_t cfg;
+    cfg.secure = stream_mask_t'(tb_regs_crypt_field(0, model_value[REG_CRYPT_CFG]));
+    cfg.epoch  = EPOCH_LEN_W'(tb_regs_crypt_field(1, model_value[REG_CRYPT_CFG]));
+    return cfg;
+  endfunction
+
+  function automatic crypt_match_t expected_crypt_match();
+    crypt_match_t match;
+    match.value2 = TDEST_W'(tb_regs_crypt_field(2, model_value[REG_CRYPT_MATCH]));
+    match.mask2  = TDEST_W'(tb_regs_crypt_field(3, model_value[REG_CRYPT_MATCH]));
+    match.value3 = TDEST_W'(tb_regs_crypt_field(4, model_value[REG_CRYPT_MATCH]));
+    match.mask3  = TDEST_W'(tb_regs_crypt_field(5, model_value[REG_CRYPT_MATCH]));
+    return match;
+  endfunction
+
+  function automatic int unsigned crypt_status_value();
+    int unsigned value;
+    value = tb_regs_crypt_status(
+        crypt_status.secure,
+        crypt_status.bypass,
+        crypt_status.set_held,
+        crypt_status.tx_set,
+        crypt_status.rx_set,
+        crypt_status.switch_pending,
+        crypt_status.ctr_max,
+        crypt_status.integrity
+    );
+    return value;
+  endfunction
+
+  function automatic int unsigned keyvalid_value();
+    int unsigned value;
+    value = 0;
+    for (int side = 0; side < 2; side++) begin
+      for (int stream = 0; stream < CRYPT_STREAMS; stream++) begin
+        value |= tb_regs_keyvalid(side, stream, crypt_status.key_valid[side][stream]);
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned irq_all();
+    return CRYPT ? 32'h3F | tb_regs_const(13) : 32'h3F;
   endfunction
 
   // apb bus functional model; phases start at the falling edge, so a setup phase may
@@ -594,6 +778,8 @@ module tb_regs;
   // link-domain monitor
   int unsigned retrain_pulses;
   link_cfg_t cfg_at_pulse;
+  crypt_cfg_t crypt_cfg_at_pulse;
+  crypt_match_t crypt_match_at_pulse;
   logic sw_retrain_q;
 
   always @(posedge link_clk) begin
@@ -601,8 +787,12 @@ module tb_regs;
       if (sw_retrain) begin
         retrain_pulses++;
         cfg_at_pulse = cfg_pending;
+        crypt_cfg_at_pulse = crypt_cfg;
+        crypt_match_at_pulse = crypt_match;
       end
       check(!$isunknown(sw_retrain) && !$isunknown(cfg_pending), "unknown link-domain output");
+      check(!$isunknown({crypt_cfg, crypt_match, switch_req, key_wr_valid}),
+            "unknown crypto output in the link domain");
       check(!(sw_retrain && sw_retrain_q), "o_sw_retrain longer than one cycle");
     end
     sw_retrain_q <= sw_retrain;
@@ -611,6 +801,77 @@ module tb_regs;
   always @(posedge sb_clk) begin
     if (sb_rst_n) begin
       check(!$isunknown({irq, rra_valid, rri_rsp_valid, pready}), "unknown sideband output");
+    end
+  end
+
+  // switch requests and key commits as the key engine sees them
+  stream_mask_t switch_seen;
+  int unsigned switch_pulses;
+  int unsigned commits_taken;
+  commit_t commit_offered;
+  bit commit_waiting;
+  int unsigned ready_gap_max = 0;
+  bit ready_hold = 1'b0;
+  int unsigned ready_gap;
+
+  always @(posedge link_clk) begin
+    if (link_rst_n && switch_req != '0) begin
+      switch_seen |= switch_req;
+      switch_pulses++;
+    end
+  end
+
+  always @(posedge link_clk) begin
+    commit_t taken;
+    if (!link_rst_n) begin
+      commit_waiting = 1'b0;
+    end else begin
+      if (commit_waiting) begin
+        check(key_wr_valid, "key commit withdrawn before it was taken");
+        check({key_wr_side, key_wr_stream, key_wr_set} == commit_offered.set_index
+              && key_wr_key == commit_offered.key && key_wr_fixed == commit_offered.fixed,
+              "key commit changed before it was taken");
+      end
+      if (key_wr_valid && key_wr_ready) begin
+        commits_taken++;
+        taken.set_index = {key_wr_side, key_wr_stream, key_wr_set};
+        taken.key = key_wr_key;
+        taken.fixed = key_wr_fixed;
+        if (key_expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected key commit of set %0d", taken.set_index));
+        end else begin
+          check(taken.set_index == key_expected[0].set_index
+                && taken.key == key_expected[0].key && taken.fixed == key_expected[0].fixed,
+                $sformatf(
+                "key commit of set %0d fixed 0x%08h, expected set %0d fixed 0x%08h%s",
+                taken.set_index, taken.fixed, key_expected[0].set_index, key_expected[0].fixed,
+                taken.key == key_expected[0].key ? "" : " and another key"));
+          void'(key_expected.pop_front());
+        end
+      end
+      commit_waiting = key_wr_valid && !key_wr_ready;
+      commit_offered.set_index = {key_wr_side, key_wr_stream, key_wr_set};
+      commit_offered.key = key_wr_key;
+      commit_offered.fixed = key_wr_fixed;
+    end
+  end
+
+  // The key engine takes a commit, then holds ready low for up to ready_gap_max clocks as an
+  // expansion would. ready_hold keeps it low for a directed test.
+  always @(posedge link_clk) begin
+    if (!link_rst_n) begin
+      key_wr_ready <= !ready_hold;
+      ready_gap = 0;
+    end else if (ready_hold) begin
+      key_wr_ready <= 1'b0;
+    end else if (key_wr_valid && key_wr_ready && ready_gap_max > 0) begin
+      ready_gap = $urandom_range(ready_gap_max, 1);
+      key_wr_ready <= 1'b0;
+    end else if (ready_gap > 0) begin
+      ready_gap--;
+      key_wr_ready <= ready_gap == 0;
+    end else begin
+      key_wr_ready <= 1'b1;
     end
   end
 
@@ -653,6 +914,15 @@ module tb_regs;
             HELD_W'($urandom_range(9, 1)) : '0;
       end
     end
+    if (CRYPT && (events_on || events_on_q)) begin
+      crypt_event <= '{
+          key_refused: events_on && ($urandom_range(99, 0) < event_percent),
+          ctr_max: events_on && ($urandom_range(99, 0) < event_percent),
+          set_held: events_on && ($urandom_range(99, 0) < event_percent),
+          integrity: events_on && ($urandom_range(99, 0) < event_percent),
+          epoch_checked: events_on && ($urandom_range(99, 0) < event_percent)
+      };
+    end
     events_on_q <= events_on;
   end
 
@@ -674,6 +944,18 @@ module tb_regs;
         end
       end
       if (ev_crc || s1_ev_crc) model_irq[IRQ_CRC_ERR] = 1'b1;
+      if (CRYPT) begin
+        if (crypt_event.integrity && model_count[C_INTEGRITY] != 64'hFFFF_FFFF) begin
+          model_count[C_INTEGRITY]++;
+        end
+        if (crypt_event.epoch_checked && model_count[C_EPOCH] != 64'hFFFF_FFFF) begin
+          model_count[C_EPOCH]++;
+        end
+        if (crypt_event.integrity) model_irq[IRQ_INTEGRITY] = 1'b1;
+        if (crypt_event.set_held) model_irq[IRQ_SET_HELD] = 1'b1;
+        if (crypt_event.ctr_max) model_irq[IRQ_CTR_MAX] = 1'b1;
+        if (crypt_event.key_refused) model_irq[IRQ_KEY_REFUSED] = 1'b1;
+      end
     end
   end
 
@@ -795,9 +1077,10 @@ module tb_regs;
       write = $urandom_range(1, 0);
       data  = $urandom;
 
-      // retrain and remote start have directed tests of their own
+      // retrain, remote start, key switches and key commits have directed tests of their own
       if (addr == REG_CTRL) data &= ~tb_regs_const(0);
       if (addr == REG_RMT_CTRL) data &= ~tb_regs_const(2);
+      if (CRYPT && (addr == REG_CRYPT_CTRL || is_key(addr))) write = 1'b0;
       access_checked(write, addr, data, 4'($urandom));
       apb_idle($urandom_range(2, 0));
     end
@@ -867,6 +1150,10 @@ module tb_regs;
       for (int unsigned addr = REG_S1_CNT_CRC; addr <= REG_S1_CNT_LATE; addr += 4) begin
         access_checked(1'b0, addr, 0, 4'h0);
       end
+    end
+    if (CRYPT) begin
+      access_checked(1'b0, REG_CNT_INTEGRITY, 0, 4'h0);
+      access_checked(1'b0, REG_CNT_EPOCH, 0, 4'h0);
     end
   endtask
 
@@ -971,7 +1258,7 @@ module tb_regs;
 
   task automatic clear_irq();
     wait_mirror();
-    write_checked(REG_IRQ_STATUS, 32'h3F);
+    write_checked(REG_IRQ_STATUS, irq_all());
     model_irq = '0;
     irq_known = 1'b1;
     access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
@@ -1128,6 +1415,10 @@ module tb_regs;
     int unsigned count;
     write_checked(REG_CFG_OFFSET, $urandom);
     write_checked(REG_CFG_DWELL, $urandom);
+    if (CRYPT) begin
+      write_checked(REG_CRYPT_CFG, $urandom);
+      write_checked(REG_CRYPT_MATCH, $urandom);
+    end
     expected = expected_cfg();
     @(posedge link_clk);
     active <= 1'b1;
@@ -1156,11 +1447,18 @@ module tb_regs;
       check(cfg_pending == LINK_CFG_DEFAULT, $sformatf(
             "settings other than the defaults or the last written in the link domain %0d clocks after link reset",
             count));
+      check(crypt_cfg == CRYPT_CFG_DEFAULT && crypt_match == CRYPT_MATCH_DEFAULT, $sformatf(
+            "crypto settings other than the defaults in the link domain %0d clocks after link reset",
+            count));
       @(negedge link_clk);
       count++;
     end
     check(cfg_pending == expected,
           "settings not in the link domain 16 sideband clocks plus 20 link clocks after link reset");
+    if (CRYPT) begin
+      check(crypt_cfg == expected_crypt_cfg() && crypt_match == expected_crypt_match(),
+            "crypto settings not in the link domain with the others after link reset");
+    end
     wait_mirror();
     check(retrain_pulses == pulses, "link reset caused a retrain pulse");
     model_irq[IRQ_LINK_DOWN] = 1'b1;
@@ -1175,6 +1473,8 @@ module tb_regs;
 
   task automatic test_sb_reset();
     int unsigned pulses;
+    int unsigned switches;
+    switches = switch_pulses;
     write_checked(REG_CTRL, tb_regs_const(0));
     write_checked(REG_CFG_WEIGHT, $urandom);
     write_checked(REG_IRQ_ENABLE, 32'h3F);
@@ -1195,6 +1495,8 @@ module tb_regs;
     check(retrain_pulses == pulses, "sideband reset caused a retrain pulse");
     check(cfg_pending == LINK_CFG_DEFAULT,
           "settings not back to reset values after sideband reset");
+    check(crypt_cfg == CRYPT_CFG_DEFAULT && crypt_match == CRYPT_MATCH_DEFAULT,
+          "crypto settings not back to reset values after sideband reset");
     irq_known = 1'b0;
     foreach (reg_addr[index]) begin
       if (reg_addr[index] != REG_IRQ_STATUS) access_checked(1'b0, reg_addr[index], 0, 4'h0);
@@ -1211,6 +1513,7 @@ module tb_regs;
     wait_mirror();
     check(retrain_pulses == pulses + 1, "retrain in the first cycle after sideband reset");
     check(cfg_pending == LINK_CFG_DEFAULT, "settings after the retrain in the first cycle");
+    check(switch_pulses == switches, "sideband reset caused a key switch request");
   endtask
 
   // remote access window
@@ -1411,6 +1714,11 @@ module tb_regs;
     status_addr.push_back(REG_IRQ_STATUS);
     status_addr.push_back(REG_RMT_STATUS);
     status_addr.push_back(REG_RMT_RDATA);
+    if (CRYPT) begin
+      for (int unsigned addr = REG_CRYPT_STATUS; addr <= REG_CNT_EPOCH; addr += 4) begin
+        status_addr.push_back(addr);
+      end
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       status_addr.push_back(REG_LANE_BASE + 4 * lane);
     end
@@ -1451,6 +1759,7 @@ module tb_regs;
     end
     linkup_cycles   <= $urandom | 32'h1;
     cnt_stream_drop <= $urandom | 32'h1;
+    if (CRYPT) crypt_status <= crypt_status_t'({$urandom, $urandom, $urandom | 32'h1});
     if (BONDED) begin
       tx_place  <= PLACE_M1;
       rx_place  <= PLACE_M0;
@@ -1470,6 +1779,9 @@ module tb_regs;
     repeat (2) @(posedge link_clk);
     pulse_event(0);
     pulse_event(1);
+    if (CRYPT) begin
+      pulse_crypt('{integrity: 1'b1, epoch_checked: 1'b1, default: 1'b0});
+    end
     if (BONDED) begin
       for (int k = C_S1_CRC; k <= C_S1_LATE; k++) pulse_event(k);
     end
@@ -1650,6 +1962,353 @@ module tb_regs;
     end
   endtask
 
+  // crypto build
+  task automatic pulse_crypt(input crypt_event_t pulse);
+    @(posedge link_clk);
+    crypt_event <= pulse;
+    @(posedge link_clk);
+    crypt_event <= '0;
+  endtask
+
+  // The crypto addresses read as unmapped addresses in the other builds. In the crypto build
+  // words 9 to 15 of a set and the neighbours of the new ranges are unmapped.
+  task automatic test_crypt_unmapped();
+    int unsigned edges[$] = '{12'h5FC, 12'h61C, 12'h620, 12'h7FC, 12'h801, 12'h822, 12'hC00};
+    int unsigned addr;
+    int unsigned reset_value;
+    int unsigned mask;
+    int kind;
+    if (!CRYPT) begin
+      for (int index = 0; index < tb_regs_crypt_count(); index += 1 + $urandom_range(4, 0)) begin
+        tb_regs_crypt_entry(index, addr, reset_value, mask, kind);
+        check(!is_mapped(addr), "crypto address in the register table of another build");
+        access_checked(1'b0, addr, 0, 4'h0);
+        access_checked(1'b1, addr, $urandom, 4'hF);
+      end
+      check(key_wr_valid === 1'b0 && switch_req === '0, "crypto output moved in another build");
+    end
+    for (int unsigned set_index = 0; set_index < KEY_SETS; set_index++) begin
+      edges.push_back(REG_CRYPT_KEY_BASE + 64 * set_index + 4 * $urandom_range(15, 9));
+    end
+    foreach (edges[index]) begin
+      check(!is_mapped(edges[index]), "neighbour of a crypto range in the register table");
+      access_checked(1'b0, edges[index], 0, 4'h0);
+      access_checked(1'b1, edges[index], $urandom, 4'($urandom));
+    end
+  endtask
+
+  task automatic test_crypt_cfg();
+    int unsigned fields_addr[2] = '{REG_CRYPT_CFG, REG_CRYPT_MATCH};
+    int unsigned pulses;
+    wait_mirror();
+    check(crypt_cfg == expected_crypt_cfg() && crypt_match == expected_crypt_match(),
+          "crypto settings differ from the registers");
+    repeat (8) begin
+      access_checked(1'b1, fields_addr[$urandom_range(1, 0)], $urandom, 4'($urandom));
+      wait_mirror();
+      check(crypt_cfg == expected_crypt_cfg() && crypt_match == expected_crypt_match(),
+            "crypto settings not updated within the mirror bound");
+    end
+
+    // a retrain carries the crypto settings written before it
+    repeat (4) begin
+      write_checked(fields_addr[$urandom_range(1, 0)], $urandom);
+      pulses = retrain_pulses;
+      write_checked(REG_CTRL, tb_regs_const(0));
+      wait_mirror();
+      check(retrain_pulses == pulses + 1, "retrain pulse after a crypto setting");
+      check(crypt_cfg_at_pulse == expected_crypt_cfg()
+            && crypt_match_at_pulse == expected_crypt_match(),
+            "crypto settings at the retrain pulse are not those written before");
+    end
+  endtask
+
+  task automatic test_crypt_switch();
+    stream_mask_t first;
+    stream_mask_t second;
+    int unsigned pulses;
+    int unsigned rdata;
+    repeat (6) begin
+      first = stream_mask_t'($urandom_range(15, 1));
+      switch_seen = '0;
+      pulses = switch_pulses;
+      write_checked(REG_CRYPT_CTRL, first);
+      wait_mirror();
+      check(switch_pulses == pulses + 1 && switch_seen == first, $sformatf(
+            "switch request 0x%0h gave %0d pulses of 0x%0h", first, switch_pulses - pulses,
+            switch_seen));
+    end
+
+    // requests faster than the mirror merge into one mask
+    first = stream_mask_t'($urandom_range(15, 1));
+    second = stream_mask_t'($urandom_range(15, 1));
+    switch_seen = '0;
+    pulses = switch_pulses;
+    write_checked(REG_CRYPT_CTRL, first);
+    write_checked(REG_CRYPT_CTRL, second);
+    wait_mirror();
+    wait_mirror();
+    check(switch_pulses > pulses && switch_pulses <= pulses + 2 && switch_seen == (first | second),
+          "two quick switch requests");
+
+    // nothing without strobe on byte 0 or without a stream bit
+    pulses = switch_pulses;
+    access_checked(1'b1, REG_CRYPT_CTRL, 32'hF, 4'hE);
+    write_checked(REG_CRYPT_CTRL, 32'hFFFF_FFF0);
+    wait_mirror();
+    check(switch_pulses == pulses, "switch request without a stream bit");
+
+    // the partner's request acts as a local one
+    switch_seen = '0;
+    remote_in('{write: 1'b1, addr: REG_CRYPT_CTRL, wdata: 32'h5}, rdata);
+    wait_mirror();
+    check(switch_pulses == pulses + 1 && switch_seen == 4'h5, "remote switch request");
+  endtask
+
+  task automatic test_crypt_status();
+    realtime start;
+    int unsigned rdata;
+    bit error;
+    stream_mask_t target;
+    repeat (6) begin
+      @(posedge link_clk);
+      crypt_status <= crypt_status_t'({$urandom, $urandom, $urandom});
+      @(posedge link_clk);
+      wait_mirror();
+      for (int unsigned addr = REG_CRYPT_CFG; addr <= REG_CNT_EPOCH; addr += 4) begin
+        access_checked(1'b0, addr, 0, 4'h0);
+      end
+    end
+
+    // each field on its own, and the mirror delay
+    for (int bit_index = 0; bit_index < $bits(crypt_status_t) - 32; bit_index++) begin
+      @(posedge link_clk);
+      crypt_status <= crypt_status_t'(74'(1) << bit_index);
+      @(posedge link_clk);
+      wait_mirror();
+      access_checked(1'b0, REG_CRYPT_STATUS, 0, 4'h0);
+      access_checked(1'b0, REG_CRYPT_KEYVALID, 0, 4'h0);
+    end
+    repeat (4) begin
+      target = crypt_status.secure + 1'b1;
+      @(posedge link_clk);
+      crypt_status.secure <= target;
+      start = $realtime;
+      do begin
+        apb(1'b0, REG_CRYPT_STATUS, 0, 4'h0, rdata, error);
+      end while (rdata[3:0] != target && $realtime - start < 2us);
+      check(
+          $realtime - start <= MIRROR_SB_CLOCKS * 7.5ns + MIRROR_LINK_CLOCKS * link_period
+            + 3 * 7.5ns,
+          $sformatf("crypto status mirror took %0t", $realtime - start));
+    end
+  endtask
+
+  // the epoch count of the status input is not read, REG_CNT_EPOCH counts the events
+  task automatic test_crypt_counters();
+    write_checked(REG_CTRL, tb_regs_const(1));
+    wait_mirror();
+    read_counters();
+    repeat (3) pulse_crypt('{integrity: 1'b1, default: 1'b0});
+    repeat (5) pulse_crypt('{epoch_checked: 1'b1, default: 1'b0});
+    repeat (2) pulse_crypt('{key_refused: 1'b1, ctr_max: 1'b1, set_held: 1'b1, default: 1'b0});
+    wait_mirror();
+    check(model_count[C_INTEGRITY] == 3 && model_count[C_EPOCH] == 5, "crypto counter model");
+    read_counters();
+
+    @(negedge link_clk);
+    force u_dut.u_link.cnt_integrity_r = 32'hFFFF_FFFD;
+    force u_dut.u_link.cnt_epoch_r = 32'hFFFF_FFFD;
+    @(negedge link_clk);
+    release u_dut.u_link.cnt_integrity_r;
+    release u_dut.u_link.cnt_epoch_r;
+    model_count[C_INTEGRITY] = 32'hFFFF_FFFD;
+    model_count[C_EPOCH] = 32'hFFFF_FFFD;
+    repeat (5) pulse_crypt('{integrity: 1'b1, epoch_checked: 1'b1, default: 1'b0});
+    wait_mirror();
+    read_expect(REG_CNT_INTEGRITY, 32'hFFFF_FFFF, "saturated integrity counter");
+    read_expect(REG_CNT_EPOCH, 32'hFFFF_FFFF, "saturated epoch counter");
+    write_checked(REG_CTRL, tb_regs_const(1));
+    wait_mirror();
+    read_counters();
+  endtask
+
+  task automatic test_crypt_irq();
+    crypt_event_t pulses[4] = '{
+        '{integrity: 1'b1, default: 1'b0},
+        '{set_held: 1'b1, default: 1'b0},
+        '{ctr_max: 1'b1, default: 1'b0},
+        '{key_refused: 1'b1, default: 1'b0}
+    };
+    int unsigned causes[4];
+    int unsigned enable;
+    for (int k = 0; k < 4; k++) causes[k] = tb_regs_const(14 + k);
+    check(causes[0] == 1 << IRQ_INTEGRITY && causes[1] == 1 << IRQ_SET_HELD
+          && causes[2] == 1 << IRQ_CTR_MAX && causes[3] == 1 << IRQ_KEY_REFUSED,
+          "crypto causes of the header");
+    clear_irq();
+    enable = $urandom;
+    write_checked(REG_IRQ_ENABLE, enable);
+    foreach (pulses[k]) begin
+      pulse_crypt(pulses[k]);
+      wait_mirror();
+      check(model_irq == causes[k], "crypto cause model");
+      access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+      check(irq == ((causes[k] & enable & irq_all()) != 0), "o_irq after a crypto cause");
+
+      // a clear without strobe on byte 2 leaves the cause
+      access_checked(1'b1, REG_IRQ_STATUS, irq_all(), 4'hB);
+      access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+      access_checked(1'b1, REG_IRQ_STATUS, causes[k], 4'h4);
+      access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+      check(!irq, "o_irq after the crypto cause cleared");
+    end
+
+    // a checked epoch is counted but is no cause
+    pulse_crypt('{epoch_checked: 1'b1, default: 1'b0});
+    wait_mirror();
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+
+    // every cause between two mirrors is recorded, and the enable follows at once
+    @(posedge link_clk);
+    crypt_event <= '{integrity: 1'b1, default: 1'b0};
+    @(posedge link_clk);
+    crypt_event <= '{key_refused: 1'b1, default: 1'b0};
+    @(posedge link_clk);
+    crypt_event <= '0;
+    wait_mirror();
+    access_checked(1'b0, REG_IRQ_STATUS, 0, 4'h0);
+    for (int bit_index = IRQ_INTEGRITY; bit_index < IRQ_CRYPT_W; bit_index++) begin
+      write_checked(REG_IRQ_ENABLE, 1 << bit_index);
+      @(posedge sb_clk);
+      check(irq == model_irq[bit_index], "o_irq does not follow a crypto enable");
+    end
+    clear_irq();
+  endtask
+
+  // key commits, wait until the key engine has taken every one the model expects
+  task automatic wait_commits(input string what);
+    realtime start;
+    start = $realtime;
+    while (key_expected.size() != 0 && $realtime - start < 50us) @(posedge sb_clk);
+    check(key_expected.size() == 0, $sformatf("%s: %0d key commits not taken", what,
+                                              key_expected.size()));
+  endtask
+
+  task automatic write_set(input int unsigned set_index, input bit commit);
+    for (int word = 0; word < FIXED_WORD; word++) begin
+      write_checked(REG_CRYPT_KEY_BASE + 64 * set_index + 4 * word, $urandom);
+    end
+    if (commit) write_checked(REG_CRYPT_KEY_BASE + 64 * set_index + 4 * FIXED_WORD, $urandom);
+  endtask
+
+  function automatic void shuffle_sets(output int unsigned sets[$]);
+    sets = {};
+    for (int unsigned set_index = 0; set_index < KEY_SETS; set_index++) begin
+      sets.push_back(set_index);
+    end
+    sets.shuffle();
+  endfunction
+
+  task automatic test_key_commit();
+    int unsigned sets[$];
+    int unsigned taken;
+    int unsigned rdata;
+    commit_t lost;
+    check(tb_regs_key_addr(1, 2, 1, 8) == REG_CRYPT_KEY_BASE + 12'h200 + 12'h100 + 12'h40 + 12'h20,
+          "key window address of the header");
+
+    // every set once, key byte k at bits 8k+7:8k
+    shuffle_sets(sets);
+    foreach (sets[index]) begin
+      write_set(sets[index], 1'b1);
+      wait_commits("one set");
+    end
+
+    // byte strobes merge into the staged words
+    shuffle_sets(sets);
+    repeat (4) begin
+      for (int word = 0; word < FIXED_WORD; word++) begin
+        repeat ($urandom_range(3, 1)) begin
+          access_checked(1'b1, REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * word, $urandom,
+                         4'($urandom));
+        end
+      end
+      access_checked(1'b1, REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * FIXED_WORD, $urandom,
+                     4'($urandom));
+      wait_commits("byte strobes");
+      void'(sets.pop_front());
+    end
+
+    // words 0 to 7 alone commit nothing, and reads of the window return 0
+    taken = commits_taken;
+    write_set(sets[0], 1'b0);
+    for (int word = 0; word <= FIXED_WORD; word++) begin
+      access_checked(1'b0, REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * word, 0, 4'h0);
+    end
+    wait_mirror();
+    wait_mirror();
+    check(commits_taken == taken && !key_wr_valid, "key words without the fixed field committed");
+    write_checked(REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * FIXED_WORD, $urandom);
+    wait_commits("fixed field after the key words");
+
+    // the staged words clear once handed on, so a commit of the fixed field alone loads zeros
+    write_checked(REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * FIXED_WORD, 0);
+    wait_commits("fixed field alone");
+
+    // a commit is held until the key engine is ready, and later commits keep their order
+    ready_hold = 1'b1;
+    shuffle_sets(sets);
+    for (int index = 0; index < 6; index++) write_set(sets[index], 1'b1);
+    repeat (4) wait_mirror();
+    check(key_wr_valid && commits_taken == taken + 2, "first held commit not offered");
+    repeat ($urandom_range(200, 0)) @(posedge link_clk);
+    ready_hold = 1'b0;
+    wait_commits("commits held until ready");
+
+    // back to back with busy gaps of the key engine
+    ready_gap_max = 60;
+    shuffle_sets(sets);
+    for (int index = 0; index < 12; index++) write_set(sets[index], 1'b1);
+    wait_commits("commits with engine gaps");
+    ready_gap_max = 0;
+
+    // the partner reaches no key word
+    shuffle_sets(sets);
+    for (int word = 0; word <= FIXED_WORD; word++) begin
+      remote_in('{write: 1'b1, addr: REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * word, wdata: $urandom},
+                rdata);
+      remote_in('{write: 1'b0, addr: REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * word, wdata: 0},
+                rdata);
+      check(rdata == 0, "remote read of a key word");
+    end
+    wait_mirror();
+    check(key_expected.size() == 0 && !key_wr_valid, "remote write of a fixed field committed");
+    write_checked(REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * FIXED_WORD, $urandom);
+    wait_commits("commit after remote writes");
+
+    // A link reset drops the commit held for the key engine, and the next one follows it.
+    ready_hold = 1'b1;
+    write_set(sets[1], 1'b1);
+    repeat (3) wait_mirror();
+    check(key_wr_valid, "commit not offered before the link reset");
+    write_set(sets[2], 1'b1);
+    link_reset(1'b0);
+    lost = key_expected.pop_front();
+    check(lost.set_index == sets[1], "commit order before the link reset");
+    ready_hold = 1'b0;
+    wait_commits("commit after the link reset");
+  endtask
+
+  // a sideband reset clears the staged words
+  task automatic test_key_sb_reset();
+    int unsigned sets[$];
+    shuffle_sets(sets);
+    write_set(sets[0], 1'b0);
+    sb_reset_first_access(1'b1, REG_CRYPT_KEY_BASE + 64 * sets[0] + 4 * FIXED_WORD, $urandom);
+    wait_commits("commit in the first cycle after a sideband reset");
+  endtask
+
   // top
   initial begin
     load_table();
@@ -1693,10 +2352,20 @@ module tb_regs;
       test_w1c_same_cycle();
       test_remote_in();
       test_sb_reset();
+      test_crypt_unmapped();
+      if (CRYPT) begin
+        test_crypt_cfg();
+        test_crypt_switch();
+        test_crypt_status();
+        test_crypt_counters();
+        test_crypt_irq();
+        test_key_commit();
+        test_key_sb_reset();
+      end
     end
 
-    $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t, %0d modules",
-             errors == 0 ? "PASS" : "FAIL", checks, errors, link_period, MODULES);
+    $display("tb_regs: %s, %0d checks, %0d errors, link clock %0t, %0d modules, crypto %0d",
+             errors == 0 ? "PASS" : "FAIL", checks, errors, link_period, MODULES, CRYPTO);
     $finish;
   end
 

@@ -14,7 +14,9 @@ enum reg_kind {
   KIND_W1C = 3,
   KIND_RMT_CTRL = 4,
   KIND_MIRROR = 5,
-  KIND_SB = 6
+  KIND_SB = 6,
+  KIND_SWITCH = 7,
+  KIND_KEY = 8
 };
 
 struct reg_entry {
@@ -86,6 +88,95 @@ static const struct reg_entry bond_regs[] = {
   {RD2D_REG_CNT_HELD, 0, 0xFFFFFFFFu, KIND_MIRROR},
   {RD2D_REG_S1_CNT_HELD, 0, 0xFFFFFFFFu, KIND_MIRROR},
 };
+
+/* crypto build only */
+static const struct reg_entry crypt_regs[] = {
+  {RD2D_REG_CRYPT_CFG, RD2D_CRYPT_CFG_RESET,
+   MASK_OF(RD2D_CRYPT_CFG_SECURE) | MASK_OF(RD2D_CRYPT_CFG_EPOCH), KIND_RW},
+  {RD2D_REG_CRYPT_MATCH, RD2D_CRYPT_MATCH_RESET,
+   MASK_OF(RD2D_CRYPT_MATCH_VALUE2) | MASK_OF(RD2D_CRYPT_MATCH_MASK2) |
+   MASK_OF(RD2D_CRYPT_MATCH_VALUE3) | MASK_OF(RD2D_CRYPT_MATCH_MASK3), KIND_RW},
+  {RD2D_REG_CRYPT_CTRL, 0, MASK_OF(RD2D_CRYPT_CTRL_SWITCH), KIND_SWITCH},
+  {RD2D_REG_CRYPT_STATUS, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_CRYPT_KEYVALID, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_CNT_INTEGRITY, 0, 0xFFFFFFFFu, KIND_MIRROR},
+  {RD2D_REG_CNT_EPOCH, 0, 0xFFFFFFFFu, KIND_MIRROR},
+};
+
+#define CRYPT_REGS ((int)(sizeof(crypt_regs) / sizeof(crypt_regs[0])))
+#define KEY_SET_WORDS ((int)RD2D_KEY_FIXED_WORD + 1)
+#define KEY_REGS (2 * (int)RD2D_KEY_STREAMS * (int)RD2D_KEY_SETS * KEY_SET_WORDS)
+
+/* the crypto registers, then every word of the key window, set by set */
+int tb_regs_crypt_count(void)
+{
+  return CRYPT_REGS + KEY_REGS;
+}
+
+void tb_regs_crypt_entry(int index, unsigned int *addr, unsigned int *reset, unsigned int *mask,
+                         int *kind)
+{
+  int set, word;
+
+  if (index < CRYPT_REGS) {
+    *addr = crypt_regs[index].addr;
+    *reset = crypt_regs[index].reset;
+    *mask = crypt_regs[index].mask;
+    *kind = crypt_regs[index].kind;
+    return;
+  }
+  set = (index - CRYPT_REGS) / KEY_SET_WORDS;
+  word = (index - CRYPT_REGS) % KEY_SET_WORDS;
+  *addr = RD2D_REG_CRYPT_KEY(set / 8, (set / 2) % 4, set % 2, word);
+  *reset = 0;
+  *mask = word == (int)RD2D_KEY_FIXED_WORD ? RD2D_KEY_FIXED_MASK : 0xFFFFFFFFu;
+  *kind = KIND_KEY;
+}
+
+unsigned int tb_regs_key_addr(int side, int stream, int set, int word)
+{
+  return RD2D_REG_CRYPT_KEY(side, stream, set, word);
+}
+
+unsigned int tb_regs_crypt_status(unsigned int secure, unsigned int bypass, unsigned int set_held,
+                                  unsigned int tx_set, unsigned int rx_set,
+                                  unsigned int switch_pending, unsigned int ctr_max,
+                                  unsigned int integrity)
+{
+  return RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_SECURE, secure) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_BYPASS, bypass) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_SET_HELD, set_held) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_TX_SET, tx_set) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_RX_SET, rx_set) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_SWITCH_PENDING, switch_pending) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_CTR_MAX, ctr_max) |
+         RD2D_FIELD_PUT(RD2D_CRYPT_STATUS_INTEGRITY, integrity);
+}
+
+/* the flags of one side and stream as REG_CRYPT_KEYVALID shows them */
+unsigned int tb_regs_keyvalid(int side, int stream, unsigned int sets)
+{
+  unsigned int value = 0;
+  int set;
+
+  for (set = 0; set < (int)RD2D_KEY_SETS; set++)
+    if (sets & (1u << set))
+      value |= RD2D_CRYPT_KEYVALID_BIT(side, stream, set);
+  return value;
+}
+
+unsigned int tb_regs_crypt_field(int field, unsigned int value)
+{
+  switch (field) {
+  case 0: return RD2D_FIELD_GET(value, RD2D_CRYPT_CFG_SECURE);
+  case 1: return RD2D_FIELD_GET(value, RD2D_CRYPT_CFG_EPOCH);
+  case 2: return RD2D_FIELD_GET(value, RD2D_CRYPT_MATCH_VALUE2);
+  case 3: return RD2D_FIELD_GET(value, RD2D_CRYPT_MATCH_MASK2);
+  case 4: return RD2D_FIELD_GET(value, RD2D_CRYPT_MATCH_VALUE3);
+  case 5: return RD2D_FIELD_GET(value, RD2D_CRYPT_MATCH_MASK3);
+  default: return 0;
+  }
+}
 
 #define FIXED_REGS ((int)(sizeof(regs) / sizeof(regs[0])))
 #define BOND_REGS ((int)(sizeof(bond_regs) / sizeof(bond_regs[0])))
@@ -211,6 +302,12 @@ unsigned int tb_regs_const(int which)
   case 10: return RD2D_PLACE_SPLIT;
   case 11: return RD2D_PLACE_M0;
   case 12: return RD2D_PLACE_M1;
+  case 13: return RD2D_IRQ_CRYPT_ALL;
+  case 14: return RD2D_IRQ_INTEGRITY;
+  case 15: return RD2D_IRQ_SET_HELD;
+  case 16: return RD2D_IRQ_CTR_MAX;
+  case 17: return RD2D_IRQ_KEY_REFUSED;
+  case 18: return RD2D_CRYPT_CTRL_SWITCH_MASK << RD2D_CRYPT_CTRL_SWITCH_SHIFT;
   default: return 0;
   }
 }
