@@ -25,6 +25,7 @@ module rd2d_regs_key
   localparam int unsigned FIXED_WORD = KEY_WORDS;
   localparam int unsigned KEY_SETS = SIDES * STREAMS * SETS;
   localparam int unsigned INDEX_W = $clog2(KEY_SETS);
+  localparam int unsigned SETTLE_W = 3;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -63,6 +64,7 @@ module rd2d_regs_key
   logic launch_valid;
   logic launch_ready;
   logic link_busy_sync;
+  logic [SETTLE_W-1:0] settle_r;
   commit_t launch_data;
 
   // link domain
@@ -137,7 +139,7 @@ module rd2d_regs_key
   // One commit crosses at a time. The crossing is ready again only after its acknowledge has
   // gone both ways, by which time the synchronized busy of the link side is already high, so a
   // commit still held there is never overwritten.
-  assign launch_valid = head_r != tail_r && !link_busy_sync;
+  assign launch_valid = head_r != tail_r && !link_busy_sync && &settle_r;
   assign launch_data = '{
           side: head_index[INDEX_W-1],
           stream: head_index[INDEX_W-2:1],
@@ -145,6 +147,17 @@ module rd2d_regs_key
           key: key_r[head_index],
           fixed: fixed_r[head_index]
       };
+
+  // A sideband reset can cut a handshake short while the link side still holds its acknowledge.
+  // Launches wait seven sideband clocks after the reset so that the link side has dropped it and a
+  // new request is seen as new, which holds while the link clock is no slower than this one.
+  always_ff @(posedge i_sb_clk) begin
+    if (!i_sb_rst_n) begin
+      settle_r <= '0;
+    end else if (!(&settle_r)) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
 
   rd2d_cdc_bundle #(
       .WIDTH($bits(commit_t))
