@@ -2063,6 +2063,20 @@ module tb_regs;
     remote_in('{write: 1'b1, addr: REG_CRYPT_CTRL, wdata: 32'h5}, rdata);
     wait_mirror();
     check(switch_pulses == pulses + 1 && switch_seen == 4'h5, "remote switch request");
+
+    // neither reset makes a request of the toggles left from before it
+    pulses = switch_pulses;
+    link_reset(1'b0);
+    wait_mirror();
+    wait_mirror();
+    check(switch_pulses == pulses, "link reset caused a key switch request");
+    sb_reset_first_access(1'b0, REG_ID, 0);
+    wait_mirror();
+    wait_mirror();
+    check(switch_pulses == pulses, "sideband reset caused a key switch request");
+    write_checked(REG_CRYPT_CTRL, 32'hA);
+    wait_mirror();
+    check(switch_pulses == pulses + 1, "switch request after both resets");
   endtask
 
   task automatic test_crypt_status();
