@@ -3951,6 +3951,18 @@ byte 0 the first byte of the key as AES-256 takes it. Word 8 holds the
 fixed field in bits 30:0, and its write commits the set. Words 9 to 15 are
 not in the map.
 
+The register file keeps the written words of every set in the sideband
+domain and honours ``PSTRB`` on them as on any register. A write of word 8
+queues the set, and queued sets are handed to the key engine one at a time
+in the order of their word 8 writes. A set carries its words as they stand
+when it is handed on, and its words then clear to zero, so a later commit
+of the set loads the words written after that point and zero elsewhere. A
+second write of word 8 while the set is still queued joins the queued commit
+rather than making a second one. A sideband-domain reset clears the written
+words and drops the queued commits, and a link-domain reset drops the commit
+that waits for the key engine. The key window cannot be reached by a remote
+access: a remote read returns 0 and a remote write has no effect.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 18 10 10 42

@@ -14,8 +14,9 @@ Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
 of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
 protocol is model-checked by ``model/crypt.m`` at the sizes given there.
-Its RTL, its tests, synthesis and timing closure are not built, so no figure
-of the crypto build has been measured. The other items of the later work are
+Apart from the units named below, its RTL and tests are not built and its
+synthesis and timing closure are not done, so no figure of the crypto build
+has been measured. The other items of the later work are
 not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
@@ -23,6 +24,11 @@ expansion, the GHASH multiplier and the powers of the hash key) are built and
 unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
 not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
 order, the epochs and the key switch of the crypto build are not built.
+
+The register file of the crypto build (``rd2d_regs`` with ``CRYPTO`` of 1)
+is built and unit-tested (``regs_crypto*``). In ``rd2d_top`` its crypto
+ports are tied off, so the crypto registers show no status, commits are
+never taken and settings reach no unit.
 
 Missed targets and weaknesses
 =============================
@@ -182,6 +188,14 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+
+- Key commits: a second write of word 8 of a key set while the set's first
+  commit is still queued in the register file joins that commit, so the
+  second commit is neither handed on nor refused with ``KEY_REFUSED``, and
+  the set is loaded with the words as they stand when it is handed on. Only
+  software that commits one set twice before the key engine has taken the
+  first commit meets this. The unit test does not commit a set that is
+  still queued.
 
 Failing tests
 =============

@@ -518,6 +518,33 @@ write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
 
+The register file of the crypto build is tested by the register testbench
+built with ``CRYPTO`` of 1 (``regs_crypto``, ``regs_crypto_533``,
+``regs_crypto_reset_reads`` and ``regs_crypto_x128``, the last with two
+modules). Beside every check of the other builds, the bench reads the crypto
+registers and the 144 words of the key window at reset, checks the crypto
+settings in the link domain after each write, after a link reset and at a
+retrain pulse, switch requests with their strobes, merges, the partner's
+request and both resets, every field of the status and key-valid mirror
+with its delay, the two counters with their clear and saturation, causes 16
+to 19 with their byte strobe, and unmapped words 9 to 15 of every set. A
+model of the key engine checks every commit against the words written, in
+the order of the word 8 writes: every set once, byte strobes, words 0 to 7
+without word 8, a commit of word 8 alone after a set was handed on, six
+commits held until the engine is ready, twelve back to back with busy gaps
+of up to 60 link clocks, remote writes to the window, a link reset with one
+commit held and one queued, and a commit in the first cycle after a
+sideband reset. The benches of the other builds access every crypto address
+and find it unmapped. All eleven ``regs*`` tests pass on this tree (``make
+test TESTS='regs.*'``). A queue that hands on the newest set first, a commit
+dropped without ready, remote writes reaching the key window, word indices
+swapped in pairs, epochs counted from integrity failures, ``CTR_MAX`` recorded
+from ``SET_HELD``, ``CTR_MAX`` read from the integrity bits, staged words
+kept after a commit, causes 16 to 19 cleared without their strobe, switch
+toggles taken as new after a reset and crypto settings passed on before the
+second mirror, each planted by hand, failed ``regs_crypto`` or its
+assertions. The new lines are not yet in a coverage run or a mutant row.
+
 Coverage
 ========
 
