@@ -1979,7 +1979,7 @@ module tb_regs;
     int unsigned mask;
     int kind;
     if (!CRYPT) begin
-      for (int index = 0; index < tb_regs_crypt_count(); index += 1 + $urandom_range(4, 0)) begin
+      for (int index = 0; index < tb_regs_crypt_count(); index++) begin
         tb_regs_crypt_entry(index, addr, reset_value, mask, kind);
         check(!is_mapped(addr), "crypto address in the register table of another build");
         access_checked(1'b0, addr, 0, 4'h0);
