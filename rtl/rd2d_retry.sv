@@ -2,7 +2,8 @@ module rd2d_retry
   import rd2d_pkg::*;
 #(
     parameter int unsigned DEPTH = REPLAY_DEPTH,
-    parameter int unsigned SEQ_BITS = SEQ_W
+    parameter int unsigned SEQ_BITS = SEQ_W,
+    parameter int unsigned CRYPTO = 0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -36,13 +37,16 @@ module rd2d_retry
     output logic                              o_retrain_req,
     output logic                              o_empty,
     output logic                              o_ev_replay,
-    output logic                              o_ev_timer
+    output logic                              o_ev_timer,
+    input  crypt_hdr_t                        i_pack_crypt,
+    output crypt_hdr_t                        o_body_crypt
 );
 
   localparam int unsigned BUF_ADDR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned TAGS_W = SLOTS * TAG_W;
-  localparam int unsigned ENTRY_W = TAGS_W + BODY_W;
+  localparam int unsigned CRYPT_W = CRYPTO != 0 ? $bits(crypt_hdr_t) : 0;
+  localparam int unsigned ENTRY_W = CRYPT_W + TAGS_W + BODY_W;
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned EXPIRY_W = 4;
   localparam logic [SEQ_BITS-1:0] SEQ_LAST = '1;
@@ -297,7 +301,16 @@ module rd2d_retry
 
   assign ram_en = pack_fire || replay_read;
   assign ram_addr = replay_read ? replay_ptr_r[BUF_ADDR_W-1:0] : next_seq_r[BUF_ADDR_W-1:0];
-  assign ram_wdata = {i_pack_tags, i_pack_slots};
+  if (CRYPTO != 0) begin : g_crypt_entry
+    assign ram_wdata = {i_pack_crypt, i_pack_tags, i_pack_slots};
+  end else begin : g_entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    crypt_hdr_t unused_crypt;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_crypt = i_pack_crypt;
+    assign ram_wdata = {i_pack_tags, i_pack_slots};
+  end
 
   rd2d_ram_1p #(
       .DEPTH(DEPTH),
@@ -346,8 +359,30 @@ module rd2d_retry
 
   assign o_body_kind  = body_kind_r;
   assign o_body_seq   = SEQ_W'(body_seq_r);
-  assign o_body_tags  = body_from_ram_r ? ram_rdata[ENTRY_W-1-:TAGS_W] : body_tags_r;
+  assign o_body_tags  = body_from_ram_r ? ram_rdata[TAGS_W+BODY_W-1-:TAGS_W] : body_tags_r;
   assign o_body_slots = body_from_ram_r ? ram_rdata[BODY_W-1:0] : body_slots_r;
+
+  // crypt header bits, stored with the flit
+  if (CRYPTO != 0) begin : g_body_crypt
+    crypt_hdr_t body_crypt_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_flit_en && pack_fire) begin
+        body_crypt_r <= i_pack_crypt;
+      end
+    end
+
+    always_comb begin
+      o_body_crypt = '0;
+      if (body_kind_r == KIND_REPLAY) begin
+        o_body_crypt = ram_rdata[ENTRY_W-1-:CRYPT_W];
+      end else if (body_kind_r == KIND_DATA) begin
+        o_body_crypt = body_crypt_r;
+      end
+    end
+  end else begin : g_no_body_crypt
+    assign o_body_crypt = '0;
+  end
 
   // receive check
   seq_t exp_r;
