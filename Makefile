@@ -10,6 +10,9 @@ CRYPT_FLIST := rtl/rd2d_crypt.f
 CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul rd2d_crypt_powers rd2d_crypt_key \
 	rd2d_crypt_ghash
 
+# link-layer units whose crypto build the top does not instantiate yet
+CRYPT_LINK_UNITS := rd2d_flit_tx rd2d_retry
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -28,12 +31,14 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
 	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),verilator --lint-only -Wall --top-module $(unit) rtl/lint.vlt -f $(CRYPT_FLIST) &&) true
+	$(foreach unit,$(CRYPT_LINK_UNITS),verilator --lint-only -Wall --top-module $(unit) -GCRYPTO=1 rtl/lint.vlt -f $(FLIST) &&) true
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
 	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
 	slang --top $(TOP) -G MODULES=2 -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),slang --top $(unit) -f $(CRYPT_FLIST) &&) true
+	$(foreach unit,$(CRYPT_LINK_UNITS),slang --top $(unit) -G CRYPTO=1 -f $(FLIST) &&) true
 
 test:
 	python3 dv/run_tests.py $(TESTS)

@@ -10,6 +10,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_top.sv" -match "*Bits of signal are
 // the replay buffer's empty flag is only read by its own unit testbench
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_empty'*"
 
+// the packer's crypto outputs are left open until the top has a crypto build
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_tx_switch'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_pack_crypt'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_tx_ctr'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_next_seq'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ctr_max'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ev_ctr_max'*"
+
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
 

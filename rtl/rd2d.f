@@ -33,6 +33,7 @@ rtl/rd2d_lane_map.sv
 rtl/rd2d_crc32.sv
 rtl/rd2d_flit_tx_credit.sv
 rtl/rd2d_flit_tx_bacc.sv
+rtl/rd2d_flit_tx_epoch.sv
 rtl/rd2d_flit_tx_pack.sv
 rtl/rd2d_flit_tx.sv
 rtl/rd2d_retry.sv

@@ -1,52 +1,69 @@
 module rd2d_flit_tx
   import rd2d_pkg::*;
-(
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_flit_en,
-    input  logic                                          i_half_rate,
-    input  logic        [             7:0]                i_weight_axi,
-    input  logic        [             7:0]                i_weight_stream,
-    input  logic        [             7:0]                i_b_age,
-    input  ll_ctrl_t                                      i_ll_ctrl,
-    input  credit_vec_t                                   i_credit_init,
-    input  logic                                          i_credit_load,
-    input  logic                                          i_credit_ret_valid,
-    input  chan_e                                         i_credit_ret_ch,
-    input  logic        [CNT_CREDIT_W-1:0]                i_credit_ret_count,
-    input  logic        [      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
-    input  logic        [MSG_PER_FLIT-1:0]                i_aw_valid,
-    input  ax_req_t     [MSG_PER_FLIT-1:0]                i_aw,
-    output logic        [             1:0]                o_aw_pop,
-    input  logic        [MSG_PER_FLIT-1:0]                i_w_valid,
-    input  w_beat_t     [MSG_PER_FLIT-1:0]                i_w,
-    output logic        [             1:0]                o_w_pop,
-    input  logic        [MSG_PER_FLIT-1:0]                i_b_valid,
-    input  b_rsp_t      [MSG_PER_FLIT-1:0]                i_b,
-    output logic        [             1:0]                o_b_pop,
-    input  logic        [MSG_PER_FLIT-1:0]                i_ar_valid,
-    input  ax_req_t     [MSG_PER_FLIT-1:0]                i_ar,
-    output logic        [             1:0]                o_ar_pop,
-    input  logic        [MSG_PER_FLIT-1:0]                i_r_valid,
-    input  r_beat_t     [MSG_PER_FLIT-1:0]                i_r,
-    output logic        [             1:0]                o_r_pop,
-    input  logic        [MSG_PER_FLIT-1:0]                i_s_valid,
-    input  s_beat_t     [MSG_PER_FLIT-1:0]                i_s,
-    output logic        [             1:0]                o_s_pop,
-    output logic                                          o_pack_valid,
-    output logic        [       SLOTS-1:0][    TAG_W-1:0] o_pack_tags,
-    output flit_body_t                                    o_pack_slots,
-    input  logic                                          i_pack_ready,
-    input  flit_kind_e                                    i_body_kind,
-    input  logic        [       SEQ_W-1:0]                i_body_seq,
-    input  logic        [       SLOTS-1:0][    TAG_W-1:0] i_body_tags,
-    input  flit_body_t                                    i_body_slots,
-    input  logic        [       SEQ_W-1:0]                i_hdr_ack,
-    input  logic                                          i_hdr_nak,
-    input  logic        [        MF_W-1:0]                i_mf_cnt,
-    input  logic                                          i_marker_req,
-    output logic                                          o_marker_sent,
-    output flit_t                                         o_tx_flit
+#(
+    parameter int unsigned CRYPTO = 0
+) (
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_flit_en,
+    input  logic                                            i_half_rate,
+    input  logic         [              7:0]                i_weight_axi,
+    input  logic         [              7:0]                i_weight_stream,
+    input  logic         [              7:0]                i_b_age,
+    input  ll_ctrl_t                                        i_ll_ctrl,
+    input  credit_vec_t                                     i_credit_init,
+    input  logic                                            i_credit_load,
+    input  logic                                            i_credit_ret_valid,
+    input  chan_e                                           i_credit_ret_ch,
+    input  logic         [ CNT_CREDIT_W-1:0]                i_credit_ret_count,
+    input  logic         [       NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_aw_valid,
+    input  ax_req_t      [ MSG_PER_FLIT-1:0]                i_aw,
+    output logic         [              1:0]                o_aw_pop,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_w_valid,
+    input  w_beat_t      [ MSG_PER_FLIT-1:0]                i_w,
+    output logic         [              1:0]                o_w_pop,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_b_valid,
+    input  b_rsp_t       [ MSG_PER_FLIT-1:0]                i_b,
+    output logic         [              1:0]                o_b_pop,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_ar_valid,
+    input  ax_req_t      [ MSG_PER_FLIT-1:0]                i_ar,
+    output logic         [              1:0]                o_ar_pop,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_r_valid,
+    input  r_beat_t      [ MSG_PER_FLIT-1:0]                i_r,
+    output logic         [              1:0]                o_r_pop,
+    input  logic         [ MSG_PER_FLIT-1:0]                i_s_valid,
+    input  s_beat_t      [ MSG_PER_FLIT-1:0]                i_s,
+    output logic         [              1:0]                o_s_pop,
+    output logic                                            o_pack_valid,
+    output logic         [        SLOTS-1:0][    TAG_W-1:0] o_pack_tags,
+    output flit_body_t                                      o_pack_slots,
+    input  logic                                            i_pack_ready,
+    input  flit_kind_e                                      i_body_kind,
+    input  logic         [        SEQ_W-1:0]                i_body_seq,
+    input  logic         [        SLOTS-1:0][    TAG_W-1:0] i_body_tags,
+    input  flit_body_t                                      i_body_slots,
+    input  logic         [        SEQ_W-1:0]                i_hdr_ack,
+    input  logic                                            i_hdr_nak,
+    input  logic         [         MF_W-1:0]                i_mf_cnt,
+    input  logic                                            i_marker_req,
+    output logic                                            o_marker_sent,
+    output flit_t                                           o_tx_flit,
+    input  logic                                            i_crypt_bypass,
+    input  crypt_cfg_t                                      i_crypt_cfg,
+    input  logic                                            i_crypt_drain,
+    input  logic                                            i_replay_empty,
+    input  logic                                            i_send_empty,
+    input  stream_mask_t                                    i_tx_set,
+    input  stream_mask_t                                    i_tx_switch_pending,
+    output stream_mask_t                                    o_tx_switch,
+    input  logic         [CRYPT_STREAMS-1:0][          1:0] i_tx_key_valid,
+    output crypt_pack_t                                     o_pack_crypt,
+    input  crypt_hdr_t                                      i_body_crypt,
+    output crypt_ctr_t   [CRYPT_STREAMS-1:0]                o_tx_ctr,
+    output logic         [        SEQ_W-1:0]                o_next_seq,
+    output stream_mask_t                                    o_ctr_max,
+    output logic                                            o_ev_ctr_max
 );
 
   logic clear;
@@ -103,8 +120,90 @@ module rd2d_flit_tx
       .o_due     (b_due)
   );
 
+  // epochs, counters and the MAC schedule
+  logic                                          crypt_on;
+  stream_mask_t                                  held;
+  logic                                          need;
+  logic                                          block;
+  logic         [               2:0]             mac_len;
+  logic         [               2:0]             mac_next_len;
+  logic         [ CRYPT_STREAMS-1:0][SLOT_W-1:0] mac_slots;
+  logic                                          load;
+  logic                                          eligible;
+  logic         [CRYPT_STREAM_W-1:0]             sstream;
+  logic                                          axi;
+
+  if (CRYPTO != 0) begin : g_epoch
+    rd2d_flit_tx_epoch u_epoch (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_clear            (clear),
+        .i_active           (active),
+        .i_bypass           (i_crypt_bypass),
+        .i_cfg              (i_crypt_cfg),
+        .i_drain            (i_crypt_drain),
+        .i_replay_empty     (i_replay_empty),
+        .i_send_empty       (i_send_empty),
+        .i_tx_set           (i_tx_set),
+        .i_tx_switch_pending(i_tx_switch_pending),
+        .o_tx_switch        (o_tx_switch),
+        .i_tx_key_valid     (i_tx_key_valid),
+        .o_crypt_on         (crypt_on),
+        .o_held             (held),
+        .o_need             (need),
+        .o_block            (block),
+        .o_mac_len          (mac_len),
+        .o_mac_next_len     (mac_next_len),
+        .o_mac_slots        (mac_slots),
+        .i_pack_valid       (o_pack_valid),
+        .i_load             (load),
+        .i_eligible         (eligible),
+        .i_sstream          (sstream),
+        .i_axi              (axi),
+        .o_pack_crypt       (o_pack_crypt),
+        .o_tx_ctr           (o_tx_ctr),
+        .o_next_seq         (o_next_seq),
+        .o_ctr_max          (o_ctr_max),
+        .o_ev_ctr_max       (o_ev_ctr_max)
+    );
+  end else begin : g_no_epoch
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_crypt;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_crypt = ^{
+        i_crypt_bypass,
+        i_crypt_cfg,
+        i_crypt_drain,
+        i_replay_empty,
+        i_send_empty,
+        i_tx_set,
+        i_tx_switch_pending,
+        i_tx_key_valid,
+        load,
+        eligible,
+        sstream,
+        axi
+    };
+    assign crypt_on = 1'b0;
+    assign held = '0;
+    assign need = 1'b0;
+    assign block = 1'b0;
+    assign mac_len = '0;
+    assign mac_next_len = '0;
+    assign mac_slots = '0;
+    assign o_tx_switch = '0;
+    assign o_pack_crypt = '0;
+    assign o_tx_ctr = '0;
+    assign o_next_seq = '0;
+    assign o_ctr_max = '0;
+    assign o_ev_ctr_max = 1'b0;
+  end
+
   // packer
-  rd2d_flit_tx_pack u_pack (
+  rd2d_flit_tx_pack #(
+      .CRYPTO(CRYPTO)
+  ) u_pack (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flit_en      (i_flit_en),
@@ -137,7 +236,18 @@ module rd2d_flit_tx
       .o_pack_valid   (o_pack_valid),
       .o_pack_tags    (o_pack_tags),
       .o_pack_slots   (o_pack_slots),
-      .i_pack_ready   (i_pack_ready)
+      .i_pack_ready   (i_pack_ready),
+      .i_crypt_on     (crypt_on),
+      .i_held         (held),
+      .i_need         (need),
+      .i_block        (block),
+      .i_mac_len      (mac_len),
+      .i_mac_next_len (mac_next_len),
+      .i_mac_slots    (mac_slots),
+      .o_load         (load),
+      .o_eligible     (eligible),
+      .o_sstream      (sstream),
+      .o_axi          (axi)
   );
 
   // freed counts of our own receive buffers
@@ -237,6 +347,9 @@ module rd2d_flit_tx
       end
     end
     hdr.tags = carries_data ? i_body_tags : '0;
+    if (CRYPTO != 0 && carries_data) begin
+      hdr.crypt = i_body_crypt;
+    end
   end
 
   assign covered = {carries_data ? i_body_slots : flit_body_t'('0), hdr};

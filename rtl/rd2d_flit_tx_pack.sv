@@ -1,42 +1,55 @@
 module rd2d_flit_tx_pack
   import rd2d_pkg::*;
-(
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_flit_en,
-    input  logic                                            i_clear,
-    input  logic                                            i_active,
-    input  logic       [             7:0]                   i_weight_axi,
-    input  logic       [             7:0]                   i_weight_stream,
+#(
+    parameter int unsigned CRYPTO = 0
+) (
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_flit_en,
+    input  logic                                                i_clear,
+    input  logic                                                i_active,
+    input  logic         [               7:0]                   i_weight_axi,
+    input  logic         [               7:0]                   i_weight_stream,
     // b eligibility comes from the accumulator, which holds only what its credit covers
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [      NUM_CH-1:0][MSG_PER_FLIT-1:0] i_enough,
+    input  logic         [        NUM_CH-1:0][MSG_PER_FLIT-1:0] i_enough,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [      NUM_CH-1:0][     B_CNT_W-1:0] o_consume,
-    input  logic       [MSG_PER_FLIT-1:0]                   i_aw_valid,
-    input  ax_req_t    [MSG_PER_FLIT-1:0]                   i_aw,
-    output logic       [             1:0]                   o_aw_pop,
-    input  logic       [MSG_PER_FLIT-1:0]                   i_w_valid,
-    input  w_beat_t    [MSG_PER_FLIT-1:0]                   i_w,
-    output logic       [             1:0]                   o_w_pop,
-    input  logic       [MSG_PER_FLIT-1:0]                   i_ar_valid,
-    input  ax_req_t    [MSG_PER_FLIT-1:0]                   i_ar,
-    output logic       [             1:0]                   o_ar_pop,
-    input  logic       [MSG_PER_FLIT-1:0]                   i_r_valid,
-    input  r_beat_t    [MSG_PER_FLIT-1:0]                   i_r,
-    output logic       [             1:0]                   o_r_pop,
-    input  logic       [MSG_PER_FLIT-1:0]                   i_s_valid,
-    input  s_beat_t    [MSG_PER_FLIT-1:0]                   i_s,
-    output logic       [             1:0]                   o_s_pop,
-    input  logic       [     B_CNT_W-1:0]                   i_b_count,
-    input  logic                                            i_b_nonempty,
-    input  b_rsp_t     [  B_PER_SLOT-1:0]                   i_b_rsp,
-    input  logic                                            i_b_due,
-    output logic                                            o_b_take,
-    output logic                                            o_pack_valid,
-    output logic       [       SLOTS-1:0][       TAG_W-1:0] o_pack_tags,
-    output flit_body_t                                      o_pack_slots,
-    input  logic                                            i_pack_ready
+    output logic         [        NUM_CH-1:0][     B_CNT_W-1:0] o_consume,
+    input  logic         [  MSG_PER_FLIT-1:0]                   i_aw_valid,
+    input  ax_req_t      [  MSG_PER_FLIT-1:0]                   i_aw,
+    output logic         [               1:0]                   o_aw_pop,
+    input  logic         [  MSG_PER_FLIT-1:0]                   i_w_valid,
+    input  w_beat_t      [  MSG_PER_FLIT-1:0]                   i_w,
+    output logic         [               1:0]                   o_w_pop,
+    input  logic         [  MSG_PER_FLIT-1:0]                   i_ar_valid,
+    input  ax_req_t      [  MSG_PER_FLIT-1:0]                   i_ar,
+    output logic         [               1:0]                   o_ar_pop,
+    input  logic         [  MSG_PER_FLIT-1:0]                   i_r_valid,
+    input  r_beat_t      [  MSG_PER_FLIT-1:0]                   i_r,
+    output logic         [               1:0]                   o_r_pop,
+    input  logic         [  MSG_PER_FLIT-1:0]                   i_s_valid,
+    input  s_beat_t      [  MSG_PER_FLIT-1:0]                   i_s,
+    output logic         [               1:0]                   o_s_pop,
+    input  logic         [       B_CNT_W-1:0]                   i_b_count,
+    input  logic                                                i_b_nonempty,
+    input  b_rsp_t       [    B_PER_SLOT-1:0]                   i_b_rsp,
+    input  logic                                                i_b_due,
+    output logic                                                o_b_take,
+    output logic                                                o_pack_valid,
+    output logic         [         SLOTS-1:0][       TAG_W-1:0] o_pack_tags,
+    output flit_body_t                                          o_pack_slots,
+    input  logic                                                i_pack_ready,
+    input  logic                                                i_crypt_on,
+    input  stream_mask_t                                        i_held,
+    input  logic                                                i_need,
+    input  logic                                                i_block,
+    input  logic         [               2:0]                   i_mac_len,
+    input  logic         [               2:0]                   i_mac_next_len,
+    input  logic         [ CRYPT_STREAMS-1:0][      SLOT_W-1:0] i_mac_slots,
+    output logic                                                o_load,
+    output logic                                                o_eligible,
+    output logic         [CRYPT_STREAM_W-1:0]                   o_sstream,
+    output logic                                                o_axi
 );
 
   localparam int unsigned POS_W = 5;
@@ -64,43 +77,81 @@ module rd2d_flit_tx_pack
   localparam logic signed [DEFICIT_W-1:0] DEBT_LIMIT = -DEFICIT_W'(64);
 
   // sequence state
-  logic        [    POS_W-1:0]             carry_len_r;
-  beat_ch_e                                carry_ch_r;
-  logic                                    carry_last_r;
-  beat_slots_t                             carry_data_r;
-  logic        [     ID_W-1:0]             r_id_r;
-  logic        [          1:0]             r_resp_r;
-  logic        [  TDEST_W-1:0]             s_dest_r;
-  logic        [  TUSER_W-1:0]             s_user_r;
+  logic        [         POS_W-1:0]             carry_len_r;
+  logic        [         POS_W-1:0]             lead_len_r;
+  logic        [CRYPT_STREAM_W-1:0]             carry_stream_r;
+  beat_ch_e                                     carry_ch_r;
+  logic                                         carry_last_r;
+  beat_slots_t                                  carry_data_r;
+  logic        [          ID_W-1:0]             r_id_r;
+  logic        [               1:0]             r_resp_r;
+  logic        [       TDEST_W-1:0]             s_dest_r;
+  logic        [       TUSER_W-1:0]             s_user_r;
 
   // arbitration state
-  logic                                    turn_stream_r;
-  logic                                    r_first_r;
-  logic signed [DEFICIT_W-1:0]             deficit_axi_r;
-  logic signed [DEFICIT_W-1:0]             deficit_stream_r;
-  logic                                    packed_r;
+  logic                                         turn_stream_r;
+  logic                                         r_first_r;
+  logic signed [     DEFICIT_W-1:0]             deficit_axi_r;
+  logic signed [     DEFICIT_W-1:0]             deficit_stream_r;
+  logic                                         packed_r;
 
-  logic                                    pack_valid_r;
-  logic        [    SLOTS-1:0][ TAG_W-1:0] pack_tags_r;
-  flit_body_t                              pack_slots_r;
+  logic                                         pack_valid_r;
+  logic        [         SLOTS-1:0][ TAG_W-1:0] pack_tags_r;
+  flit_body_t                                   pack_slots_r;
 
   // candidate eligibility and lengths
-  logic        [          1:0]             aw_ok;
-  logic        [          1:0]             ar_ok;
-  logic        [    BEATS-1:0]             beat_ok;
-  logic        [    BEATS-1:0]             beat_hdr;
-  logic        [    BEATS-1:0]             beat_last;
-  beat_slots_t [    BEATS-1:0]             beat_data;
-  logic        [    BEATS-1:0][SLOT_W-1:0] beat_hdr_slot;
-  logic                                    b_ok;
+  logic        [               1:0]             aw_ok;
+  logic        [               1:0]             ar_ok;
+  logic        [         BEATS-1:0]             beat_ok;
+  logic        [         BEATS-1:0]             beat_hdr;
+  logic        [         BEATS-1:0]             beat_last;
+  beat_slots_t [         BEATS-1:0]             beat_data;
+  logic        [         BEATS-1:0][SLOT_W-1:0] beat_hdr_slot;
+  logic                                         b_ok;
+
+  // MAC slots lead the flit, ahead of the remainder of a straddling beat
+  logic        [         POS_W-1:0]             lead_len;
+
+  assign lead_len = CRYPTO != 0 ? lead_len_r : carry_len_r;
+
+  // stream gates
+  logic                                        axi_held;
+  logic                                        carry_is_stream;
+  logic [             1:0]                     s_gate;
+  logic [             1:0]                     few_requests;
+  logic                                        b_early_held;
+  logic [MSG_PER_FLIT-1:0][CRYPT_STREAM_W-1:0] s_stream;
+
+  // A stream beat never has stream 0 from the protocol unit, and one that did
+  // would be packed as stream 1 so that sstream still names a stream.
+  always_comb begin
+    for (int k = 0; k < MSG_PER_FLIT; k++) begin
+      s_stream[k] = i_s[k].stream == '0 ? CRYPT_STREAM_W'(1) : i_s[k].stream;
+    end
+    carry_is_stream = carry_len_r != '0 && carry_ch_r == BEAT_S;
+    axi_held = 1'b0;
+    s_gate = '1;
+    few_requests = '0;
+    b_early_held = 1'b0;
+    if (CRYPTO != 0 && i_crypt_on) begin
+      axi_held = i_held[0];
+      s_gate[0] = !i_held[s_stream[0]] && (!carry_is_stream || carry_stream_r == s_stream[0]);
+      s_gate[1] = s_stream[1] == s_stream[0];
+      // MAC slots and a remainder take up to 12 slots, so the requests are cut
+      // to keep the first beat starting by slot 14
+      few_requests[0] = lead_len_r >= POS_W'(10);
+      few_requests[1] = lead_len_r >= POS_W'(11);
+      b_early_held = lead_len_r >= POS_W'(12);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < MSG_PER_FLIT; k++) begin
-      aw_ok[k] = i_aw_valid[k] && i_enough[CH_AW][k];
-      ar_ok[k] = i_ar_valid[k] && i_enough[CH_AR][k];
-      beat_ok[C_W0+k] = i_w_valid[k] && i_enough[CH_W][k];
-      beat_ok[C_R0+k] = i_r_valid[k] && i_enough[CH_R][k];
-      beat_ok[C_S0+k] = i_s_valid[k] && i_enough[CH_S][k];
+      aw_ok[k] = i_aw_valid[k] && i_enough[CH_AW][k] && !axi_held;
+      ar_ok[k] = i_ar_valid[k] && i_enough[CH_AR][k] && !axi_held;
+      beat_ok[C_W0+k] = i_w_valid[k] && i_enough[CH_W][k] && !axi_held;
+      beat_ok[C_R0+k] = i_r_valid[k] && i_enough[CH_R][k] && !axi_held;
+      beat_ok[C_S0+k] = i_s_valid[k] && i_enough[CH_S][k] && s_gate[k];
 
       beat_data[C_W0+k] = i_w[k].data;
       beat_data[C_R0+k] = i_r[k].data;
@@ -120,14 +171,14 @@ module rd2d_flit_tx_pack
     beat_hdr[C_S0] = {i_s[0].dest, i_s[0].user} != {s_dest_r, s_user_r};
     beat_hdr[C_S1] = {i_s[1].dest, i_s[1].user} != {i_s[0].dest, i_s[0].user};
 
-    aw_ok[1] = aw_ok[1] && aw_ok[0];
-    ar_ok[1] = ar_ok[1] && ar_ok[0];
+    aw_ok[1] = aw_ok[1] && aw_ok[0] && !few_requests[0];
+    ar_ok[1] = ar_ok[1] && ar_ok[0] && !few_requests[1];
     beat_ok[C_W1] = beat_ok[C_W1] && beat_ok[C_W0];
     beat_ok[C_R1] = beat_ok[C_R1] && beat_ok[C_R0];
     beat_ok[C_S1] = beat_ok[C_S1] && beat_ok[C_S0];
 
     // the accumulator only takes responses its credit covers
-    b_ok = i_b_nonempty;
+    b_ok = i_b_nonempty && !axi_held;
   end
 
   // beat picks
@@ -264,8 +315,8 @@ module rd2d_flit_tx_pack
 
   assign aw_count   = {aw_ok[1], aw_ok[0] & !aw_ok[1]};
   assign ar_count   = {ar_ok[1], ar_ok[0] & !ar_ok[1]};
-  assign b_early    = b_ok && i_b_due;
-  assign aw_pos     = carry_len_r + POS_W'(b_early);
+  assign b_early    = b_ok && i_b_due && !b_early_held;
+  assign aw_pos     = lead_len + POS_W'(b_early);
   assign ar_pos     = aw_pos + POS_W'(aw_count);
   assign pick1_pos  = ar_pos + POS_W'(ar_count);
   assign pick1_take = pick1_found;
@@ -288,6 +339,7 @@ module rd2d_flit_tx_pack
     return edges[slot] && !edges[slot+1];
   endfunction
 
+  below_t mac_below;
   below_t carry_below;
   below_t aw_below;
   below_t ar_below;
@@ -299,7 +351,8 @@ module rd2d_flit_tx_pack
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      carry_below[j] = POS_W'(j) < carry_len_r;
+      mac_below[j]   = CRYPTO != 0 && POS_W'(j) < POS_W'(i_mac_len);
+      carry_below[j] = POS_W'(j) < lead_len;
     end
     aw_below = b_early ? raise(carry_below, 1) : carry_below;
     ar_below = aw_ok[1] ? raise(aw_below, 2) : aw_ok[0] ? raise(aw_below, 1) : aw_below;
@@ -331,8 +384,11 @@ module rd2d_flit_tx_pack
       slots[j] = '0;
       index    = '0;
       last     = 1'b0;
-      if (carry_below[j]) begin
-        index    = POS_W'(BEAT_SLOTS) - carry_len_r + POS_W'(j);
+      if (mac_below[j]) begin
+        tags[j]  = TAG_MAC;
+        slots[j] = i_mac_slots[j%CRYPT_STREAMS];
+      end else if (carry_below[j]) begin
+        index    = POS_W'(BEAT_SLOTS) - lead_len + POS_W'(j);
         tags[j]  = tag_of(carry_ch_r, 1'b0, carry_last_r && index == POS_W'(BEAT_SLOTS - 1));
         slots[j] = carry_data_r[index[BEAT_IDX_W-1:0]];
       end else if (b_early && aw_below[j]) begin
@@ -386,8 +442,19 @@ module rd2d_flit_tx_pack
   // term, which keeps the reset port off the credit and slot count paths.
   assign anything = carry_len_r != '0 || aw_ok[0] || ar_ok[0] || pick1_found || b_ok;
   assign advance  = i_flit_en && (!pack_valid_r || i_pack_ready);
-  assign load_run = advance && i_active && !i_clear && anything;
-  assign load     = load_run && i_rst_n;
+
+  // while an epoch is open or waits for its MAC a flit goes out at every advance
+  if (CRYPTO != 0) begin : g_crypt_load
+    assign load_run = advance && i_active && !i_clear && !i_block && (anything || i_need);
+  end else begin : g_load
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_crypt;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_crypt = ^{i_need, i_block, i_mac_next_len};
+    assign load_run = advance && i_active && !i_clear && anything;
+  end
+  assign load = load_run && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -441,13 +508,14 @@ module rd2d_flit_tx_pack
   // straddle and contexts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      carry_len_r  <= '0;
-      carry_ch_r   <= BEAT_W;
-      carry_last_r <= 1'b0;
-      r_id_r       <= '0;
-      r_resp_r     <= '0;
-      s_dest_r     <= '0;
-      s_user_r     <= '0;
+      carry_len_r    <= '0;
+      carry_ch_r     <= BEAT_W;
+      carry_last_r   <= 1'b0;
+      carry_stream_r <= '0;
+      r_id_r         <= '0;
+      r_resp_r       <= '0;
+      s_dest_r       <= '0;
+      s_user_r       <= '0;
     end else if (load) begin
       if (pick2_take) begin
         carry_len_r  <= pick2_end - POS_W'(SLOTS);
@@ -460,6 +528,7 @@ module rd2d_flit_tx_pack
       end else begin
         carry_len_r <= '0;
       end
+      carry_stream_r <= s_stream[0];
 
       if (pick2_take && pick2_sel[C_R1]) begin
         r_id_r   <= i_r[1].id;
@@ -484,6 +553,33 @@ module rd2d_flit_tx_pack
       carry_data_r <= pick2_take ? pick2_data : pick1_data;
     end
   end
+
+  // the lead of the next flit, worked out a flit ahead
+  if (CRYPTO != 0) begin : g_lead
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        lead_len_r <= '0;
+      end else if (load) begin
+        if (pick2_take) begin
+          lead_len_r <= pick2_end - POS_W'(SLOTS) + POS_W'(i_mac_next_len);
+        end else if (pick1_take && pick2_pos > POS_W'(SLOTS)) begin
+          lead_len_r <= pick2_pos - POS_W'(SLOTS) + POS_W'(i_mac_next_len);
+        end else begin
+          lead_len_r <= POS_W'(i_mac_next_len);
+        end
+      end
+    end
+  end else begin : g_no_lead
+    assign lead_len_r = '0;
+  end
+
+  // streams of the flit being packed, for the epoch unit
+  assign o_load = load;
+  assign o_eligible = anything;
+  assign o_sstream = carry_is_stream ? carry_stream_r : s_count != '0 ? s_stream[0] : '0;
+  assign o_axi = (carry_len_r != '0 && carry_ch_r != BEAT_S) || b_early || b_late
+      || aw_count != '0 || ar_count != '0 || (pick1_take && pick1_ch != BEAT_S)
+      || (pick2_take && pick2_ch != BEAT_S);
 
   // slots per class of the flit being packed, each as one sum
   logic [POS_W-1:0] pick1_len;
@@ -653,7 +749,7 @@ module rd2d_flit_tx_pack
     count = '0;
     for (int j = 0; j < SLOTS; j++) begin
       is_stream = flit_tags[j] inside {TAG_S_HDR, TAG_S_DATA, TAG_S_DATA_LAST};
-      if (flit_tags[j] != TAG_EMPTY && is_stream == stream) begin
+      if (!(flit_tags[j] inside {TAG_EMPTY, TAG_MAC}) && is_stream == stream) begin
         count = count + POS_W'(1);
       end
     end
@@ -666,6 +762,16 @@ module rd2d_flit_tx_pack
   ) && stream_slots_r == class_slots(
       pack_tags_r, 1'b1
   ));
+  if (CRYPTO != 0) begin : g_crypt_checks
+    a_lead_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_len_r == carry_len_r + POS_W'(i_mac_len));
+    a_first_beat_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick1_take |-> pick1_pos < POS_W'(SLOTS));
+    a_one_sstream :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_crypt_on && s_count == 2'd2 |-> s_stream[1] == s_stream[0]);
+  end
+
   a_deficit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deficit_axi_r >= DEBT_LIMIT && deficit_stream_r >= DEBT_LIMIT);

@@ -607,6 +607,7 @@ module rd2d_top
     logic       [SEQ_W-1:0]                 exp_seq;
     logic                                   chk_force;
     logic                                   lock_in;
+    crypt_hdr_t                             body_crypt;
 
     // the partner stack's drops, in deterministic mode of the bonded build
     assign lock_in = BONDED ? lock_drop[STACKS-1-s] : 1'b0;
@@ -657,7 +658,22 @@ module rd2d_top
         .i_mf_cnt          (mf_cnt),
         .i_marker_req      (marker_req[s]),
         .o_marker_sent     (marker_sent[s]),
-        .o_tx_flit         (tx_flit[s])
+        .o_tx_flit         (tx_flit[s]),
+        .i_crypt_bypass    (1'b1),
+        .i_crypt_cfg       (CRYPT_CFG_DEFAULT),
+        .i_crypt_drain     (1'b0),
+        .i_replay_empty    (1'b1),
+        .i_send_empty      (1'b1),
+        .i_tx_set          ('0),
+        .i_tx_switch_pending('0),
+        .o_tx_switch       (),
+        .i_tx_key_valid    ('0),
+        .o_pack_crypt      (),
+        .i_body_crypt      (body_crypt),
+        .o_tx_ctr          (),
+        .o_next_seq        (),
+        .o_ctr_max         (),
+        .o_ev_ctr_max      ()
     );
 
     rd2d_retry u_retry (
@@ -690,7 +706,9 @@ module rd2d_top
         .o_retrain_req  (retry_retrain_req[s]),
         .o_empty        (),
         .o_ev_replay    (ev_replay[s]),
-        .o_ev_timer     (ev_timer[s])
+        .o_ev_timer     (ev_timer[s]),
+        .i_pack_crypt   ('0),
+        .o_body_crypt   (body_crypt)
     );
 
     rd2d_flit_rx #(
