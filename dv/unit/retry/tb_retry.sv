@@ -77,6 +77,63 @@ module tb_retry_env
   logic                   empty;
   logic                   ev_replay;
   logic                   ev_timer;
+  crypt_hdr_t             pack_crypt;
+  crypt_hdr_t             body_crypt;
+  crypt_hdr_t             plain_crypt;
+
+  // the crypto build beside it, on the same inputs
+  logic                   crypt_pack_ready;
+  flit_kind_e             crypt_body_kind;
+  logic       [SEQ_W-1:0] crypt_body_seq;
+  tags_t                  crypt_body_tags;
+  flit_body_t             crypt_body_slots;
+  logic       [SEQ_W-1:0] crypt_hdr_ack;
+  logic                   crypt_hdr_nak;
+  logic                   crypt_chk_accept;
+  logic       [SEQ_W-1:0] crypt_exp_seq;
+  logic                   crypt_retrain_req;
+  logic                   crypt_empty;
+  logic                   crypt_ev_replay;
+  logic                   crypt_ev_timer;
+
+  rd2d_retry #(
+      .DEPTH   (DEPTH),
+      .SEQ_BITS(SEQ_BITS),
+      .CRYPTO  (1)
+  ) u_crypt (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flit_en      (flit_en),
+      .i_replay_timer (replay_timer),
+      .i_timer_retrain(timer_retrain),
+      .i_ll_ctrl      (ll_ctrl),
+      .i_pack_valid   (pack_valid),
+      .i_pack_tags    (pack_tags),
+      .i_pack_slots   (pack_slots),
+      .o_pack_ready   (crypt_pack_ready),
+      .o_body_kind    (crypt_body_kind),
+      .o_body_seq     (crypt_body_seq),
+      .o_body_tags    (crypt_body_tags),
+      .o_body_slots   (crypt_body_slots),
+      .o_hdr_ack      (crypt_hdr_ack),
+      .o_hdr_nak      (crypt_hdr_nak),
+      .i_chk_valid    (chk_valid),
+      .i_chk_crc_ok   (chk_crc_ok),
+      .i_chk_kind     (chk_kind),
+      .i_chk_seq      (chk_seq),
+      .i_chk_ack      (chk_ack),
+      .i_chk_nak      (chk_nak),
+      .i_chk_drop     (chk_drop),
+      .i_chk_force    (1'b0),
+      .o_chk_accept   (crypt_chk_accept),
+      .o_exp_seq      (crypt_exp_seq),
+      .o_retrain_req  (crypt_retrain_req),
+      .o_empty        (crypt_empty),
+      .o_ev_replay    (crypt_ev_replay),
+      .o_ev_timer     (crypt_ev_timer),
+      .i_pack_crypt   (pack_crypt),
+      .o_body_crypt   (body_crypt)
+  );
 
   rd2d_retry #(
       .DEPTH   (DEPTH),
@@ -111,7 +168,9 @@ module tb_retry_env
       .o_retrain_req  (retrain_req),
       .o_empty        (empty),
       .o_ev_replay    (ev_replay),
-      .o_ev_timer     (ev_timer)
+      .o_ev_timer     (ev_timer),
+      .i_pack_crypt   (pack_crypt),
+      .o_body_crypt   (plain_crypt)
   );
 
   // knobs
@@ -197,6 +256,26 @@ module tb_retry_env
     return body;
   endfunction
 
+  function automatic crypt_hdr_t crypt_of(int unsigned idx);
+    return crypt_hdr_t'(idx * 5 + salt[4:0] + (idx >> 3));
+  endfunction
+
+  // the crypto build must match in every other output, and return the stored header bits
+  int unsigned crypt_checks;
+
+  function automatic void watch_crypt();
+    if (!i_rst_n) return;
+    if ({crypt_pack_ready, crypt_body_kind, crypt_hdr_ack, crypt_hdr_nak, crypt_chk_accept,
+         crypt_exp_seq, crypt_retrain_req, crypt_empty, crypt_ev_replay, crypt_ev_timer} !==
+        {pack_ready, body_kind, hdr_ack, hdr_nak, chk_accept, exp_seq, retrain_req, empty,
+         ev_replay, ev_timer})
+      fail("the crypto build differs in its outputs");
+    if (body_kind != KIND_IDLE &&
+        {crypt_body_seq, crypt_body_tags, crypt_body_slots} !== {body_seq, body_tags, body_slots})
+      fail("the crypto build differs in its body");
+    if (plain_crypt !== '0) fail("crypt bits returned without the crypto build");
+  endfunction
+
   function automatic tags_t tags_of(int unsigned idx);
     tags_t tags;
     for (int s = 0; s < SLOTS; s++) begin
@@ -256,6 +335,8 @@ module tb_retry_env
             fail($sformatf("DATA seq %0d, expected %0d", body_seq, seq_of(idx)));
           if (body_slots != body_of(idx) || body_tags != tags_of(idx))
             fail($sformatf("DATA %0d body differs", idx));
+          if (body_crypt !== crypt_of(idx)) fail($sformatf("DATA %0d crypt bits differ", idx));
+          crypt_checks++;
         end
         data_flits++;
       end
@@ -268,13 +349,15 @@ module tb_retry_env
             fail($sformatf("REPLAY seq %0d outside the window", body_seq));
           if (body_slots != body_of(idx) || body_tags != tags_of(idx))
             fail($sformatf("REPLAY %0d body differs", idx));
+          if (body_crypt !== crypt_of(idx)) fail($sformatf("REPLAY %0d crypt bits differ", idx));
+          crypt_checks++;
           if (ack_cycle.exists(idx) && ack_cycle[idx] + 2 <= prev_fe_cycle) begin
             fail($sformatf("REPLAY %0d read after its ack freed it", idx));
           end
         end
         replay_flits++;
       end
-      KIND_IDLE: ;
+      KIND_IDLE: if (body_crypt !== '0) fail("IDLE with crypt bits");
       default:   fail("MARKER from the replay stage");
     endcase
     pending_data = -1;
@@ -509,6 +592,7 @@ module tb_retry_env
     pack_valid = pack_hold && ll_ctrl.active && !ll_ctrl.link_reset;
     pack_tags  = tags_of(packed_count);
     pack_slots = body_of(packed_count);
+    pack_crypt = crypt_of(packed_count);
   endfunction
 
   // one link clock
@@ -527,6 +611,7 @@ module tb_retry_env
       if (empty && acked_count < packed_count) fail("empty with unacked flits");
       if (flit_en && hdr_nak) dut_naks++;
 
+      watch_crypt();
       if (flit_en) begin
         watch_body();
         prev_fe_cycle = cycle;
@@ -938,6 +1023,7 @@ module tb_retry_env
     ll_ctrl = '0;
     pack_valid = 0;
     pack_tags = '0;
+    pack_crypt = '0;
     pack_slots = '0;
     chk_valid = 0;
     chk_crc_ok = 0;
@@ -984,6 +1070,7 @@ module tb_retry_env
     test_random((SEQ_N < 64) ? 2000 : 20 * SEQ_N + 200, 1'b0);
     test_random((SEQ_N < 64) ? 1000 : 10 * SEQ_N + 100, 1'b1);
 
+    if (crypt_checks == 0) fail("no crypt bits checked");
     if (errors != 0) $fatal(1, "tb_retry[%0d/%0d] failed with %0d errors", DEPTH, SEQ_BITS, errors);
     $display(
         "tb_retry passed: depth %0d, %0d sequence bits, %0d flits packed in the last run, %0d DATA and %0d REPLAY flits, %0d accepts, %0d naks, %0d duplicates, %0d replays, %0d timer expiries, %0d retrains, %0d link resets, %0d cycles",
