@@ -123,6 +123,7 @@ module rd2d_flit_tx
   // epochs, counters and the MAC schedule
   logic                                          crypt_on;
   stream_mask_t                                  held;
+  stream_mask_t                                  beat_held;
   logic                                          need;
   logic                                          block;
   logic         [               2:0]             mac_len;
@@ -150,6 +151,7 @@ module rd2d_flit_tx
         .i_tx_key_valid     (i_tx_key_valid),
         .o_crypt_on         (crypt_on),
         .o_held             (held),
+        .o_beat_held        (beat_held),
         .o_need             (need),
         .o_block            (block),
         .o_mac_len          (mac_len),
@@ -187,6 +189,7 @@ module rd2d_flit_tx
     };
     assign crypt_on = 1'b0;
     assign held = '0;
+    assign beat_held = '0;
     assign need = 1'b0;
     assign block = 1'b0;
     assign mac_len = '0;
@@ -239,6 +242,7 @@ module rd2d_flit_tx
       .i_pack_ready   (i_pack_ready),
       .i_crypt_on     (crypt_on),
       .i_held         (held),
+      .i_beat_held    (beat_held),
       .i_need         (need),
       .i_block        (block),
       .i_mac_len      (mac_len),

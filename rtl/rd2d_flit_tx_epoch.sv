@@ -16,6 +16,7 @@ module rd2d_flit_tx_epoch
     input  logic         [ CRYPT_STREAMS-1:0][       1:0] i_tx_key_valid,
     output logic                                          o_crypt_on,
     output stream_mask_t                                  o_held,
+    output stream_mask_t                                  o_beat_held,
     output logic                                          o_need,
     output logic                                          o_block,
     output logic         [               2:0]             o_mac_len,
@@ -128,6 +129,7 @@ module rd2d_flit_tx_epoch
   stream_mask_t                     adv_r;
   stream_mask_t                     at_max_r;
   stream_mask_t                     below_max_r;
+  stream_mask_t                     two_below_r;
   stream_mask_t                     ctr_max_r;
   logic                             ev_ctr_max_r;
   crypt_ctr_t   [CRYPT_STREAMS-1:0] ctr_plus;
@@ -135,6 +137,7 @@ module rd2d_flit_tx_epoch
   crypt_ctr_t   [CRYPT_STREAMS-1:0] ctr_next;
   crypt_ctr_t   [CRYPT_STREAMS-1:0] ctr_pack;
   stream_mask_t                     ctr_max;
+  stream_mask_t                     ctr_near;
 
   always_comb begin
     for (int n = 0; n < CRYPT_STREAMS; n++) begin
@@ -144,6 +147,7 @@ module rd2d_flit_tx_epoch
       ctr_pack[n] = ctr_next[n];
       o_tx_ctr[n] = adv_r[n] || carried_r[n] ? ctr_plus[n] : ctr_r[n];
       ctr_max[n]  = adv_r[n] ? below_max_r[n] : at_max_r[n];
+      ctr_near[n] = adv_r[n] ? two_below_r[n] : below_max_r[n];
     end
   end
 
@@ -153,6 +157,7 @@ module rd2d_flit_tx_epoch
       adv_r        <= '0;
       at_max_r     <= '0;
       below_max_r  <= '0;
+      two_below_r  <= '0;
       ctr_max_r    <= '0;
       ev_ctr_max_r <= 1'b0;
     end else begin
@@ -160,6 +165,7 @@ module rd2d_flit_tx_epoch
         ctr_r[n]       <= ctr_next[n];
         at_max_r[n]    <= ctr_next[n] == CTR_LAST;
         below_max_r[n] <= ctr_next[n] == CTR_LAST - 1'b1;
+        two_below_r[n] <= ctr_next[n] == CTR_LAST - crypt_ctr_t'(2);
       end
       if (i_clear) begin
         adv_r <= carried_r;
@@ -172,6 +178,10 @@ module rd2d_flit_tx_epoch
   end
 
   assign o_held = secure_r & (ctr_max | ~key_ok_r) & {CRYPT_STREAMS{crypt_on_r}};
+
+  // A beat that starts in the last flit of an epoch can straddle into the
+  // next one, so a stream one short of its counter maximum starts none there.
+  assign o_beat_held = secure_r & ctr_near & {CRYPT_STREAMS{crypt_on_r && at_last}};
   assign o_ctr_max = ctr_max_r;
   assign o_ev_ctr_max = ev_ctr_max_r;
   assign o_tx_switch = switch_now;

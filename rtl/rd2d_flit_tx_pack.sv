@@ -41,6 +41,7 @@ module rd2d_flit_tx_pack
     input  logic                                                i_pack_ready,
     input  logic                                                i_crypt_on,
     input  stream_mask_t                                        i_held,
+    input  stream_mask_t                                        i_beat_held,
     input  logic                                                i_need,
     input  logic                                                i_block,
     input  logic         [               2:0]                   i_mac_len,
@@ -116,6 +117,7 @@ module rd2d_flit_tx_pack
 
   // stream gates
   logic                                        axi_held;
+  logic                                        axi_beat_held;
   logic                                        carry_is_stream;
   logic [             1:0]                     s_gate;
   logic [             1:0]                     few_requests;
@@ -130,12 +132,15 @@ module rd2d_flit_tx_pack
     end
     carry_is_stream = carry_len_r != '0 && carry_ch_r == BEAT_S;
     axi_held = 1'b0;
+    axi_beat_held = 1'b0;
     s_gate = '1;
     few_requests = '0;
     b_early_held = 1'b0;
     if (CRYPTO != 0 && i_crypt_on) begin
       axi_held = i_held[0];
-      s_gate[0] = !i_held[s_stream[0]] && (!carry_is_stream || carry_stream_r == s_stream[0]);
+      axi_beat_held = i_beat_held[0];
+      s_gate[0] = !i_held[s_stream[0]] && !i_beat_held[s_stream[0]] &&
+          (!carry_is_stream || carry_stream_r == s_stream[0]);
       s_gate[1] = s_stream[1] == s_stream[0];
       // MAC slots and a remainder take up to 12 slots, so the requests are cut
       // to keep the first beat starting by slot 14
@@ -149,8 +154,8 @@ module rd2d_flit_tx_pack
     for (int k = 0; k < MSG_PER_FLIT; k++) begin
       aw_ok[k] = i_aw_valid[k] && i_enough[CH_AW][k] && !axi_held;
       ar_ok[k] = i_ar_valid[k] && i_enough[CH_AR][k] && !axi_held;
-      beat_ok[C_W0+k] = i_w_valid[k] && i_enough[CH_W][k] && !axi_held;
-      beat_ok[C_R0+k] = i_r_valid[k] && i_enough[CH_R][k] && !axi_held;
+      beat_ok[C_W0+k] = i_w_valid[k] && i_enough[CH_W][k] && !axi_held && !axi_beat_held;
+      beat_ok[C_R0+k] = i_r_valid[k] && i_enough[CH_R][k] && !axi_held && !axi_beat_held;
       beat_ok[C_S0+k] = i_s_valid[k] && i_enough[CH_S][k] && s_gate[k];
 
       beat_data[C_W0+k] = i_w[k].data;
