@@ -250,6 +250,8 @@ module tb_flit_tx_crypt;
   stream_mask_t secure_q;
   bit           drain_wait;
   bit           blocked_q;
+  stream_mask_t max_q;
+  stream_mask_t max_qq;
   int unsigned  hdr_warm;
 
   // coverage of the rules
@@ -266,6 +268,8 @@ module tb_flit_tx_crypt;
   int unsigned  held_flits;
   int unsigned  stream_flits   [CRYPT_STREAMS];
   int unsigned  drains;
+  int unsigned  max_events;
+  int unsigned  max_held_flits;
   int unsigned  hdr_checks;
 
   function automatic int unsigned clamp_length(input logic [EPOCH_LEN_W-1:0] value);
@@ -466,6 +470,10 @@ module tb_flit_tx_crypt;
           fail($sformatf("record counter of stream %0d is %0d, expected %0d", n, c.ctr[n], ctr_model[n]));
       end
       if (sstream != 0) carried[sstream] = 1'b1;
+      for (int n = 0; n < CRYPT_STREAMS; n++) begin
+        if (carried[n] && view.cfg.secure[n] && ctr_model[n] == '1)
+          fail($sformatf("stream %0d packed a secure slot at its counter maximum", n));
+      end
       epoch_carried |= carried & view.cfg.secure;
       flits_member++;
       if (eend) begin
@@ -510,11 +518,14 @@ module tb_flit_tx_crypt;
       secure_q      <= '0;
       drain_wait    <= 0;
       blocked_q     <= 0;
+      max_q         <= '0;
+      max_qq        <= '0;
     end else begin
       bit           advance;
       bit           link_up;
       stream_mask_t key_ok;
       stream_mask_t held;
+      stream_mask_t at_max;
 
       // the flit loaded at the last edge
       if (loaded_q && pack_valid && blocked_q) fail("flit packed during a drain");
@@ -531,7 +542,12 @@ module tb_flit_tx_crypt;
           fail($sformatf("exchange counter of stream %0d is %0d, expected %0d", n, tx_ctr[n],
                          ctr_model[n] + crypt_ctr_t'(epoch_carried[n])));
       end
-      if (ctr_max !== '0 || ev_ctr_max !== 1'b0) fail("counter maximum reported");
+      for (int n = 0; n < CRYPT_STREAMS; n++) at_max[n] = ctr_model[n] == '1;
+      if (ctr_max !== max_q) fail($sformatf("counter maximum %b, expected %b", ctr_max, max_q));
+      if (ev_ctr_max !== ((max_q & ~max_qq) != '0)) fail("counter maximum event differs");
+      if (ev_ctr_max) max_events++;
+      max_q  <= at_max;
+      max_qq <= max_q;
 
       // switches come only between epochs, and restart the counter
       if (tx_switch != '0) begin
@@ -547,7 +563,8 @@ module tb_flit_tx_crypt;
 
       // view of this edge's load
       for (int n = 0; n < CRYPT_STREAMS; n++) key_ok[n] = tx_key_valid[n][tx_set[n]];
-      held = crypt_bypass ? '0 : secure_q & ~key_ok_q;
+      held = crypt_bypass ? '0 : secure_q & (~key_ok_q | at_max);
+      if ((secure_q & at_max) != '0 && !crypt_bypass) max_held_flits++;
       key_ok_q <= key_ok;
       secure_q <= crypt_cfg.secure;
       load_view.bypass = crypt_bypass;
@@ -823,6 +840,30 @@ module tb_flit_tx_crypt;
     key_drop_pct = 0;
     tx_key_valid = {CRYPT_STREAMS{2'b11}};
 
+    // counters brought near their maximum are held there until a switch restarts them
+    link_reset(4);
+    tx_switch_pending = '0;
+    crypt_cfg.secure  = 4'b1111;
+    crypt_cfg.epoch   = EPOCH_LEN_W'(1);
+    begin
+      crypt_ctr_t [CRYPT_STREAMS-1:0] near;
+      for (int n = 0; n < CRYPT_STREAMS; n++) begin
+        near[n] = '1 - crypt_ctr_t'($urandom_range(60, 2));
+        ctr_model[n] = near[n];
+      end
+      force u_dut.g_epoch.u_epoch.ctr_r = near;
+      repeat (2) @(negedge i_clk);
+      release u_dut.g_epoch.u_epoch.ctr_r;
+    end
+    bring_up();
+    produce_pct = 60;
+    run(phase_cycles / 2);
+    switch_pct = 30;
+    run(phase_cycles / 2);
+    switch_pct = 0;
+    tx_key_valid = {CRYPT_STREAMS{2'b11}};
+    produce_pct = 35;
+
     // a link reset in mid-traffic advances the counters past the open epoch
     run(37);
     link_reset(4);
@@ -849,14 +890,17 @@ module tb_flit_tx_crypt;
     run(200);
 
     if (flits_empty_end == 0 || flits_filler == 0 || flits_mac == 0 || mac_with_remainder == 0 || long_leads == 0 ||
-        switches == 0 || held_flits == 0 || drains == 0 || epochs_by_count == 0 ||
+        switches == 0 || held_flits == 0 || max_events == 0 || max_held_flits == 0 || drains == 0 || epochs_by_count == 0 ||
         stream_flits[1] == 0 || stream_flits[2] == 0 || stream_flits[3] == 0)
-      fail("a crypto packing case was not reached");
+      fail($sformatf("a crypto packing case was not reached: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                     flits_empty_end, flits_filler, flits_mac, mac_with_remainder, long_leads, switches,
+                     held_flits, max_events, max_held_flits, drains, epochs_by_count, stream_flits[1],
+                     stream_flits[2], stream_flits[3]));
     if (errors != 0) $fatal(1, "tb_flit_tx_crypt failed: %0d errors", errors);
     $display(
-        "tb_flit_tx_crypt passed (%s): %0d member flits, %0d epochs by count, %0d by an idle flit, %0d fillers, %0d flits with %0d MAC slots (%0d before a remainder, %0d leads of 11 or 12 slots), %0d switches, %0d flits under a hold, %0d drains, flits per sstream %0d/%0d/%0d/%0d, %0d header checks",
+        "tb_flit_tx_crypt passed (%s): %0d member flits, %0d epochs by count, %0d by an idle flit, %0d fillers, %0d flits with %0d MAC slots (%0d before a remainder, %0d leads of 11 or 12 slots), %0d switches, %0d flits under a hold (%0d clocks with a stream at its counter maximum, %0d maximum events), %0d drains, flits per sstream %0d/%0d/%0d/%0d, %0d header checks",
         x32 ? "x32" : "x64", flits_member, epochs_by_count, epochs_by_idle, flits_filler,
-        flits_mac, mac_slots_seen, mac_with_remainder, long_leads, switches, held_flits, drains,
+        flits_mac, mac_slots_seen, mac_with_remainder, long_leads, switches, held_flits, max_held_flits, max_events, drains,
         stream_flits[0], stream_flits[1], stream_flits[2], stream_flits[3], hdr_checks);
     $finish;
   end
