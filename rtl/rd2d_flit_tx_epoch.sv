@@ -37,18 +37,29 @@ module rd2d_flit_tx_epoch
   localparam crypt_ctr_t CTR_LAST = '1;
 
   // settings, registered a clock ahead of their use on the eligibility paths
-  logic         crypt_on_r;
-  stream_mask_t secure_r;
-  stream_mask_t key_ok_r;
+  // The epoch length is taken a clock late, which is safe because the
+  // setting changes only during a training.
+  logic                           crypt_on_r;
+  stream_mask_t                   secure_r;
+  stream_mask_t                   key_ok_r;
+  logic         [EPOCH_LEN_W-1:0] cfg_length_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      crypt_on_r <= 1'b0;
-      secure_r   <= '0;
-      key_ok_r   <= '0;
+      crypt_on_r   <= 1'b0;
+      secure_r     <= '0;
+      key_ok_r     <= '0;
+      cfg_length_r <= EPOCH_LEN_W'(EPOCH_DEFAULT);
     end else begin
       crypt_on_r <= !i_bypass;
       secure_r   <= i_cfg.secure;
+      if (i_cfg.epoch == '0) begin
+        cfg_length_r <= EPOCH_LEN_W'(1);
+      end else if (i_cfg.epoch > EPOCH_LEN_W'(EPOCH_MAX)) begin
+        cfg_length_r <= EPOCH_LEN_W'(EPOCH_MAX);
+      end else begin
+        cfg_length_r <= i_cfg.epoch;
+      end
       for (int n = 0; n < CRYPT_STREAMS; n++) begin
         key_ok_r[n] <= i_tx_key_valid[n][i_tx_set[n]];
       end
@@ -63,16 +74,14 @@ module rd2d_flit_tx_epoch
   logic         [        SEQ_W-1:0] seq_r;
   logic                             block_r;
 
-  logic         [  EPOCH_LEN_W-1:0] cfg_length;
   logic                             at_last;
   logic                             member;
   logic                             eend;
   stream_mask_t                     carried_flit;
   stream_mask_t                     carried_epoch;
 
-  assign cfg_length = i_cfg.epoch == '0 ? EPOCH_LEN_W'(1)
-      : i_cfg.epoch > EPOCH_LEN_W'(EPOCH_MAX) ? EPOCH_LEN_W'(EPOCH_MAX) : i_cfg.epoch;
-  assign at_last = open_r ? EPOCH_LEN_W'(index_r) == length_r - 1'b1 : cfg_length == EPOCH_LEN_W'(1);
+  assign at_last = open_r ? EPOCH_LEN_W'(index_r) == length_r - 1'b1
+      : cfg_length_r == EPOCH_LEN_W'(1);
   assign member = crypt_on_r && (i_eligible || open_r);
   assign eend = member && (at_last || !i_eligible);
 
@@ -100,7 +109,7 @@ module rd2d_flit_tx_epoch
         index_r <= eend ? '0 : index_r + 1'b1;
         carried_r <= eend ? '0 : carried_epoch;
         if (!open_r) begin
-          length_r <= cfg_length;
+          length_r <= cfg_length_r;
         end
       end
     end
@@ -163,9 +172,9 @@ module rd2d_flit_tx_epoch
     end else begin
       for (int n = 0; n < CRYPT_STREAMS; n++) begin
         ctr_r[n]       <= ctr_next[n];
-        at_max_r[n]    <= ctr_next[n] == CTR_LAST;
-        below_max_r[n] <= ctr_next[n] == CTR_LAST - 1'b1;
-        two_below_r[n] <= ctr_next[n] == CTR_LAST - crypt_ctr_t'(2);
+        at_max_r[n]    <= !switch_now[n] && ctr_now[n] == CTR_LAST;
+        below_max_r[n] <= !switch_now[n] && ctr_now[n] == CTR_LAST - 1'b1;
+        two_below_r[n] <= !switch_now[n] && ctr_now[n] == CTR_LAST - crypt_ctr_t'(2);
       end
       if (i_clear) begin
         adv_r <= carried_r;
