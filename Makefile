@@ -67,7 +67,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded synth-crypt
+.PHONY: synth synth-bonded synth-crypt synth-crypt-link
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -86,6 +86,13 @@ synth-crypt:
 	@mkdir -p $(BUILD)/synth_crypt
 	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
+
+# the link-layer units with CRYPTO set, from the top's file list
+synth-crypt-link:
+	@mkdir -p $(BUILD)/synth_crypt_link
+	$(foreach unit,$(CRYPT_LINK_UNITS),SYNTH_PARAMS="CRYPTO=1" \
+		$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt_link);)
+	cat $(BUILD)/synth_crypt_link/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build
