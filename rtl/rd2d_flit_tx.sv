@@ -127,7 +127,6 @@ module rd2d_flit_tx
   logic                                          need;
   logic                                          block;
   logic         [               2:0]             mac_len;
-  logic         [               2:0]             mac_next_len;
   logic         [ CRYPT_STREAMS-1:0][SLOT_W-1:0] mac_slots;
   logic                                          load;
   logic                                          eligible;
@@ -155,7 +154,6 @@ module rd2d_flit_tx
         .o_need             (need),
         .o_block            (block),
         .o_mac_len          (mac_len),
-        .o_mac_next_len     (mac_next_len),
         .o_mac_slots        (mac_slots),
         .i_pack_valid       (o_pack_valid),
         .i_load             (load),
@@ -193,7 +191,6 @@ module rd2d_flit_tx
     assign need = 1'b0;
     assign block = 1'b0;
     assign mac_len = '0;
-    assign mac_next_len = '0;
     assign mac_slots = '0;
     assign o_tx_switch = '0;
     assign o_pack_crypt = '0;
@@ -246,7 +243,6 @@ module rd2d_flit_tx
       .i_need         (need),
       .i_block        (block),
       .i_mac_len      (mac_len),
-      .i_mac_next_len (mac_next_len),
       .i_mac_slots    (mac_slots),
       .o_load         (load),
       .o_eligible     (eligible),

@@ -20,7 +20,6 @@ module rd2d_flit_tx_epoch
     output logic                                          o_need,
     output logic                                          o_block,
     output logic         [               2:0]             o_mac_len,
-    output logic         [               2:0]             o_mac_next_len,
     output logic         [ CRYPT_STREAMS-1:0][SLOT_W-1:0] o_mac_slots,
     input  logic                                          i_pack_valid,
     input  logic                                          i_load,
@@ -251,8 +250,18 @@ module rd2d_flit_tx_epoch
     end
   end
 
-  assign o_mac_len = count_of(mac_streams_r[0]);
-  assign o_mac_next_len = count_of(mac_streams_r[1]);
+  // the count of the next flit's MAC slots is loaded a flit ahead
+  logic [2:0] mac_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      mac_len_r <= '0;
+    end else if (i_load) begin
+      mac_len_r <= count_of(mac_streams_r[1]);
+    end
+  end
+
+  assign o_mac_len = mac_len_r;
   assign o_crypt_on = crypt_on_r;
   assign o_need = crypt_on_r && (open_r || mac_wait);
   assign o_block = block_r;
@@ -290,6 +299,8 @@ module rd2d_flit_tx_epoch
     open_r |-> EPOCH_LEN_W'(index_r) < length_r && length_r <= EPOCH_LEN_W'(EPOCH_MAX));
   a_switch_between :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_switch != '0 |-> !open_r);
+  a_mac_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mac_len_r == count_of(mac_streams_r[0]));
   a_adv_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (adv_r & carried_r) == '0);
 `endif

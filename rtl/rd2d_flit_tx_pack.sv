@@ -45,7 +45,6 @@ module rd2d_flit_tx_pack
     input  logic                                                i_need,
     input  logic                                                i_block,
     input  logic         [               2:0]                   i_mac_len,
-    input  logic         [               2:0]                   i_mac_next_len,
     input  logic         [ CRYPT_STREAMS-1:0][      SLOT_W-1:0] i_mac_slots,
     output logic                                                o_load,
     output logic                                                o_eligible,
@@ -79,7 +78,6 @@ module rd2d_flit_tx_pack
 
   // sequence state
   logic        [         POS_W-1:0]             carry_len_r;
-  logic        [         POS_W-1:0]             lead_len_r;
   logic        [CRYPT_STREAM_W-1:0]             carry_stream_r;
   beat_ch_e                                     carry_ch_r;
   logic                                         carry_last_r;
@@ -113,7 +111,8 @@ module rd2d_flit_tx_pack
   // MAC slots lead the flit, ahead of the remainder of a straddling beat
   logic        [         POS_W-1:0]             lead_len;
 
-  assign lead_len = CRYPTO != 0 ? lead_len_r : carry_len_r;
+  // both terms are registers, so the lead settles while the queue heads are still on their way
+  assign lead_len = CRYPTO != 0 ? carry_len_r + POS_W'(i_mac_len) : carry_len_r;
 
   // stream gates
   logic                                        axi_held;
@@ -144,9 +143,9 @@ module rd2d_flit_tx_pack
       s_gate[1] = s_stream[1] == s_stream[0];
       // MAC slots and a remainder take up to 12 slots, so the requests are cut
       // to keep the first beat starting by slot 14
-      few_requests[0] = lead_len_r >= POS_W'(10);
-      few_requests[1] = lead_len_r >= POS_W'(11);
-      b_early_held = lead_len_r >= POS_W'(12);
+      few_requests[0] = lead_len >= POS_W'(10);
+      few_requests[1] = lead_len >= POS_W'(11);
+      b_early_held = lead_len >= POS_W'(12);
     end
   end
 
@@ -456,7 +455,7 @@ module rd2d_flit_tx_pack
     logic unused_crypt;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_crypt = ^{i_need, i_block, i_mac_next_len};
+    assign unused_crypt = ^{i_need, i_block};
     assign load_run = advance && i_active && !i_clear && anything;
   end
   assign load = load_run && i_rst_n;
@@ -557,25 +556,6 @@ module rd2d_flit_tx_pack
     if (load_run) begin
       carry_data_r <= pick2_take ? pick2_data : pick1_data;
     end
-  end
-
-  // the lead of the next flit, worked out a flit ahead
-  if (CRYPTO != 0) begin : g_lead
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_clear) begin
-        lead_len_r <= '0;
-      end else if (load) begin
-        if (pick2_take) begin
-          lead_len_r <= pick2_end - POS_W'(SLOTS) + POS_W'(i_mac_next_len);
-        end else if (pick1_take && pick2_pos > POS_W'(SLOTS)) begin
-          lead_len_r <= pick2_pos - POS_W'(SLOTS) + POS_W'(i_mac_next_len);
-        end else begin
-          lead_len_r <= POS_W'(i_mac_next_len);
-        end
-      end
-    end
-  end else begin : g_no_lead
-    assign lead_len_r = '0;
   end
 
   // streams of the flit being packed, for the epoch unit
@@ -768,8 +748,6 @@ module rd2d_flit_tx_pack
       pack_tags_r, 1'b1
   ));
   if (CRYPTO != 0) begin : g_crypt_checks
-    a_lead_len :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_len_r == carry_len_r + POS_W'(i_mac_len));
     a_first_beat_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pick1_take |-> pick1_pos < POS_W'(SLOTS));
     a_one_sstream :
