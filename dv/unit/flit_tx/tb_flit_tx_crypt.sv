@@ -828,6 +828,12 @@ module tb_flit_tx_crypt;
     stream_stay_pct = 0;
     crypt_cfg.epoch = EPOCH_LEN_W'(3);
     run(phase_cycles);
+    b_age = 8'd2;
+    for (int epoch = 1; epoch <= 4; epoch++) begin
+      crypt_cfg.epoch = EPOCH_LEN_W'(epoch);
+      run(phase_cycles / 2);
+    end
+    b_age = 8'($urandom_range(30, 4));
     stream_stay_pct = 70;
 
     // key switches, dropped keys and mixed settings, with retrains that change them
