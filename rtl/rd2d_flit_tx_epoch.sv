@@ -35,8 +35,8 @@ module rd2d_flit_tx_epoch
 
   localparam crypt_ctr_t CTR_LAST = '1;
 
-  // settings, registered a clock ahead of their use on the eligibility paths
-  // The epoch length is taken a clock late, which is safe because the
+  // The settings are registered ahead of their use on the eligibility paths.
+  // The epoch length is thus taken a clock late, which is safe because the
   // setting changes only during a training.
   logic                           crypt_on_r;
   stream_mask_t                   secure_r;

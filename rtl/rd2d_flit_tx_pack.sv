@@ -111,7 +111,8 @@ module rd2d_flit_tx_pack
   // MAC slots lead the flit, ahead of the remainder of a straddling beat
   logic        [         POS_W-1:0]             lead_len;
 
-  // both terms are registers, so the lead settles while the queue heads are still on their way
+  // Both terms are registers, so the lead settles while the queue heads are
+  // still on their way.
   assign lead_len = CRYPTO != 0 ? carry_len_r + POS_W'(i_mac_len) : carry_len_r;
 
   // stream gates
@@ -141,8 +142,8 @@ module rd2d_flit_tx_pack
       s_gate[0] = !i_held[s_stream[0]] && !i_beat_held[s_stream[0]] &&
           (!carry_is_stream || carry_stream_r == s_stream[0]);
       s_gate[1] = s_stream[1] == s_stream[0];
-      // MAC slots and a remainder take up to 12 slots, so the requests are cut
-      // to keep the first beat starting by slot 14
+      // The MAC slots and a remainder take up to 12 slots, so requests are cut
+      // to keep the first beat starting by slot 14.
       few_requests[0] = lead_len >= POS_W'(10);
       few_requests[1] = lead_len >= POS_W'(11);
       b_early_held = lead_len >= POS_W'(12);
