@@ -14,15 +14,22 @@ Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
 of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
 protocol is model-checked by ``model/crypt.m`` at the sizes given there.
-Its RTL, its tests, synthesis and timing closure are not built, so no figure
-of the crypto build has been measured. The other items of the later work are
-not built.
+Its top level is not built, so no figure of the whole crypto build has been
+measured. The other items of the later work are not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
 expansion, the GHASH multiplier and the powers of the hash key) are built and
 unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
-not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
-order, the epochs and the key switch of the crypto build are not built.
+not yet instantiated in ``rd2d_top``, so the counter blocks and the GHASH
+input order of the crypto build are not built.
+
+The send side of the packer is built with ``CRYPTO`` of 1 in
+``rd2d_flit_tx`` (epochs, transmit counters, key switch, counter hold,
+drain, MAC schedule and the crypt header bits) and in ``rd2d_retry`` (the
+crypt bits stored with each flit), and tested on its own (see "Crypto send
+side" in Verification). ``rd2d_top`` still instantiates both units with
+``CRYPTO`` of 0 and ties their new ports off, and no send or receive unit of
+the crypto build sits between them yet.
 
 Missed targets and weaknesses
 =============================
@@ -182,6 +189,28 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+
+- The MAC slots of a flit and the remainder of a straddling beat take up to
+  12 slots. When they take 10 or more, the packer packs at most one AW
+  request, at 11 or more also at most one AR request, and at 12 no early B
+  slot, so that the first beat still starts by slot 14. The B slot then goes
+  in a free slot or in the next flit, one flit later than the B rule of
+  Messages in the Raritan-D2D interface asks.
+- An invalid transmit key set holds its stream only while the stream is
+  secure, because a clear stream uses no key. A stream beat that names
+  stream 0 is packed as stream 1. The protocol unit never sends one.
+- The key switch pulse of the packer (``o_tx_switch``) is not a register. It
+  is formed from the key engine's pending flags and the packer's epoch state,
+  and the key engine must take it in the same link clock, as
+  ``rd2d_crypt_key`` does.
+- The timing margin of the send unit with ``CRYPTO`` of 1 (see "Crypto send
+  side" in Verification) is not proven against the next change, because
+  synthesis moves it by tens of ps between small changes.
+- The drain ends at the first link clock at which the packer's flit
+  register, the replay buffer (``i_replay_empty``) and the send unit
+  (``i_send_empty``) are all empty. The send unit's empty flag must therefore
+  fall in the clock after it takes a flit. This was tested only with the
+  bench's own model of the send unit.
 
 Failing tests
 =============

@@ -518,6 +518,86 @@ write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
 
+Crypto send side
+================
+
+The crypto build of the send unit (``rd2d_flit_tx`` with ``CRYPTO`` of 1)
+and the crypt bits of the replay buffer (``rd2d_retry`` with ``CRYPTO`` of
+1) are tested in their own unit benches. Neither is yet instantiated in
+``rd2d_top``, so no two-die test covers them.
+
+The packer bench drives the queue heads of every channel, with stream beats
+of streams 1 to 3, random credit returns and a random ready from the send
+unit. A model in the bench takes every flit in packing order and checks it
+against the rules of "Crypto build" in the Raritan-D2D interface. The
+packer's own sequence number, exchange counters and counter-maximum flags
+are compared with the model at every clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``flit_tx_crypt``, ``flit_tx_crypt_x32``
+     - Epoch length taken at the first flit (``EPOCH`` 0 to 40, changed at
+       random), ``eend`` by count and by a flit without a message, member,
+       first and index of the record, and a flit at every advance while an
+       epoch is open or waits for its MAC. MAC slots exactly in flit s + 12,
+       first in the flit, one per stream that carried a secure slot, in
+       stream order, with counter bits 23:0 and a zero MAC, and no other MAC
+       slot. One named stream per flit, ``sstream``, ``kset0`` and
+       ``ksetn``, and the data of every stream beat. No new message of a
+       stream held by an invalid key set or by its counter maximum, and no
+       secure slot at the maximum. Counters per stream, their advance at an
+       epoch end and at a link reset, the key switch only between epochs
+       and the restart at 0, the drain, the bypass, and the header bits
+       94:90 of DATA and REPLAY flits
+   * - ``retry_crypt`` (and every ``retry`` test)
+     - The crypto build of the replay buffer beside the plain one on the
+       same inputs: every other output equal, the crypt bits of each DATA
+       and REPLAY body those packed with its flit, zero for IDLE, and none
+       from the plain build
+
+The transmit counters cannot be written, so the bench forces them to within
+60 of their maximum in one phase, which brings every stream to its hold and
+a key switch out of it. The packer bench fails unless empty ending flits,
+fillers, MAC flits with a remainder, leads of 11 or 12 slots, switches,
+holds by key and by counter, counter-maximum events, drains and flits of
+every stream all occur. It does not check that a flit holds every eligible
+message, nor the content of AXI slots. Those are checked with ``CRYPTO`` of
+0 by ``flit_tx_x64`` and the other ``flit_tx`` tests.
+
+All three tests pass (``make test TESTS='flit_tx_crypt flit_tx_crypt_x32
+retry_crypt'``), with their listed seeds and with seeds 2 to 9. Rebuilt with
+Verilator (``make coverage TESTS='flit_tx_crypt flit_tx_crypt_x32
+retry_crypt'``), they reach every line and branch of ``rd2d_flit_tx_epoch``
+and ``rd2d_retry``, and all lines and 129 of 132 branches of
+``rd2d_flit_tx_pack``. The missed branches are the ``CRYPTO`` 0 arm of the
+lead and two arms of the function that names a picked beat's channel. With
+seed 1, ``flit_tx_crypt``
+packs 33,694 member flits, ends 4,516 epochs by count and 744 by a flit
+without a message, and sends 11,589 MAC slots in 5,212 flits, 194 of them
+with a lead of 11 or 12 slots. Each of these faults, planted by hand, failed
+``flit_tx_crypt``: MAC counter bits taken from the next entry, a MAC slot
+count not loaded a flit ahead, no end of an epoch on a flit without a
+message, a second stream beat of another stream, stream 0 never held, a
+switch inside an epoch, no drain, no flit while only a MAC waits, no counter
+advance at a link reset, no stream check against a straddling beat, each of
+the three request limits behind a long lead, and no beat hold one short of
+the counter maximum. A stored crypt field read from the body register
+instead of the buffer failed ``retry_crypt``.
+
+With ``CRYPTO`` of 0 the send unit and the replay buffer were proved
+equivalent, once and outside any make target, to the synthesized netlists of
+the tree before the crypto changes, with the new inputs tied off and the new
+outputs left out. The equivalence checker compared them with registers free
+and the reference's unknown values as don't-cares.
+
+Synthesized with ``CRYPTO`` of 1 at the slow corner (``make
+synth-crypt-link``), the send unit has 74,900 cells and 10,317 registers and
+meets the link clock with 98 ps, and the replay buffer meets it with 182 ps.
+
 Coverage
 ========
 
