@@ -523,8 +523,8 @@ Crypto send side
 
 The crypto build of the send unit (``rd2d_flit_tx`` with ``CRYPTO`` of 1)
 and the crypt bits of the replay buffer (``rd2d_retry`` with ``CRYPTO`` of
-1) are tested in their own unit benches. Neither is yet instantiated in
-``rd2d_top``, so no two-die test covers them.
+1) are tested in their own unit benches. ``rd2d_top`` does not yet
+instantiate either unit with ``CRYPTO`` of 1, so no two-die test covers them.
 
 The packer bench drives the queue heads of every channel, with stream beats
 of streams 1 to 3, random credit returns and a random ready from the send
