@@ -574,11 +574,11 @@ Verilator (``make coverage TESTS='flit_tx_crypt flit_tx_crypt_x32
 retry_crypt'``), they reach every line and branch of ``rd2d_flit_tx_epoch``
 and ``rd2d_retry``, and all lines and 129 of 132 branches of
 ``rd2d_flit_tx_pack``. The missed branches are the ``CRYPTO`` 0 arm of the
-lead and two arms of the function that names a picked beat's channel. With
-seed 1, ``flit_tx_crypt``
-packs 33,694 member flits, ends 4,516 epochs by count and 744 by a flit
-without a message, and sends 11,589 MAC slots in 5,212 flits, 194 of them
-with a lead of 11 or 12 slots. Each of these faults, planted by hand, failed
+lead and two arms of the function that names a picked beat's channel.
+
+With seed 1, ``flit_tx_crypt`` packs 33,694 member flits, ends 4,516 epochs
+by count and 744 by a flit without a message, and sends 11,589 MAC slots in
+5,212 flits, 194 of them with a lead of 11 or 12 slots. Each of these faults, planted by hand, failed
 ``flit_tx_crypt``: MAC counter bits taken from the next entry, a MAC slot
 count not loaded a flit ahead, no end of an epoch on a flit without a
 message, a second stream beat of another stream, stream 0 never held, a
