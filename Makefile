@@ -10,6 +10,9 @@ CRYPT_FLIST := rtl/rd2d_crypt.f
 CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul rd2d_crypt_powers rd2d_crypt_key \
 	rd2d_crypt_ghash
 
+# link-layer units whose crypto build the top does not instantiate yet
+CRYPT_LINK_UNITS := rd2d_flit_tx rd2d_retry
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -28,12 +31,14 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
 	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),verilator --lint-only -Wall --top-module $(unit) rtl/lint.vlt -f $(CRYPT_FLIST) &&) true
+	$(foreach unit,$(CRYPT_LINK_UNITS),verilator --lint-only -Wall --top-module $(unit) -GCRYPTO=1 rtl/lint.vlt -f $(FLIST) &&) true
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
 	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
 	slang --top $(TOP) -G MODULES=2 -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),slang --top $(unit) -f $(CRYPT_FLIST) &&) true
+	$(foreach unit,$(CRYPT_LINK_UNITS),slang --top $(unit) -G CRYPTO=1 -f $(FLIST) &&) true
 
 test:
 	python3 dv/run_tests.py $(TESTS)
@@ -62,7 +67,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded synth-crypt
+.PHONY: synth synth-bonded synth-crypt synth-crypt-link
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -81,6 +86,13 @@ synth-crypt:
 	@mkdir -p $(BUILD)/synth_crypt
 	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
+
+# the link-layer units with CRYPTO set, from the top's file list
+synth-crypt-link:
+	@mkdir -p $(BUILD)/synth_crypt_link
+	$(foreach unit,$(CRYPT_LINK_UNITS),SYNTH_PARAMS="CRYPTO=1" \
+		$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt_link);)
+	cat $(BUILD)/synth_crypt_link/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build
