@@ -3396,8 +3396,10 @@ Flit fields
    * - ``eend``
      - 1 in the last flit of the epoch
 
-A DATA flit that holds only ``TAG_MAC`` slots belongs to no epoch, and its
-bits 94:90 are zero. A REPLAY flit carries the fields of its DATA flit
+A DATA flit belongs to an epoch when it holds a slot other than ``TAG_MAC``
+or has ``eend`` set, as the flit that ends an open epoch when nothing is
+eligible does, even when it also holds MAC slots. Any other DATA flit, of MAC
+slots alone or of no slot, belongs to no epoch, and its bits 94:90 are zero. A REPLAY flit carries the fields of its DATA flit
 unchanged. IDLE and MARKER flits have the fields zero.
 
 .. list-table::
@@ -3427,8 +3429,8 @@ Epochs
 ------
 
 Each link stack divides its DATA flits into epochs. An epoch begins with the
-first DATA flit that holds a slot other than ``TAG_MAC`` and ends with the
-flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
+first DATA flit that holds a slot other than ``TAG_MAC``, or with a flit that
+ends an epoch at once, and ends with the flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
 flit of the epoch. When an epoch is open at a flit enable at which no
 message is eligible (see `Arbitration and packing`_), the packer packs a
 DATA flit with ``eend`` set that holds no message, which ends the epoch. A
