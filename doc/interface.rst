@@ -3429,8 +3429,8 @@ Epochs
 ------
 
 Each link stack divides its DATA flits into epochs. An epoch begins with the
-first DATA flit that holds a slot other than ``TAG_MAC``, or with a flit that
-ends an epoch at once, and ends with the flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
+first DATA flit that holds a slot other than ``TAG_MAC`` and ends with the
+flit that has ``eend`` set. The packer sets ``eend`` in the ``EPOCH``-th
 flit of the epoch. When an epoch is open at a flit enable at which no
 message is eligible (see `Arbitration and packing`_), the packer packs a
 DATA flit with ``eend`` set that holds no message, which ends the epoch. A
