@@ -1,6 +1,8 @@
 module rd2d_sideband
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned CRYPTO = 0
+) (
     input  logic            i_sb_clk,
     input  logic            i_sb_rst_n,
     input  logic            i_link_clk,
@@ -64,7 +66,9 @@ module rd2d_sideband
   logic    rmsg_ready;
   logic    sb_up;
 
-  rd2d_sideband_engine u_engine (
+  rd2d_sideband_engine #(
+      .CRYPTO(CRYPTO)
+  ) u_engine (
       .i_clk          (i_sb_clk),
       .i_rst_n        (i_sb_rst_n),
       .i_timeout      (i_timeout),

@@ -1,6 +1,8 @@
 module rd2d_sideband_engine
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned CRYPTO = 0
+) (
     input logic        i_clk,
     input logic        i_rst_n,
     input logic [15:0] i_timeout,
@@ -61,6 +63,10 @@ module rd2d_sideband_engine
 
   function automatic logic is_train_code(input logic [SB_CODE_W-1:0] code);
     is_train_code = (code >= SBM_CAPS) && (code <= SBM_MAP1_ECHO);
+    // a build without the crypto units leaves these codes unanswered
+    if (CRYPTO != 0 && (code == SBM_CRYPT || code == SBM_CTR)) begin
+      is_train_code = 1'b1;
+    end
   endfunction
 
   function automatic logic is_reg_code(input logic [SB_CODE_W-1:0] code);

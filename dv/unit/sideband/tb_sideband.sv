@@ -1,5 +1,9 @@
 `timescale 1ns / 1ps
 
+`ifndef RD2D_TB_CRYPTO
+`define RD2D_TB_CRYPTO 0
+`endif
+
 // one direction of the serial wire, with whole-frame drops and single-bit flips
 module tb_sideband_wire (
     input  logic i_clk,
@@ -103,7 +107,9 @@ module tb_sideband;
   logic cut;
 
   for (genvar die = 0; die < 2; die++) begin : g_die
-    rd2d_sideband u_dut (
+    rd2d_sideband #(
+        .CRYPTO(`RD2D_TB_CRYPTO)
+    ) u_dut (
         .i_sb_clk       (sb_clk[die]),
         .i_sb_rst_n     (sb_rst_n[die]),
         .i_link_clk     (link_clk[die]),
@@ -157,15 +163,21 @@ module tb_sideband;
   int epoch[2];
   int last_epoch[2];
 
-  // +codes=bond adds the bonded build's map codes, and each message's code is then checked
+  // +codes=bond adds the bonded build's map codes and +codes=crypto also the two codes of the
+  // crypto build, and each message's code is then checked
   int unsigned code_span;
   bit check_codes;
   logic [SB_CODE_W-1:0] sent_code[2][logic [39:0]];
-  int code_count[2][8];
+  int code_count[2][16];
 
   initial begin
-    check_codes = $test$plusargs("codes=bond");
-    code_span   = check_codes ? SBM_MAP1_ECHO - SBM_CAPS : SBM_FAIL - SBM_CAPS;
+    check_codes = $test$plusargs("codes=bond") || $test$plusargs("codes=crypto");
+    if ($test$plusargs("codes=crypto")) begin
+      if (`RD2D_TB_CRYPTO == 0) $fatal(1, "+codes=crypto needs the crypto build of the sideband");
+      code_span = SBM_CTR - SBM_CAPS;
+    end else begin
+      code_span = check_codes ? SBM_MAP1_ECHO - SBM_CAPS : SBM_FAIL - SBM_CAPS;
+    end
   end
 
   for (genvar die = 0; die < 2; die++) begin : g_link
@@ -544,7 +556,7 @@ module tb_sideband;
              partner_new_count[1]);
     end
 
-    // every training code, the two map codes of the bonded build included, reached both dies
+    // every training code of the build under test reached both dies
     if (check_codes) begin
       for (int die = 0; die < 2; die++) begin
         for (int index = 0; index <= int'(code_span); index++) begin
@@ -553,7 +565,7 @@ module tb_sideband;
           end
         end
       end
-      $display("tb_sideband: codes 10 to 17 delivered %p", code_count);
+      $display("tb_sideband: codes 10 to %0h delivered %p", SBM_CAPS + code_span, code_count);
     end
 
     $display(
