@@ -9,7 +9,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -G MODULES=2 --top rd2d_train_seq_props rd2d_pkg.sv rd2d_train_seq_map.sv rd2d_train_seq_maps.sv rd2d_train_seq_msg.sv rd2d_train_seq_restart.sv rd2d_train_seq_mf.sv rd2d_train_seq_steps.sv rd2d_train_seq_fsm.sv rd2d_train_seq.sv rd2d_train_seq_wait_pkg.sv rd2d_train_seq_props.sv
+read_slang -DSYNTHESIS -G MODULES=2 --top rd2d_train_seq_props rd2d_pkg.sv rd2d_train_seq_map.sv rd2d_train_seq_maps.sv rd2d_train_seq_msg.sv rd2d_train_seq_restart.sv rd2d_train_seq_mf.sv rd2d_train_seq_crypt.sv rd2d_train_seq_steps.sv rd2d_train_seq_fsm.sv rd2d_train_seq.sv rd2d_train_seq_wait_pkg.sv rd2d_train_seq_props.sv
 prep -top rd2d_train_seq_props
 
 [files]
@@ -19,6 +19,7 @@ rtl/rd2d_train_seq_maps.sv
 rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_restart.sv
 rtl/rd2d_train_seq_mf.sv
+rtl/rd2d_train_seq_crypt.sv
 rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq_fsm.sv
 rtl/rd2d_train_seq.sv

@@ -387,7 +387,9 @@ module rd2d_top
       .i_cnt_stream_drop(cnt_stream_drop)
   );
 
-  rd2d_sideband u_sideband (
+  rd2d_sideband #(
+      .CRYPTO(CRYPTO)
+  ) u_sideband (
       .i_sb_clk       (i_sb_clk),
       .i_sb_rst_n     (i_sb_rst_n),
       .i_link_clk     (i_link_clk),
@@ -419,7 +421,8 @@ module rd2d_top
   );
 
   rd2d_train_seq #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_train_seq (
       .i_clk           (i_link_clk),
       .i_rst_n         (i_link_rst_n),
@@ -473,7 +476,27 @@ module rd2d_top
       .o_failed        (link_failed),
       .o_rate          (link_rate),
       .o_ev_retrain    (ev_retrain),
-      .o_linkup_cycles (linkup_cycles)
+      .o_linkup_cycles (linkup_cycles),
+      // no crypto unit is placed yet, so the sequencer sees no key and no secure stream
+      .i_crypt_cfg_pending  (CRYPT_CFG_DEFAULT),
+      .i_crypt_match_pending(CRYPT_MATCH_DEFAULT),
+      .i_tx_ctr             ('0),
+      .i_tx_set             ('0),
+      .i_tx_key_valid       ('0),
+      .i_rx_key_valid       ('0),
+      .i_next_seq           ('0),
+      .i_integrity          (1'b0),
+      .i_integrity_stream   ('0),
+      .o_crypt_cfg          (),
+      .o_crypt_match        (),
+      .o_crypt_bypass       (),
+      .o_crypt_set_held     (),
+      .o_crypt_ev_set_held  (),
+      .o_crypt_change_valid (),
+      .o_crypt_change_secure(),
+      .o_crypt_change_seq   (),
+      .o_crypt_drain        (),
+      .o_exchange           ()
   );
 
   // clock calibration, eye sweep and lane map of each physical module

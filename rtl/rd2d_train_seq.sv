@@ -1,61 +1,81 @@
 module rd2d_train_seq
   import rd2d_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_ref_pulse,
-    input  link_cfg_t                             i_cfg_pending,
-    input  logic                                  i_cfg_seen,
-    input  logic                                  i_sw_retrain,
-    input  logic                                  i_fab_down,
-    output link_cfg_t                             o_cfg,
-    output logic         [   MF_W-1:0]            o_mf_cnt,
-    output logic                                  o_sb_msg_valid,
-    output sb_msg_t                               o_sb_msg,
-    input  logic                                  i_sb_msg_ready,
-    input  logic                                  i_sb_msg_valid,
-    input  sb_msg_t                               i_sb_msg,
-    output logic                                  o_sb_msg_ready,
-    input  logic                                  i_sb_up,
-    input  logic                                  i_sb_partner_new,
-    output logic         [        1:0]            o_phy_rate,
-    output logic         [MODULES-1:0]            o_phy_cal_req,
-    input  logic         [MODULES-1:0]            i_phy_cal_done,
-    input  logic         [MODULES-1:0]            i_phy_ready,
-    output logic         [MODULES-1:0]            o_cal_start,
-    input  logic         [MODULES-1:0]            i_cal_done,
-    input  logic         [MODULES-1:0]            i_cal_fail,
-    output logic         [MODULES-1:0]            o_track_enable,
-    output logic         [MODULES-1:0]            o_eye_start,
-    input  logic         [MODULES-1:0]            i_eye_done,
-    input  logic         [MODULES-1:0][LANES-1:0] i_eye_fail,
-    output logic                                  o_dsk_start,
-    input  logic                                  i_dsk_done,
-    input  logic         [MODULES-1:0][LANES-1:0] i_dsk_fail,
-    output logic         [MODULES-1:0][LANES-1:0] o_dsk_exclude,
-    input  logic         [MODULES-1:0]            i_drift_retrain,
-    output tx_mode_e                              o_tx_mode,
-    output lane_map_t    [MODULES-1:0]            o_tx_map,
-    output lane_map_t    [MODULES-1:0]            o_rx_map,
-    output place_e                                o_tx_place,
-    output place_e                                o_rx_place,
-    output ll_ctrl_t                              o_ll_ctrl,
-    output logic                                  o_rx_enable,
-    output credit_vec_t                           o_credit_init,
-    output logic                                  o_credit_load,
-    output logic         [MODULES-1:0]            o_marker_req,
-    input  logic         [MODULES-1:0]            i_marker_sent,
-    input  logic         [MODULES-1:0]            i_marker_seen,
-    input  logic         [MODULES-1:0][ MF_W-1:0] i_marker_latency,
-    input  logic         [MODULES-1:0]            i_retry_retrain,
-    output train_state_e                          o_state,
-    output logic                                  o_active,
-    output logic                                  o_failed,
-    output rate_e                                 o_rate,
-    output logic                                  o_ev_retrain,
-    output logic         [       31:0]            o_linkup_cycles
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic                                                   i_ref_pulse,
+    input  link_cfg_t                                              i_cfg_pending,
+    input  logic                                                   i_cfg_seen,
+    input  logic                                                   i_sw_retrain,
+    input  logic                                                   i_fab_down,
+    output link_cfg_t                                              o_cfg,
+    output logic            [         MF_W-1:0]                    o_mf_cnt,
+    output logic                                                   o_sb_msg_valid,
+    output sb_msg_t                                                o_sb_msg,
+    input  logic                                                   i_sb_msg_ready,
+    input  logic                                                   i_sb_msg_valid,
+    input  sb_msg_t                                                i_sb_msg,
+    output logic                                                   o_sb_msg_ready,
+    input  logic                                                   i_sb_up,
+    input  logic                                                   i_sb_partner_new,
+    output logic            [              1:0]                    o_phy_rate,
+    output logic            [      MODULES-1:0]                    o_phy_cal_req,
+    input  logic            [      MODULES-1:0]                    i_phy_cal_done,
+    input  logic            [      MODULES-1:0]                    i_phy_ready,
+    output logic            [      MODULES-1:0]                    o_cal_start,
+    input  logic            [      MODULES-1:0]                    i_cal_done,
+    input  logic            [      MODULES-1:0]                    i_cal_fail,
+    output logic            [      MODULES-1:0]                    o_track_enable,
+    output logic            [      MODULES-1:0]                    o_eye_start,
+    input  logic            [      MODULES-1:0]                    i_eye_done,
+    input  logic            [      MODULES-1:0][        LANES-1:0] i_eye_fail,
+    output logic                                                   o_dsk_start,
+    input  logic                                                   i_dsk_done,
+    input  logic            [      MODULES-1:0][        LANES-1:0] i_dsk_fail,
+    output logic            [      MODULES-1:0][        LANES-1:0] o_dsk_exclude,
+    input  logic            [      MODULES-1:0]                    i_drift_retrain,
+    output tx_mode_e                                               o_tx_mode,
+    output lane_map_t       [      MODULES-1:0]                    o_tx_map,
+    output lane_map_t       [      MODULES-1:0]                    o_rx_map,
+    output place_e                                                 o_tx_place,
+    output place_e                                                 o_rx_place,
+    output ll_ctrl_t                                               o_ll_ctrl,
+    output logic                                                   o_rx_enable,
+    output credit_vec_t                                            o_credit_init,
+    output logic                                                   o_credit_load,
+    output logic            [      MODULES-1:0]                    o_marker_req,
+    input  logic            [      MODULES-1:0]                    i_marker_sent,
+    input  logic            [      MODULES-1:0]                    i_marker_seen,
+    input  logic            [      MODULES-1:0][         MF_W-1:0] i_marker_latency,
+    input  logic            [      MODULES-1:0]                    i_retry_retrain,
+    output train_state_e                                           o_state,
+    output logic                                                   o_active,
+    output logic                                                   o_failed,
+    output rate_e                                                  o_rate,
+    output logic                                                   o_ev_retrain,
+    output logic            [             31:0]                    o_linkup_cycles,
+    input  crypt_cfg_t                                             i_crypt_cfg_pending,
+    input  crypt_match_t                                           i_crypt_match_pending,
+    input  crypt_ctr_t      [      MODULES-1:0][CRYPT_STREAMS-1:0] i_tx_ctr,
+    input  stream_mask_t    [      MODULES-1:0]                    i_tx_set,
+    input  logic            [CRYPT_STREAMS-1:0][              1:0] i_tx_key_valid,
+    input  logic            [CRYPT_STREAMS-1:0][              1:0] i_rx_key_valid,
+    input  logic            [      MODULES-1:0][        SEQ_W-1:0] i_next_seq,
+    input  logic                                                   i_integrity,
+    input  stream_mask_t                                           i_integrity_stream,
+    output crypt_cfg_t                                             o_crypt_cfg,
+    output crypt_match_t                                           o_crypt_match,
+    output logic                                                   o_crypt_bypass,
+    output logic                                                   o_crypt_set_held,
+    output logic                                                   o_crypt_ev_set_held,
+    output logic            [      MODULES-1:0]                    o_crypt_change_valid,
+    output stream_mask_t                                           o_crypt_change_secure,
+    output logic            [      MODULES-1:0][        SEQ_W-1:0] o_crypt_change_seq,
+    output logic                                                   o_crypt_drain,
+    output crypt_exchange_t [      MODULES-1:0]                    o_exchange
 );
 
   localparam int unsigned EPOCH_W = TRAIN_EPOCH_W;
@@ -67,6 +87,7 @@ module rd2d_train_seq
 
   // sequencer state for the message, restart and step units
   logic                          training;
+  logic                          cfg_load;
   logic                          tx_free;
   logic                          last_attempt;
   logic       [     PHASE_W-1:0] phase;
@@ -119,11 +140,14 @@ module rd2d_train_seq
 
   assign o_sb_msg_ready = 1'b1;
 
-  // retrain causes and fabric resets
+  // retrain causes, fabric resets and integrity failures
+  logic integrity;
   logic retrain_local;
   logic [3:0] retrain_cause;
   logic fab_restart;
   logic fab_reset;
+
+  assign integrity = (CRYPTO != 0) && i_integrity;
 
   rd2d_train_seq_restart #(
       .MODULES          (MODULES),
@@ -142,6 +166,7 @@ module rd2d_train_seq
       .i_retry_retrain(i_retry_retrain),
       .i_drift_retrain(i_drift_retrain),
       .i_fab_down     (i_fab_down),
+      .i_integrity    (integrity),
       .o_retrain      (retrain_local),
       .o_retrain_cause(retrain_cause),
       .o_fab_restart  (fab_restart),
@@ -159,8 +184,65 @@ module rd2d_train_seq
 
   assign force_x32 = o_cfg.force_x32 || peer.x32;
 
+  // crypto settings, counter exchange and their messages
+  logic        crypt_send;
+  sb_msg_t     crypt_msg;
+  logic        crypt_done;
+  logic        crypt_fail;
+  crypt_fail_e crypt_reason;
+  logic        agree_wait;
+
+  assign agree_wait = (o_state == TS_AGREE) && (phase == '0);
+
+  rd2d_train_seq_crypt #(
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO),
+      .EPOCH_W(EPOCH_W),
+      .PHASE_W(PHASE_W)
+  ) u_crypt (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state           (o_state),
+      .i_phase           (phase),
+      .i_epoch           (epoch),
+      .i_fresh           (fresh),
+      .i_cfg_load        (cfg_load),
+      .i_receive         (rx.receive),
+      .i_current         (rx.current),
+      .i_sb_msg          (i_sb_msg),
+      .i_map_in          (&map_rx),
+      .i_partner_crypto  (map_payload_rx[0].crypto),
+      .i_send_taken      (agree_wait && step.send),
+      .i_agreed          (agree_wait && step.next),
+      .o_send            (crypt_send),
+      .o_send_msg        (crypt_msg),
+      .o_done            (crypt_done),
+      .o_fail            (crypt_fail),
+      .o_fail_reason     (crypt_reason),
+      .i_cfg_pending     (i_crypt_cfg_pending),
+      .i_match_pending   (i_crypt_match_pending),
+      .i_tx_ctr          (i_tx_ctr),
+      .i_tx_set          (i_tx_set),
+      .i_tx_key_valid    (i_tx_key_valid),
+      .i_rx_key_valid    (i_rx_key_valid),
+      .i_next_seq        (i_next_seq),
+      .i_integrity       (integrity),
+      .i_integrity_stream(i_integrity_stream),
+      .o_cfg             (o_crypt_cfg),
+      .o_match           (o_crypt_match),
+      .o_bypass          (o_crypt_bypass),
+      .o_set_held        (o_crypt_set_held),
+      .o_ev_set_held     (o_crypt_ev_set_held),
+      .o_change_valid    (o_crypt_change_valid),
+      .o_change_secure   (o_crypt_change_secure),
+      .o_change_seq      (o_crypt_change_seq),
+      .o_drain           (o_crypt_drain),
+      .o_exchange        (o_exchange)
+  );
+
   rd2d_train_seq_steps #(
       .MODULES          (MODULES),
+      .CRYPTO           (CRYPTO),
       .EPOCH_W          (EPOCH_W),
       .STEPS            (STEPS),
       .PHASE_W          (PHASE_W),
@@ -197,6 +279,10 @@ module rd2d_train_seq
       .i_dsk_done      (i_dsk_done),
       .i_dsk_fail      (i_dsk_fail),
       .i_marker_sent   (i_marker_sent),
+      .i_crypt_send    (crypt_send),
+      .i_crypt_msg     (crypt_msg),
+      .i_crypt_done    (crypt_done),
+      .i_crypt_fail    (crypt_fail),
       .o_cal_start     (o_cal_start),
       .o_eye_start     (o_eye_start),
       .o_dsk_start     (o_dsk_start),
@@ -237,12 +323,15 @@ module rd2d_train_seq
       .i_retrain         (retrain_local),
       .i_retrain_cause   (retrain_cause),
       .i_fab_restart     (fab_restart),
+      .i_integrity       (integrity),
+      .i_crypt_reason    (crypt_reason),
       .i_step            (step),
       .i_rx_map_next     (rx_map_next),
       .i_tx_map_next     (tx_map_next),
       .i_rx_place_next   (rx_place_next),
       .i_tx_place_next   (tx_place_next),
       .o_training        (training),
+      .o_cfg_load        (cfg_load),
       .o_tx_free         (tx_free),
       .o_last_attempt    (last_attempt),
       .o_phase           (phase),

@@ -30,12 +30,15 @@ module rd2d_train_seq_fsm
     input  logic                            i_retrain,
     input  logic         [             3:0] i_retrain_cause,
     input  logic                            i_fab_restart,
+    input  logic                            i_integrity,
+    input  crypt_fail_e                     i_crypt_reason,
     input  step_cmd_t                       i_step,
     input  lane_map_t    [     MODULES-1:0] i_rx_map_next,
     input  lane_map_t    [     MODULES-1:0] i_tx_map_next,
     input  place_e                          i_rx_place_next,
     input  place_e                          i_tx_place_next,
     output logic                            o_training,
+    output logic                            o_cfg_load,
     output logic                            o_tx_free,
     output logic                            o_last_attempt,
     output logic         [     PHASE_W-1:0] o_phase,
@@ -100,6 +103,7 @@ module rd2d_train_seq_fsm
   sb_msg_t                    tx_msg_r;
   logic                       fail_pend_r;
   fail_reason_e               fail_reason_r;
+  crypt_fail_e                fail_crypt_r;
   logic                       fail_last_r;
 
   // outputs held in registers
@@ -167,6 +171,7 @@ module rd2d_train_seq_fsm
       tx_msg_r           <= '0;
       fail_pend_r        <= 1'b0;
       fail_reason_r      <= FAIL_NONE;
+      fail_crypt_r       <= CRYPT_FAIL_NONE;
       fail_last_r        <= 1'b0;
       phy_rate_r         <= RATE_17G07;
       cal_req_r          <= '0;
@@ -211,7 +216,7 @@ module rd2d_train_seq_fsm
         tx_msg_r.payload <= fail_payload_t'{
             epoch: epoch_r,
             unused: '0,
-            crypt_reason: CRYPT_FAIL_NONE,
+            crypt_reason: fail_crypt_r,
             last: fail_last_r,
             reason: fail_reason_r
         };
@@ -315,6 +320,13 @@ module rd2d_train_seq_fsm
 
       // flits from a reset link layer would confuse the partner's replay, so send PRBS
       if (i_fab_restart) begin
+        begin_training(1'b0);
+        fresh_r      <= 1'b1;
+        ev_retrain_r <= 1'b0;
+      end
+
+      // integrity failure
+      if (i_integrity && state_r != TS_RESET && state_r != TS_FAILED) begin
         begin_training(1'b0);
         fresh_r      <= 1'b1;
         ev_retrain_r <= 1'b0;
@@ -445,6 +457,7 @@ module rd2d_train_seq_fsm
     if (tell_partner) begin
       fail_pend_r   <= 1'b1;
       fail_reason_r <= FAIL_NONE;
+      fail_crypt_r  <= CRYPT_FAIL_NONE;
       fail_last_r   <= 1'b1;
     end
     go(TS_FAILED);
@@ -467,6 +480,7 @@ module rd2d_train_seq_fsm
     if (!last_attempt) begin
       fail_pend_r   <= 1'b1;
       fail_reason_r <= reason;
+      fail_crypt_r  <= (reason == FAIL_CRYPTO) ? i_crypt_reason : CRYPT_FAIL_NONE;
       fail_last_r   <= 1'b0;
     end
     restart_attempt();
@@ -562,6 +576,7 @@ module rd2d_train_seq_fsm
 
   // to the message, restart and step units
   assign o_training = training;
+  assign o_cfg_load = cfg_load_r;
   assign o_tx_free = tx_free;
   assign o_last_attempt = last_attempt;
   assign o_phase = phase_r;

@@ -1,7 +1,8 @@
 module rd2d_train_seq_maps
   import rd2d_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -75,6 +76,7 @@ module rd2d_train_seq_maps
     for (int m = 0; m < MODULES; m++) begin
       sent[m].place = o_rx_place;
     end
+    sent[0].crypto = (CRYPTO != 0);
   end
 
   always_ff @(posedge i_clk) begin

@@ -17,6 +17,7 @@ module rd2d_train_seq_restart
     input  logic         [MODULES-1:0] i_retry_retrain,
     input  logic         [MODULES-1:0] i_drift_retrain,
     input  logic                       i_fab_down,
+    input  logic                       i_integrity,
     output logic                       o_retrain,
     output logic         [        3:0] o_retrain_cause,
     output logic                       o_fab_restart,
@@ -63,13 +64,14 @@ module rd2d_train_seq_restart
   // A fabric reset resets the link layer at once, because the fabric side's read pointers
   // are already back at zero. A fresh attempt that has not reached its own link reset then
   // carries on, and anything later restarts training so that the partner resets as well.
+  // An integrity failure discards the link layer in the same way.
   logic [RESET_CNT_W-1:0] fab_reset_cnt_r;
   logic                   flits_started;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fab_reset_cnt_r <= '0;
-    end else if (i_fab_down && fab_reset_cnt_r == '0 && !i_link_reset) begin
+    end else if ((i_fab_down || i_integrity) && fab_reset_cnt_r == '0 && !i_link_reset) begin
       fab_reset_cnt_r <= RESET_CNT_W'(LINK_RESET_CYCLES);
     end else if (fab_reset_cnt_r != '0) begin
       fab_reset_cnt_r <= fab_reset_cnt_r - 1'b1;

@@ -2,6 +2,7 @@ module rd2d_train_seq_steps
   import rd2d_pkg::*;
 #(
     parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO = 0,
     parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
     parameter int unsigned STEPS = 5,
     parameter int unsigned PHASE_W = 3,
@@ -38,6 +39,10 @@ module rd2d_train_seq_steps
     input  logic                                  i_dsk_done,
     input  logic         [MODULES-1:0][LANES-1:0] i_dsk_fail,
     input  logic         [MODULES-1:0]            i_marker_sent,
+    input  logic                                  i_crypt_send,
+    input  sb_msg_t                               i_crypt_msg,
+    input  logic                                  i_crypt_done,
+    input  logic                                  i_crypt_fail,
     output logic         [MODULES-1:0]            o_cal_start,
     output logic         [MODULES-1:0]            o_eye_start,
     output logic                                  o_dsk_start,
@@ -147,7 +152,8 @@ module rd2d_train_seq_steps
   assign map_scan = (i_state == TS_REPAIR) && (i_phase == '0);
 
   rd2d_train_seq_maps #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_maps (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -358,12 +364,22 @@ module rd2d_train_seq_steps
           cmd.tx_mode = TXM_PRBS;
         end
         unique case (i_phase)
+          // the crypto messages go out and come in within the wait for the map
           3'd0: begin
             if (&i_map_rx) begin
               if (!partner_ok) begin
                 cmd.fail = 1'b1;
                 cmd.fail_reason = FAIL_LANE_MAP;
-              end else begin
+              end else if (i_crypt_fail) begin
+                cmd.fail = 1'b1;
+                cmd.fail_reason = FAIL_CRYPTO;
+              end else if (i_crypt_send) begin
+                if (i_tx_free) begin
+                  cmd.send = 1'b1;
+                  cmd.send_code = i_crypt_msg.code;
+                  cmd.send_payload = i_crypt_msg.payload;
+                end
+              end else if (i_crypt_done) begin
                 cmd.link_reset_set = 1'b1;
                 cmd.link_reset = i_fresh;
                 cmd.next = 1'b1;

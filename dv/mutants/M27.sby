@@ -13,15 +13,15 @@ skip 1
 smtbmc bitwuzla
 
 [script]
-x64: read_slang -DSYNTHESIS --top rd2d_train_seq_view gold/rd2d_pkg.sv gold/rd2d_train_seq_map.sv gold/rd2d_train_seq_maps.sv gold/rd2d_train_seq_msg.sv gold/rd2d_train_seq_restart.sv gold/rd2d_train_seq_mf.sv gold/rd2d_train_seq_steps.sv gold/rd2d_train_seq_fsm.sv gold/rd2d_train_seq.sv rd2d_train_seq_view.sv
-bonded: read_slang -DSYNTHESIS --top rd2d_train_seq_view -G MODULES=2 gold/rd2d_pkg.sv gold/rd2d_train_seq_map.sv gold/rd2d_train_seq_maps.sv gold/rd2d_train_seq_msg.sv gold/rd2d_train_seq_restart.sv gold/rd2d_train_seq_mf.sv gold/rd2d_train_seq_steps.sv gold/rd2d_train_seq_fsm.sv gold/rd2d_train_seq.sv rd2d_train_seq_view.sv
+x64: read_slang -DSYNTHESIS --top rd2d_train_seq_view gold/rd2d_pkg.sv gold/rd2d_train_seq_map.sv gold/rd2d_train_seq_maps.sv gold/rd2d_train_seq_msg.sv gold/rd2d_train_seq_restart.sv gold/rd2d_train_seq_mf.sv gold/rd2d_train_seq_crypt.sv gold/rd2d_train_seq_steps.sv gold/rd2d_train_seq_fsm.sv gold/rd2d_train_seq.sv rd2d_train_seq_view.sv
+bonded: read_slang -DSYNTHESIS --top rd2d_train_seq_view -G MODULES=2 gold/rd2d_pkg.sv gold/rd2d_train_seq_map.sv gold/rd2d_train_seq_maps.sv gold/rd2d_train_seq_msg.sv gold/rd2d_train_seq_restart.sv gold/rd2d_train_seq_mf.sv gold/rd2d_train_seq_crypt.sv gold/rd2d_train_seq_steps.sv gold/rd2d_train_seq_fsm.sv gold/rd2d_train_seq.sv rd2d_train_seq_view.sv
 prep -top rd2d_train_seq_view
 flatten
 expose -dff w:* w:*.caps_resend_r w:*.o_map_sent w:*.lane_failed_r w:*.fail_index_r w:*.o_map_payload w:*.o_echo_payload %u %u %u %u %u %x:+[Q,D] %d
 rename rd2d_train_seq_view gold
 design -stash gold
-x64: read_slang -DSYNTHESIS --top rd2d_train_seq_view rtl/rd2d_pkg.sv rtl/rd2d_train_seq_map.sv rtl/rd2d_train_seq_maps.sv rtl/rd2d_train_seq_msg.sv rtl/rd2d_train_seq_restart.sv rtl/rd2d_train_seq_mf.sv rtl/rd2d_train_seq_steps.sv rtl/rd2d_train_seq_fsm.sv rtl/rd2d_train_seq.sv rd2d_train_seq_view.sv
-bonded: read_slang -DSYNTHESIS --top rd2d_train_seq_view -G MODULES=2 rtl/rd2d_pkg.sv rtl/rd2d_train_seq_map.sv rtl/rd2d_train_seq_maps.sv rtl/rd2d_train_seq_msg.sv rtl/rd2d_train_seq_restart.sv rtl/rd2d_train_seq_mf.sv rtl/rd2d_train_seq_steps.sv rtl/rd2d_train_seq_fsm.sv rtl/rd2d_train_seq.sv rd2d_train_seq_view.sv
+x64: read_slang -DSYNTHESIS --top rd2d_train_seq_view rtl/rd2d_pkg.sv rtl/rd2d_train_seq_map.sv rtl/rd2d_train_seq_maps.sv rtl/rd2d_train_seq_msg.sv rtl/rd2d_train_seq_restart.sv rtl/rd2d_train_seq_mf.sv rtl/rd2d_train_seq_crypt.sv rtl/rd2d_train_seq_steps.sv rtl/rd2d_train_seq_fsm.sv rtl/rd2d_train_seq.sv rd2d_train_seq_view.sv
+bonded: read_slang -DSYNTHESIS --top rd2d_train_seq_view -G MODULES=2 rtl/rd2d_pkg.sv rtl/rd2d_train_seq_map.sv rtl/rd2d_train_seq_maps.sv rtl/rd2d_train_seq_msg.sv rtl/rd2d_train_seq_restart.sv rtl/rd2d_train_seq_mf.sv rtl/rd2d_train_seq_crypt.sv rtl/rd2d_train_seq_steps.sv rtl/rd2d_train_seq_fsm.sv rtl/rd2d_train_seq.sv rd2d_train_seq_view.sv
 prep -top rd2d_train_seq_view
 flatten
 expose -dff w:* w:*.caps_resend_r w:*.o_map_sent w:*.lane_failed_r w:*.fail_index_r w:*.o_map_payload w:*.o_echo_payload %u %u %u %u %u %x:+[Q,D] %d
@@ -39,6 +39,7 @@ gold/rd2d_train_seq_maps.sv gold/rd2d_train_seq_maps.sv
 gold/rd2d_train_seq_msg.sv gold/rd2d_train_seq_msg.sv
 gold/rd2d_train_seq_restart.sv gold/rd2d_train_seq_restart.sv
 gold/rd2d_train_seq_mf.sv gold/rd2d_train_seq_mf.sv
+gold/rd2d_train_seq_crypt.sv gold/rd2d_train_seq_crypt.sv
 gold/rd2d_train_seq_steps.sv gold/rd2d_train_seq_steps.sv
 gold/rd2d_train_seq_fsm.sv gold/rd2d_train_seq_fsm.sv
 gold/rd2d_train_seq.sv gold/rd2d_train_seq.sv
@@ -48,6 +49,7 @@ rtl/rd2d_train_seq_maps.sv rtl/rd2d_train_seq_maps.sv
 rtl/rd2d_train_seq_msg.sv rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_restart.sv rtl/rd2d_train_seq_restart.sv
 rtl/rd2d_train_seq_mf.sv rtl/rd2d_train_seq_mf.sv
+rtl/rd2d_train_seq_crypt.sv rtl/rd2d_train_seq_crypt.sv
 rtl/rd2d_train_seq_steps.sv rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq_fsm.sv rtl/rd2d_train_seq_fsm.sv
 rtl/rd2d_train_seq.sv rtl/rd2d_train_seq.sv

@@ -126,7 +126,26 @@ module rd2d_train_seq_view
       .o_failed(o_failed),
       .o_rate(o_rate),
       .o_ev_retrain(o_ev_retrain),
-      .o_linkup_cycles(o_linkup_cycles)
+      .o_linkup_cycles(o_linkup_cycles),
+      .i_crypt_cfg_pending  (CRYPT_CFG_DEFAULT),
+      .i_crypt_match_pending(CRYPT_MATCH_DEFAULT),
+      .i_tx_ctr             ('0),
+      .i_tx_set             ('0),
+      .i_tx_key_valid       ('0),
+      .i_rx_key_valid       ('0),
+      .i_next_seq           ('0),
+      .i_integrity          (1'b0),
+      .i_integrity_stream   ('0),
+      .o_crypt_cfg          (),
+      .o_crypt_match        (),
+      .o_crypt_bypass       (),
+      .o_crypt_set_held     (),
+      .o_crypt_ev_set_held  (),
+      .o_crypt_change_valid (),
+      .o_crypt_change_secure(),
+      .o_crypt_change_seq   (),
+      .o_crypt_drain        (),
+      .o_exchange           ()
   );
 
   // Data registers without a reset are compared only while they hold what a load put

@@ -10,6 +10,7 @@ rtl/rd2d_train_seq_maps.sv
 rtl/rd2d_train_seq_mf.sv
 rtl/rd2d_train_seq_msg.sv
 rtl/rd2d_train_seq_restart.sv
+rtl/rd2d_train_seq_crypt.sv
 rtl/rd2d_train_seq_steps.sv
 rtl/rd2d_train_seq_fsm.sv
 rtl/rd2d_train_seq.sv
