@@ -6,6 +6,12 @@
 `ifndef RD2D_TB_PARTNER_MODULES
 `define RD2D_TB_PARTNER_MODULES `RD2D_TB_MODULES
 `endif
+`ifndef RD2D_TB_CRYPTO
+`define RD2D_TB_CRYPTO 0
+`endif
+`ifndef RD2D_TB_PARTNER_CRYPTO
+`define RD2D_TB_PARTNER_CRYPTO `RD2D_TB_CRYPTO
+`endif
 
 module tb_train_seq;
   import rd2d_pkg::*;
@@ -14,6 +20,7 @@ module tb_train_seq;
   localparam int unsigned DIE_MODULES[2] = '{`RD2D_TB_MODULES, `RD2D_TB_PARTNER_MODULES};
   localparam int unsigned MAX_MODULES =
       (DIE_MODULES[0] > DIE_MODULES[1]) ? DIE_MODULES[0] : DIE_MODULES[1];
+  localparam int unsigned DIE_CRYPTO[2] = '{`RD2D_TB_CRYPTO, `RD2D_TB_PARTNER_CRYPTO};
 
   // clocks and resets per die
   logic [1:0] sb_clk;
@@ -145,6 +152,27 @@ module tb_train_seq;
   logic copied_r;
   train_payload_t [1:0] tx_payload;
 
+  // crypto settings, counters and keys of each die, and what its sequencer decides
+  crypt_cfg_t [1:0] crypt_cfg_pending;
+  crypt_match_t [1:0] crypt_match_pending;
+  crypt_ctr_t [1:0][MAX_MODULES-1:0][CRYPT_STREAMS-1:0] tx_ctr;
+  stream_mask_t [1:0][MAX_MODULES-1:0] tx_set;
+  logic [1:0][CRYPT_STREAMS-1:0][1:0] tx_key_valid;
+  logic [1:0][CRYPT_STREAMS-1:0][1:0] rx_key_valid;
+  logic [1:0][MAX_MODULES-1:0][SEQ_W-1:0] next_seq;
+  logic [1:0] integrity;
+  stream_mask_t [1:0] integrity_stream;
+  crypt_cfg_t [1:0] crypt_cfg;
+  crypt_match_t [1:0] crypt_match;
+  logic [1:0] crypt_bypass;
+  logic [1:0] crypt_set_held;
+  logic [1:0] crypt_ev_set_held;
+  logic [1:0][MAX_MODULES-1:0] crypt_change_valid;
+  stream_mask_t [1:0] crypt_change_secure;
+  logic [1:0][MAX_MODULES-1:0][SEQ_W-1:0] crypt_change_seq;
+  logic [1:0] crypt_drain;
+  crypt_exchange_t [1:0][MAX_MODULES-1:0] exchange;
+
   assign tx_payload[0] = msg_tx[0].payload;
   assign tx_payload[1] = msg_tx[1].payload;
 
@@ -179,7 +207,9 @@ module tb_train_seq;
   for (genvar die = 0; die < 2; die++) begin : g_die
     localparam int unsigned M = DIE_MODULES[die];
 
-    rd2d_sideband u_sideband (
+    rd2d_sideband #(
+        .CRYPTO(DIE_CRYPTO[die])
+    ) u_sideband (
         .i_sb_clk       (sb_clk[die]),
         .i_sb_rst_n     (sb_rst_n[die]),
         .i_link_clk     (link_clk[die]),
@@ -211,7 +241,8 @@ module tb_train_seq;
     );
 
     rd2d_train_seq #(
-        .MODULES(M)
+        .MODULES(M),
+        .CRYPTO (DIE_CRYPTO[die])
     ) u_seq (
         .i_clk           (link_clk[die]),
         .i_rst_n         (link_rst_n[die]),
@@ -265,7 +296,26 @@ module tb_train_seq;
         .o_failed        (failed[die]),
         .o_rate          (rate[die]),
         .o_ev_retrain    (ev_retrain[die]),
-        .o_linkup_cycles (linkup_cycles[die])
+        .o_linkup_cycles (linkup_cycles[die]),
+        .i_crypt_cfg_pending  (crypt_cfg_pending[die]),
+        .i_crypt_match_pending(crypt_match_pending[die]),
+        .i_tx_ctr             (tx_ctr[die][M-1:0]),
+        .i_tx_set             (tx_set[die][M-1:0]),
+        .i_tx_key_valid       (tx_key_valid[die]),
+        .i_rx_key_valid       (rx_key_valid[die]),
+        .i_next_seq           (next_seq[die][M-1:0]),
+        .i_integrity          (integrity[die]),
+        .i_integrity_stream   (integrity_stream[die]),
+        .o_crypt_cfg          (crypt_cfg[die]),
+        .o_crypt_match        (crypt_match[die]),
+        .o_crypt_bypass       (crypt_bypass[die]),
+        .o_crypt_set_held     (crypt_set_held[die]),
+        .o_crypt_ev_set_held  (crypt_ev_set_held[die]),
+        .o_crypt_change_valid (crypt_change_valid[die][M-1:0]),
+        .o_crypt_change_secure(crypt_change_secure[die]),
+        .o_crypt_change_seq   (crypt_change_seq[die][M-1:0]),
+        .o_crypt_drain        (crypt_drain[die]),
+        .o_exchange           (exchange[die][M-1:0])
     );
   end
 
@@ -725,6 +775,7 @@ module tb_train_seq;
   end
 
   `include "tb_train_seq_bond.svh"
+  `include "tb_train_seq_crypto.svh"
 
   initial begin
     int resets_before[2];
@@ -769,13 +820,28 @@ module tb_train_seq;
     corr_fail_plan = '0;
     for (int die = 0; die < 2; die++) begin
       cfg_pending[die] = LINK_CFG_DEFAULT;
+      crypt_cfg_pending[die] = CRYPT_CFG_DEFAULT;
+      crypt_match_pending[die] = CRYPT_MATCH_DEFAULT;
     end
+    tx_ctr = '0;
+    tx_set = '0;
+    tx_key_valid = '0;
+    rx_key_valid = '0;
+    next_seq = '0;
+    integrity = '0;
+    integrity_stream = '0;
     cfg_pending[1].rate = RATE_12G8;
     sb_rst_n = '0;
     link_rst_n = '0;
     repeat (20) @(posedge sb_clk[0]);
     sb_rst_n   = '1;
     link_rst_n = '1;
+
+    // the crypto build runs its own tests
+    if ($test$plusargs("crypto")) begin
+      crypto_test();
+      $finish;
+    end
 
     // bonded builds run their own tests
     if (MAX_MODULES > 1) begin
