@@ -2,7 +2,8 @@ module rd2d_train_seq_props
   import rd2d_pkg::*;
   import rd2d_train_seq_wait_pkg::*;
 #(
-    parameter int unsigned MODULES = 1
+    parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0
 ) (
     input logic                               i_clk,
     input logic                               i_ref_pulse,
@@ -49,7 +50,16 @@ module rd2d_train_seq_props
     input logic      [MODULES-1:0]            i_fair_marker_sent,
     input logic      [MODULES-1:0]            i_fair_marker_seen,
     input logic      [MODULES-1:0][ MF_W-1:0] i_fair_marker_latency,
-    input logic      [MODULES-1:0]            i_fair_retry_retrain
+    input logic      [MODULES-1:0]            i_fair_retry_retrain,
+    input crypt_cfg_t                         i_crypt_cfg_pending,
+    input crypt_match_t                       i_crypt_match_pending,
+    input crypt_ctr_t    [MODULES-1:0][CRYPT_STREAMS-1:0] i_tx_ctr,
+    input stream_mask_t  [MODULES-1:0]        i_tx_set,
+    input logic    [CRYPT_STREAMS-1:0][1:0]   i_tx_key_valid,
+    input logic    [CRYPT_STREAMS-1:0][1:0]   i_rx_key_valid,
+    input logic      [MODULES-1:0][SEQ_W-1:0] i_next_seq,
+    input logic                               i_integrity,
+    input stream_mask_t                       i_integrity_stream
 );
 
   // the sequencer's step timer is 22 bits and counts its timeout in units of 64 clocks
@@ -65,7 +75,8 @@ module rd2d_train_seq_props
   // every input is free, so the partner, the PHY and the software do anything
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_train_seq #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_seq (
       .i_clk           (i_clk),
       .i_rst_n         (started_r),
@@ -120,15 +131,15 @@ module rd2d_train_seq_props
       .o_rate          (),
       .o_ev_retrain    (),
       .o_linkup_cycles (),
-      .i_crypt_cfg_pending  (CRYPT_CFG_DEFAULT),
-      .i_crypt_match_pending(CRYPT_MATCH_DEFAULT),
-      .i_tx_ctr             ('0),
-      .i_tx_set             ('0),
-      .i_tx_key_valid       ('0),
-      .i_rx_key_valid       ('0),
-      .i_next_seq           ('0),
-      .i_integrity          (1'b0),
-      .i_integrity_stream   ('0),
+      .i_crypt_cfg_pending  (i_crypt_cfg_pending),
+      .i_crypt_match_pending(i_crypt_match_pending),
+      .i_tx_ctr             (i_tx_ctr),
+      .i_tx_set             (i_tx_set),
+      .i_tx_key_valid       (i_tx_key_valid),
+      .i_rx_key_valid       (i_rx_key_valid),
+      .i_next_seq           (i_next_seq),
+      .i_integrity          (i_integrity),
+      .i_integrity_stream   (i_integrity_stream),
       .o_crypt_cfg          (),
       .o_crypt_match        (),
       .o_crypt_bypass       (),
@@ -158,7 +169,8 @@ module rd2d_train_seq_props
 
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_train_seq #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_fair (
       .i_clk           (i_clk),
       .i_rst_n         (started_r),
@@ -213,15 +225,15 @@ module rd2d_train_seq_props
       .o_rate          (),
       .o_ev_retrain    (),
       .o_linkup_cycles (),
-      .i_crypt_cfg_pending  (CRYPT_CFG_DEFAULT),
-      .i_crypt_match_pending(CRYPT_MATCH_DEFAULT),
-      .i_tx_ctr             ('0),
-      .i_tx_set             ('0),
-      .i_tx_key_valid       ('0),
-      .i_rx_key_valid       ('0),
-      .i_next_seq           ('0),
-      .i_integrity          (1'b0),
-      .i_integrity_stream   ('0),
+      .i_crypt_cfg_pending  (i_crypt_cfg_pending),
+      .i_crypt_match_pending(i_crypt_match_pending),
+      .i_tx_ctr             (i_tx_ctr),
+      .i_tx_set             (i_tx_set),
+      .i_tx_key_valid       (i_tx_key_valid),
+      .i_rx_key_valid       (i_rx_key_valid),
+      .i_next_seq           (i_next_seq),
+      .i_integrity          (i_integrity),
+      .i_integrity_stream   (i_integrity_stream),
       .o_crypt_cfg          (),
       .o_crypt_match        (),
       .o_crypt_bypass       (),
