@@ -222,12 +222,16 @@
         end
       end
     end
-    tx_set[0] = 4'b0010;
-    tx_set[1] = 4'b0100;
+    for (int m = 0; m < MAX_MODULES; m++) begin
+      tx_set[0][m] = 4'b0010;
+      tx_set[1][m] = 4'b0100 ^ 4'(m);
+    end
     tx_key_valid = '1;
     rx_key_valid = '1;
-    next_seq[0] = {MAX_MODULES{8'h37}};
-    next_seq[1] = {MAX_MODULES{8'hA5}};
+    for (int m = 0; m < MAX_MODULES; m++) begin
+      next_seq[0][m] = 8'h37 + 8'(m);
+      next_seq[1][m] = 8'hA5 + 8'(m);
+    end
     set_secure('0, '0);
     crypto_watch = 1;
     crypto_reset();
@@ -237,10 +241,11 @@
       "flow": begin
         wait_active("no secure stream", 300000);
         expect_use("no secure stream", '0, 1'b1, 1'b0);
-        if (exchanges[0] != CRYPT_STREAMS || exchanges[1] != CRYPT_STREAMS)
+        if (exchanges[0] != MAX_MODULES * CRYPT_STREAMS
+            || exchanges[1] != MAX_MODULES * CRYPT_STREAMS)
           $error("link-layer init: %0d and %0d exchanges, expected %0d each", exchanges[0],
-                 exchanges[1], CRYPT_STREAMS);
-        if (crypt_sent[0] != 1 || ctr_sent[0] != 2 * CRYPT_STREAMS)
+                 exchanges[1], MAX_MODULES * CRYPT_STREAMS);
+        if (crypt_sent[0] != 1 || ctr_sent[0] != 2 * MAX_MODULES * CRYPT_STREAMS)
           $error("link-layer init: die 0 sent %0d SBM_CRYPT and %0d SBM_CTR", crypt_sent[0],
                  ctr_sent[0]);
 
@@ -266,8 +271,8 @@
         wait (!active[0]);
         wait_active("link-layer init", 300000);
         expect_use("link-layer init", 4'b0101, 1'b0, 1'b0);
-        if (exchanges[0] != exchanges_before[0] + CRYPT_STREAMS
-            || exchanges[1] != exchanges_before[1] + CRYPT_STREAMS)
+        if (exchanges[0] != exchanges_before[0] + MAX_MODULES * CRYPT_STREAMS
+            || exchanges[1] != exchanges_before[1] + MAX_MODULES * CRYPT_STREAMS)
           $error("second link-layer init: exchanges %0d and %0d", exchanges[0], exchanges[1]);
         if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
           $error("link-layer init without a link reset");
@@ -320,9 +325,9 @@
         if (link_resets[1] == resets_before[1]) $error("partner kept its link layer");
         if (caps_fresh[0] == 0) $error("die 0 did not say fresh after the integrity failure");
         if (exchange_failures[1] == 0) $error("die 1 took no exchange with the failure bit");
-        if (ctr_failure_sent[0][0] != 2)
-          $error("die 0 sent the failure bit in %0d messages, expected the 2 of one exchange",
-                 ctr_failure_sent[0][0]);
+        if (ctr_failure_sent[0][0] != 2 * MAX_MODULES)
+          $error("die 0 sent the failure bit in %0d messages, expected the %0d of one exchange",
+                 ctr_failure_sent[0][0], 2 * MAX_MODULES);
         if (tx_key_valid[1][0] != '0 || rx_key_valid[1][0] != '0)
           $error("die 1 kept keys of the failed stream");
         expect_fails("integrity failure", 0, CRYPT_FAIL_KEY);
