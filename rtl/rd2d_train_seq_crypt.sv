@@ -342,13 +342,17 @@ module rd2d_train_seq_crypt
           set_held_r    <= 1'b1;
           ev_set_held_r <= 1'b1;
         end else begin
+          // Every change of the own settings drains the send side. Only a change of SECURE,
+          // which both dies share, moves the partner's flits and is announced to the receivers.
           cfg_r   <= pend_cfg_r;
           match_r <= pend_match_r;
+          if (pend_cfg_r != cfg_r || pend_match_r != match_r) begin
+            drain_r <= 1'b1;
+          end
           if (pend_cfg_r.secure != cfg_r.secure) begin
             change_valid_r  <= '1;
             change_secure_r <= pend_cfg_r.secure;
             change_seq_r    <= peer_seq_r;
-            drain_r         <= 1'b1;
           end
         end
       end
