@@ -16,6 +16,26 @@
 
   for (genvar die = 0; die < 2; die++) begin : g_crypto_watch
     localparam int unsigned M = DIE_MODULES[die];
+    logic tx_valid_d;
+    logic [CRYPT_STREAMS-1:0][1:0] key_valid_d;
+
+    // A message is built from the inputs of the clock before it is offered, and the flags may
+    // change while it waits for the sideband, so its key flag is checked when it is offered.
+    always @(posedge link_clk[die]) begin
+      tx_valid_d  <= msg_tx_valid[die];
+      key_valid_d <= tx_key_valid[die];
+      if (crypto_watch && link_rst_n[die] && msg_tx_valid[die] && !tx_valid_d
+          && msg_tx[die].code == SBM_CTR) begin
+        ctr_payload_t ctr;
+        ctr = tx_payload[die].ctr;
+        if (ctr.valid != key_valid_d[ctr.stream][ctr.set]
+            && ctr.valid != tx_key_valid[die][ctr.stream][ctr.set]) begin
+          crypto_errors++;
+          $error("die %0d builds SBM_CTR %0h with a key flag of %b", die, ctr,
+                 tx_key_valid[die][ctr.stream]);
+        end
+      end
+    end
 
     always @(posedge link_clk[die]) begin
       if (crypto_watch && link_rst_n[die]) begin
@@ -48,8 +68,7 @@
                 $error("die %0d sends SBM_CTR %0h that no partner stack takes", die, ctr);
               end else begin
                 if (ctr.count != tx_ctr[die][ctr.link_stack][ctr.stream][32*ctr.half+:32]
-                    || ctr.set != tx_set[die][ctr.link_stack][ctr.stream]
-                    || ctr.valid != tx_key_valid[die][ctr.stream][ctr.set]) begin
+                    || ctr.set != tx_set[die][ctr.link_stack][ctr.stream]) begin
                   crypto_errors++;
                   $error("die %0d sends SBM_CTR %0h, counter %0h set %b", die, ctr,
                          tx_ctr[die][ctr.link_stack][ctr.stream],
@@ -292,6 +311,19 @@
                    changes[die] - changes_before[die], drains[die] - drains_before[die]);
         end
         if (crypt_match[0] != crypt_match_pending[0]) $error("change: matchers not taken");
+
+        // a new epoch length on die 0 alone drains its send side and announces nothing
+        changes_before = changes;
+        drains_before = drains;
+        crypt_cfg_pending[0].epoch = 6'd3;
+        crypt_retrain(1);
+        wait_active("epoch length", 300000);
+        expect_use("epoch length", 4'b0001, 1'b0, 1'b0);
+        if (crypt_cfg[0].epoch != 6'd3) $error("epoch length: not taken");
+        if (changes != changes_before) $error("epoch length: a change was announced");
+        if (drains[0] != drains_before[0] + 1 || drains[1] != drains_before[1])
+          $error("epoch length: drains %0d and %0d, expected one on die 0",
+                 drains[0] - drains_before[0], drains[1] - drains_before[1]);
 
         // SECURE fields that differ at a retrain keep the last agreed settings
         changes_before = changes;
