@@ -96,6 +96,17 @@ module rd2d_train_seq_crypt
   logic            [MODULES-1:0][STREAMS-1:0]                         ex_valid_r;
   logic            [MODULES-1:0][STREAMS-1:0]                         ex_failure_r;
   crypt_exchange_t [MODULES-1:0]                                      exchange_r;
+  crypt_ctr_t      [MODULES-1:0][STREAMS-1:0]                         joined;
+
+  // the arriving half beside the one already in
+  always_comb begin
+    for (int m = 0; m < MODULES; m++) begin
+      for (int n = 0; n < STREAMS; n++) begin
+        joined[m][n] = rx_half ? {payload.ctr.count, ctr_half_r[m][n][0]}
+                               : {ctr_half_r[m][n][1], payload.ctr.count};
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -126,15 +137,7 @@ module rd2d_train_seq_crypt
                     valid: 1'b1,
                     link_stack: 1'(m),
                     stream: CRYPT_STREAM_W'(n),
-                    ctr:
-                    rx_half
-                    ?
-                    {payload.ctr.count, ctr_half_r[m][n][0]}
-                    : {
-                    ctr_half_r[m][n][1]
-                    ,
-                    payload.ctr.count
-                    },
+                    ctr: joined[m][n],
                     set: payload.ctr.set,
                     key_valid: payload.ctr.valid,
                     failure: payload.ctr.failure
@@ -200,11 +203,12 @@ module rd2d_train_seq_crypt
     crypt_payload_t crypt;
     ctr_payload_t   ctr;
 
-    // the first flit after a fresh link layer is number 0
     crypt        = '0;
     crypt.epoch  = i_epoch;
     crypt.secure = pend_cfg_r.secure;
     crypt.bypass = bypass_r;
+
+    // the first flit after a fresh link layer is number 0
     if (!i_fresh) begin
       crypt.seq0 = i_next_seq[0];
       if (MODULES > 1) begin
