@@ -62,7 +62,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded synth-crypt
+.PHONY: synth synth-bonded synth-crypt synth-crypt-build
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -76,11 +76,20 @@ synth-bonded:
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt
 
+# the units of the top's file list that take the crypto build's parameter, at CRYPTO of 1
+SYNTH_CRYPT_BUILD := rd2d_train_seq rd2d_sideband
+
 synth-crypt: FLIST := $(CRYPT_FLIST)
-synth-crypt:
+synth-crypt: synth-crypt-build
 	@mkdir -p $(BUILD)/synth_crypt
 	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
+
+synth-crypt-build: FLIST := $(FLIST)
+synth-crypt-build:
+	@mkdir -p $(BUILD)/synth_crypt
+	$(foreach unit,$(SYNTH_CRYPT_BUILD),SYNTH_PARAMS="CRYPTO=1" \
+		$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build
