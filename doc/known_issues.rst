@@ -24,6 +24,16 @@ unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
 not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
 order, the epochs and the key switch of the crypto build are not built.
 
+The training and sideband parts of the crypto build are built under the
+``CRYPTO`` parameter of ``rd2d_train_seq`` and ``rd2d_sideband``: bit 35 of
+``SBM_MAP``, ``SBM_CRYPT``, ``SBM_CTR``, reason 7, the settings agreement
+with the bypass and ``SET_HELD``, the change announcement and drain, the
+counter exchange and the fresh training after an integrity failure. They
+are tested in the sequencer and sideband unit tests only. ``rd2d_top``
+passes its ``CRYPTO`` parameter to both units but ties their new inputs to
+no secure stream and no valid key, and leaves their new outputs open, until
+the send and receive units of the crypto build are placed in it.
+
 Missed targets and weaknesses
 =============================
 
@@ -41,6 +51,13 @@ Missed targets and weaknesses
   buffers' open gating. Neither margin is proven against the next change.
   The bonded top's worst link path (+40 ps) ends in the training
   sequencer's step timer.
+  The top steps of ``make synth`` and ``make synth-bonded``, run on the
+  tree before the crypto build's sequencer and sideband, gave the link
+  clock +10 ps (x64) and -7 ps (bonded, in the held-entry counter of the
+  register file), so the bonded top of that tree misses 533 MHz. With the
+  crypto build's sequencer and sideband at ``CRYPTO`` of 0 they gave +23 ps
+  and +13 ps, the worst x64 path in the sequencer's step timer and the
+  worst bonded path in the replay buffer's ready flag.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
@@ -182,6 +199,23 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+
+- Crypto build, integrity failure: the failed stream's ``SBM_CTR``
+  messages carry the failure bit in one counter exchange only, and the bit
+  is cleared once the last of them has been handed to the sideband. A later
+  exchange could otherwise reach the partner after software has loaded its
+  fresh keys and invalidate them again. If the sideband session is lost
+  before the partner has taken those messages, the partner keeps the keys
+  of the stream and refuses a commit into them until its link domain is
+  reset.
+- Crypto build: each die applies the agreed settings and the bypass once
+  its own check in ``TS_AGREE`` has passed. When the partner's check fails
+  in the same attempt, ``REG_CRYPT_STATUS.SECURE`` and ``BYPASS`` show the
+  setting that this die took, also in ``TS_FAILED``, until a later
+  link-layer init decides again. No flit is packed under it meanwhile.
+- Crypto build: the sequencer reads the next sequence number of each stack
+  when it sends ``SBM_CRYPT`` in ``TS_AGREE``. It relies on the packer
+  packing nothing between that point and ``TS_ACTIVE``.
 
 Failing tests
 =============

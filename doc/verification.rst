@@ -144,6 +144,11 @@ step is one less than the depth.
      - the same two properties in the bonded build (``MODULES`` of 2)
      - unbounded (induction, 4 steps)
      - passes (39 to 50 s)
+   * - ``rd2d_train_seq_crypto``
+     - the same two properties in the crypto build (``CRYPTO`` of 1), with
+       every crypto input free, integrity failures included
+     - unbounded (induction, 4 steps)
+     - passes (23 s)
    * - ``rd2d_bond_turns``
      - deal and merge turns of an entry channel and a beat channel, each over
        two stacks with send queues, links and receive buffers of 2 entries,
@@ -517,6 +522,80 @@ by ``crypt_ghash``, and two run a loop one step past its array, whose extra
 write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
+
+Crypto training and sideband
+============================
+
+The sequencer tests of the crypto build run two dies of ``rd2d_train_seq``
+and ``rd2d_sideband`` back to back, as the other sequencer tests do, with
+``CRYPTO`` set on both dies or on die 0 only. The testbench drives each
+die's settings, transmit counters (a different value in each half), active
+transmit sets, key-valid flags and next sequence numbers, and stands in for
+the receive side of the key engine: a counter exchange with the failure bit
+clears every flag of its stream on that die, and one with the partner's flag
+clear clears the stream's receive flags. Every ``SBM_CRYPT`` and ``SBM_CTR``
+is checked against the inputs of its die when the sequencer offers it, every
+high half must follow its low half, and every delivered exchange must equal
+what the partner sent last for that stream and stack. Neither message may go
+to a partner without the crypto build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Checks
+   * - ``train_seq_crypto``, ``train_seq_crypto_init``,
+       ``train_seq_bond_crypto``
+     - no secure stream at link-layer init, then a stream made secure at a
+       retrain, a fabric reset, a changed ``SECURE`` and ``REG_CRYPT_MATCH``
+       at a retrain, a changed ``EPOCH`` on die 0 alone at a retrain,
+       differing ``SECURE`` fields at a retrain, an integrity failure on
+       die 0, and fresh keys with a software retrain out of ``TS_FAILED``
+     - the bypass from link-layer init, one exchange per stream and stack at
+       each link-layer init and none at a retrain, ``SET_HELD`` and its
+       event at both held retrains with the last agreed setting kept, the
+       change of ``SECURE`` announced once to every stack with the
+       partner's sequence numbers, one drain pulse on each die whose own
+       settings changed and no announcement for ``EPOCH`` alone, the link
+       reset on both dies and fresh capabilities after the integrity
+       failure, the failure bit in exactly one exchange, reason 7/2 from
+       both dies until the keys are loaded again, and no failure bit after
+       that
+   * - ``train_seq_crypto_mismatch``
+     - ``SECURE`` differs between the dies at link-layer init
+     - every ``SBM_FAIL`` of either die carries reason 7/1 except the final
+       one, which carries reason 0, and the bypass stays on
+   * - ``train_seq_crypto_no_key``
+     - the receive set that die 0 names is invalid at die 1, then die 0's
+       active transmit set is invalid, then a clear stream has no key
+     - reason 7/2 from the die without the key in both cases, and link-up
+       when only the clear stream lacks a key
+   * - ``train_seq_crypto_other_build``
+     - die 1 is built without the crypto units
+     - die 0 fails every attempt with reason 7/3 and sends neither new code
+   * - ``sideband_crypto``
+     - the sideband unit test with both codes among the training codes
+     - every code from 0x10 to 0x19 is delivered on both dies with its
+       payload, under frame loss, bit flips and resets
+
+The bonded variant runs the first case with two stacks, so each link-layer
+init exchanges sixteen counters each way. All seven tests pass on their
+listed seeds (``make test TESTS='train_seq_.*crypto.* sideband_crypto'``),
+and every sequencer and sideband test of the other builds still passes
+(``make test TESTS='train_seq.* sideband.*'``). The training proofs
+hold for the x64 crypto build too (``make proof-rd2d_train_seq_crypto``).
+No two-die test of the top runs the crypto build, because the top does not
+yet place the crypto units.
+
+At the slow corner the sequencer with ``CRYPTO`` of 1 has 5,731 cells and
+1,278 registers and meets the link clock with +135 ps, and the sideband
+meets the link clock with +996 ps and the sideband clock with +3,770 ps
+(``make synth-crypt-build``). With ``CRYPTO`` of 0 the sequencer keeps the
+807 registers of the tree before it, with 3,944 cells against 3,771 and
++159 ps against +295 ps on the link clock (the sequencer step of ``make
+synth``). Its worst path then runs from the deskew done input to the step
+timer.
 
 Coverage
 ========
