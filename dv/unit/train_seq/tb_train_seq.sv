@@ -843,8 +843,9 @@ module tb_train_seq;
       $finish;
     end
 
-    // bonded builds run their own tests
-    if (MAX_MODULES > 1) begin
+    // Bonded builds run their own tests. Verilator goes on past $finish to the next delay, so
+    // the crypto tests are kept out here too.
+    if (MAX_MODULES > 1 && !$test$plusargs("crypto")) begin
       bond_test();
       $finish;
     end
