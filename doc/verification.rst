@@ -585,6 +585,13 @@ listed seeds (``make test TESTS='train_seq_.*crypto.* sideband_crypto'``),
 and every sequencer and sideband test of the other builds still passes
 (``make test TESTS='train_seq.* sideband.*'``). The training proofs
 hold for the x64 crypto build too (``make proof-rd2d_train_seq_crypto``).
+Rebuilt with Verilator (``make coverage TESTS='train_seq_.*crypto.*
+sideband_crypto'``), the seven tests pass and reach all 65 lines and 42
+branches of ``rd2d_train_seq_crypt``, and 71 of 71 lines and 51 of 52
+branches changed in the sequencer and sideband. The branch missed is the
+crypto reason of a failure with another reason, which these tests never
+raise. The subset alone does not reach the coverage target of the whole
+design, so that run ends short.
 No two-die test of the top runs the crypto build, because the top does not
 yet place the crypto units.
 
