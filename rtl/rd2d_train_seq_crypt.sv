@@ -343,8 +343,9 @@ module rd2d_train_seq_crypt
           match_r  <= pend_match_r;
           bypass_r <= (pend_cfg_r.secure == '0);
         end else if (held) begin
+          // a later attempt of the same training records no second event
           set_held_r    <= 1'b1;
-          ev_set_held_r <= 1'b1;
+          ev_set_held_r <= !set_held_r;
         end else begin
           // Every change of the own settings drains the send side. Only a change of SECURE,
           // which both dies share, moves the partner's flits and is announced to the receivers.
