@@ -592,6 +592,14 @@ branches changed in the sequencer and sideband. The branch missed is the
 crypto reason of a failure with another reason, which these tests never
 raise. The subset alone does not reach the coverage target of the whole
 design, so that run ends short.
+Six mutant rows were drawn from the lines that the crypto build changed in
+the sequencer (``M74`` to ``M79``), and ``train_seq_crypto`` catches all
+six (``make mutants MUTANTS='M74 M75 M76 M77 M78 M79'``). The existing rows
+of the sequencer and sideband were moved to their new lines, and those run
+again (``M06``, ``M12``, ``M18``, ``M23``, ``M36`` to ``M38``, ``M43``,
+``M47``, ``M49``) are still caught, ``M14`` and ``M25`` still proved and
+``M27`` and ``M44`` proved again once the crypto message data was left out
+of their miters.
 No two-die test of the top runs the crypto build, because the top does not
 yet place the crypto units.
 
