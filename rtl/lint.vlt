@@ -20,6 +20,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_tx_ctr'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_next_seq'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ctr_max'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ev_ctr_max'*"
+// the sequencer's crypto outputs wait for the crypto units of the top
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_crypt_*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_exchange'*"
 
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
