@@ -1,7 +1,8 @@
 module rd2d_flit_rx
   import rd2d_pkg::*;
 #(
-    parameter int unsigned STACK = 0
+    parameter int unsigned STACK  = 0,
+    parameter int unsigned CRYPTO = 0
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -29,6 +30,17 @@ module rd2d_flit_rx
     input  logic                                         i_lock_en,
     input  logic                                         i_lock_drop,
     output logic                                         o_lock_drop,
+    input  logic                                         i_crypt_on,
+    output logic                                         o_acc_valid,
+    output flit_hdr_t                                    o_acc_hdr,
+    output flit_body_t                                   o_acc_slots,
+    input  logic                                         i_plain_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the slot tags of a plaintext flit are read
+    input  flit_hdr_t                                    i_plain_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  flit_body_t                                   i_plain_slots,
+    input  logic       [       SEQ_W-1:0]                i_checked_seq,
     output logic                                         o_credit_ret_valid,
     output chan_e                                        o_credit_ret_ch,
     output logic       [CNT_CREDIT_W-1:0]                o_credit_ret_count,
@@ -89,6 +101,14 @@ module rd2d_flit_rx
 
   assign clear  = i_ll_ctrl.link_reset;
   assign arrive = i_rx_flit_valid && i_rx_enable && !clear;
+
+  // In the crypto path the accept works on the ciphertext as usual, while the unpack and
+  // the writes take the plaintext of accepted flits, which is never dropped.
+  logic crypt_path;
+  logic plain_arrive;
+
+  assign crypt_path   = CRYPTO != 0 && i_crypt_on;
+  assign plain_arrive = crypt_path && i_plain_valid && !clear;
 
   // On a shared module stack 1 launches its MARKER in its first own slot after count 0,
   // one link clock later at x64 and two at x32. Its arrival count is taken back by as
@@ -169,6 +189,16 @@ module rd2d_flit_rx
   assign is_data = i_rx_flit.hdr.kind == KIND_DATA || i_rx_flit.hdr.kind == KIND_REPLAY;
   assign unpack = arrive && is_data && i_rx_flit.hdr.seq == predicted;
 
+  // unpack source
+  logic [SLOTS-1:0][TAG_W-1:0] unpack_tags;
+  flit_body_t unpack_slots;
+  logic state_load;
+  logic state_reload;
+
+  assign unpack_tags  = crypt_path ? i_plain_hdr.tags : i_rx_flit.hdr.tags;
+  assign unpack_slots = crypt_path ? i_plain_slots : i_rx_flit.slots;
+  assign state_load   = crypt_path ? plain_arrive : unpack;
+
   // speculative unpack
   seq_state_t next_state;
   logic [NUM_CH-1:0][SLOT_IDX_W-1:0] added;
@@ -192,8 +222,8 @@ module rd2d_flit_rx
   assign next_state.pos_s = pos_s;
 
   rd2d_flit_rx_unpack u_unpack (
-      .i_tags  (i_rx_flit.hdr.tags),
-      .i_slots (i_rx_flit.slots),
+      .i_tags  (unpack_tags),
+      .i_slots (unpack_slots),
       .i_pos_w (pos_w),
       .i_pos_r (pos_r),
       .i_pos_s (pos_s),
@@ -212,7 +242,7 @@ module rd2d_flit_rx
 
   always_comb begin
     for (int i = 0; i < TAIL_SLOTS; i++) begin
-      next_state.tail_tags[i] = i_rx_flit.hdr.tags[SLOTS-TAIL_SLOTS+i];
+      next_state.tail_tags[i] = unpack_tags[SLOTS-TAIL_SLOTS+i];
     end
   end
 
@@ -286,6 +316,7 @@ module rd2d_flit_rx
 
   assign accept = c_live && i_chk_accept;
   assign drop_event = c_live && c_unpacked_r && !i_chk_accept;
+  assign state_reload = drop_event && !crypt_path;
 
   // A dropped unpacked flit kills every flit behind it, unpacked or not,
   // because each one's predicted sequence number counted the dropped flit.
@@ -314,8 +345,8 @@ module rd2d_flit_rx
     b_nak_r <= i_rx_flit.hdr.nak;
     b_credit_ch_r <= i_rx_flit.hdr.credit_ch;
     b_credit_count_r <= i_rx_flit.hdr.credit_count;
-    b_tags_r <= i_rx_flit.hdr.tags;
-    b_slots_r <= i_rx_flit.slots;
+    b_tags_r <= unpack_tags;
+    b_slots_r <= unpack_slots;
     b_crc_r <= i_rx_flit.crc;
     b_mf_r <= i_mf_cnt - launch_mf;
     b_added_r <= added;
@@ -340,13 +371,30 @@ module rd2d_flit_rx
     b_added[CH_S] = SLOT_IDX_W'($countones(b_end_s_r));
   end
 
+  // plaintext stages
+  logic b_plain_r;
+  logic c_plain_r;
+  logic b_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      b_plain_r <= 1'b0;
+      c_plain_r <= 1'b0;
+    end else begin
+      b_plain_r <= plain_arrive;
+      c_plain_r <= b_plain_r;
+    end
+  end
+
+  assign b_write = crypt_path ? b_plain_r : b_valid_r && b_unpacked_r;
+
   // receive buffer writes
   logic gated;
 
   rd2d_flit_rx_write u_write (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (b_valid_r && b_unpacked_r && !clear),
+      .i_valid     (b_write && !clear),
       .i_tags      (b_tags_r),
       .i_slots     (b_slots_r),
       .i_tail_tags (b_tail_tags_r),
@@ -409,19 +457,19 @@ module rd2d_flit_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       spec_r <= '0;
-    end else if (drop_event) begin
+    end else if (state_reload) begin
       spec_r <= com_r;
-    end else if (unpack) begin
+    end else if (state_load) begin
       spec_r <= next_state;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (drop_event) begin
+    if (state_reload) begin
       spec_tail_slots_r <= com_tail_slots_r;
-    end else if (unpack) begin
+    end else if (state_load) begin
       for (int i = 0; i < TAIL_SLOTS; i++) begin
-        spec_tail_slots_r[i] <= i_rx_flit.slots[SLOTS-TAIL_SLOTS+i];
+        spec_tail_slots_r[i] <= unpack_slots[SLOTS-TAIL_SLOTS+i];
       end
     end
   end
@@ -431,9 +479,9 @@ module rd2d_flit_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       spec_wp_r <= '0;
-    end else if (drop_event) begin
+    end else if (state_reload) begin
       spec_wp_r <= com_wp_r;
-    end else if (b_valid_r && b_unpacked_r) begin
+    end else if (b_write) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         spec_wp_r[ch] <= spec_wp_r[ch] + RXB_PTR_W'(b_added[ch]);
       end
@@ -464,7 +512,9 @@ module rd2d_flit_rx
   end
 
   // release
-  rd2d_flit_rx_release u_release (
+  rd2d_flit_rx_release #(
+      .CRYPTO(CRYPTO)
+  ) u_release (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (clear),
@@ -476,10 +526,56 @@ module rd2d_flit_rx
       .i_accept      (accept),
       .i_replay      (c_kind_r == KIND_REPLAY),
       .i_end_wp      (c_end_wp_r),
+      .i_crypt_on    (crypt_path),
+      .i_written     (crypt_path && c_plain_r && !clear),
+      .i_checked_seq (i_checked_seq),
       .o_commit      (o_rxb_commit),
       .o_offset_small(o_offset_small),
       .o_ev_late     (o_ev_late)
   );
+
+  // accepted flit to the receive crypto unit
+  assign o_acc_valid = crypt_path && accept;
+
+  if (CRYPTO != 0) begin : g_acc
+    logic [SLOTS-1:0][TAG_W-1:0] b_acc_tags_r;
+    logic [SLOTS-1:0][TAG_W-1:0] c_acc_tags_r;
+    crypt_hdr_t b_acc_crypt_r;
+    crypt_hdr_t c_acc_crypt_r;
+    logic b_acc_rsvd_r;
+    logic c_acc_rsvd_r;
+    flit_body_t b_acc_slots_r;
+    flit_body_t c_acc_slots_r;
+
+    always_ff @(posedge i_clk) begin
+      b_acc_tags_r  <= i_rx_flit.hdr.tags;
+      b_acc_crypt_r <= i_rx_flit.hdr.crypt;
+      b_acc_rsvd_r  <= i_rx_flit.hdr.rsvd;
+      b_acc_slots_r <= i_rx_flit.slots;
+      c_acc_tags_r  <= b_acc_tags_r;
+      c_acc_crypt_r <= b_acc_crypt_r;
+      c_acc_rsvd_r  <= b_acc_rsvd_r;
+      c_acc_slots_r <= b_acc_slots_r;
+    end
+
+    always_comb begin
+      o_acc_hdr = '0;
+      o_acc_hdr.kind = c_kind_r;
+      o_acc_hdr.seq = c_seq_r;
+      o_acc_hdr.ack = c_ack_r;
+      o_acc_hdr.nak = c_nak_r;
+      o_acc_hdr.credit_ch = c_credit_ch_r;
+      o_acc_hdr.credit_count = c_credit_count_r;
+      o_acc_hdr.tags = c_acc_tags_r;
+      o_acc_hdr.crypt = c_acc_crypt_r;
+      o_acc_hdr.rsvd = c_acc_rsvd_r;
+    end
+
+    assign o_acc_slots = c_acc_slots_r;
+  end else begin : g_no_acc
+    assign o_acc_hdr   = '0;
+    assign o_acc_slots = '0;
+  end
 
   // credit report, marker and crc events
   always_ff @(posedge i_clk) begin
@@ -508,7 +604,11 @@ module rd2d_flit_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept |-> c_valid_r && c_unpacked_r);
 
   a_accept_not_gated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept |-> !c_gated_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept && !crypt_path |-> !c_gated_r);
+
+  // every plaintext flit holds credit for its entries
+  a_plain_not_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crypt_path && c_plain_r |-> !c_gated_r);
 
   a_accept_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -556,7 +656,28 @@ module rd2d_flit_rx
 
   a_beat_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_valid_r |-> b_added[CH_W] <= BEATS && b_added[CH_R] <= BEATS && b_added[CH_S] <= BEATS);
+    (crypt_path ? b_plain_r : b_valid_r) |-> b_added[CH_W] <= BEATS && b_added[CH_R] <= BEATS && b_added[CH_S] <= BEATS);
+
+  // plaintext flits come in sequence order, after their accept
+  logic [SEQ_W-1:0] plain_seq_r;
+  logic [SEQ_W-1:0] acc_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      plain_seq_r <= '0;
+      acc_seq_r   <= '0;
+    end else begin
+      plain_seq_r <= plain_seq_r + SEQ_W'(plain_arrive);
+      acc_seq_r   <= acc_seq_r + SEQ_W'(o_acc_valid);
+    end
+  end
+
+  a_plain_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    plain_arrive |-> i_plain_hdr.seq == plain_seq_r && plain_seq_r != acc_seq_r);
+
+  a_acc_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) o_acc_valid |-> o_acc_hdr.seq == acc_seq_r);
 
   // two ports of a channel write different entries
   a_w_ports :

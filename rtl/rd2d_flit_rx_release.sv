@@ -1,6 +1,8 @@
 module rd2d_flit_rx_release
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned CRYPTO = 0
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_clear,
@@ -12,6 +14,9 @@ module rd2d_flit_rx_release
     input  logic                               i_accept,
     input  logic                               i_replay,
     input  logic [  NUM_CH-1:0][RXB_PTR_W-1:0] i_end_wp,
+    input  logic                               i_crypt_on,
+    input  logic                               i_written,
+    input  logic [   SEQ_W-1:0]                i_checked_seq,
     output logic [  NUM_CH-1:0][RXB_PTR_W-1:0] o_commit,
     output logic                               o_offset_small,
     output logic                               o_ev_late
@@ -19,7 +24,12 @@ module rd2d_flit_rx_release
 
   localparam int unsigned DEPTH = 256;
   localparam int unsigned QUEUE_ADDR_W = $clog2(DEPTH);
-  localparam int unsigned STAMP_W = 9;
+  // The crypto build compares stamps for order rather than equality, because an entry can
+  // reach the queue after its commit cycle. The extra bit keeps an entry up to 511 link
+  // clocks overdue in order.
+  localparam int unsigned STAMP_W = CRYPTO != 0 ? 10 : 9;
+  localparam int unsigned HOLD_DEPTH = 32;
+  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
   localparam int unsigned STAGE = 2;
   localparam int unsigned CHECK_CYCLES = 3;
   localparam int unsigned DELAY_W = OFFSET_W + 2;
@@ -33,6 +43,25 @@ module rd2d_flit_rx_release
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  typedef struct packed {
+    logic               late;
+    logic [STAMP_W-1:0] stamp;
+  } mark_t;
+
+  logic crypt_path;
+
+  assign crypt_path = CRYPTO != 0 && i_crypt_on;
+
+  function automatic logic reached(logic [STAMP_W-1:0] stamp, logic [STAMP_W-1:0] now);
+    logic [STAMP_W-1:0] ahead;
+    ahead = now - stamp;
+    return !ahead[STAMP_W-1];
+  endfunction
+
+  function automatic logic on_time(logic crypt, logic [STAMP_W-1:0] stamp, logic [STAMP_W-1:0] now);
+    return crypt ? reached(stamp, now) : stamp == now;
+  endfunction
 
   // release time
   logic   [STAMP_W-1:0] now_r;
@@ -75,11 +104,86 @@ module rd2d_flit_rx_release
     end
   end
 
+  // accepted flits awaiting their writes
+  logic  [STAMP_W-1:0] stamp;
+  mark_t               hold_out;
+  logic                hold_empty;
+  logic                hold_full;
+
+  // In the crypto path a flit is stamped at its accept and enters the queue once its
+  // plaintext writes are done. Low-latency mode marks every flit late, so that it is
+  // due as soon as it has checked.
+  assign late  = i_replay || too_small_r || (crypt_path && !i_lat_det);
+  assign stamp = now_r + STAMP_W'(delay_r);
+
+  if (CRYPTO != 0) begin : g_hold
+    logic                    hold_push;
+    logic                    hold_pop;
+    mark_t [ HOLD_DEPTH-1:0] hold_r;
+    logic  [HOLD_ADDR_W-1:0] hold_wr_r;
+    logic  [HOLD_ADDR_W-1:0] hold_rd_r;
+    logic  [  HOLD_ADDR_W:0] hold_count_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        hold_wr_r    <= '0;
+        hold_rd_r    <= '0;
+        hold_count_r <= '0;
+      end else begin
+        if (hold_push) begin
+          hold_wr_r <= hold_wr_r + 1'b1;
+        end
+        if (hold_pop) begin
+          hold_rd_r <= hold_rd_r + 1'b1;
+        end
+        hold_count_r <= hold_count_r + (HOLD_ADDR_W + 1)'(hold_push) - (HOLD_ADDR_W + 1)'(hold_pop);
+      end
+    end
+
+    assign hold_push = crypt_path && i_accept;
+    assign hold_pop  = crypt_path && i_written;
+
+    always_ff @(posedge i_clk) begin
+      if (hold_push) begin
+        hold_r[hold_wr_r] <= '{late: late, stamp: stamp};
+      end
+    end
+
+    assign hold_out   = hold_r[hold_rd_r];
+    assign hold_empty = hold_count_r == '0;
+    assign hold_full  = hold_count_r == (HOLD_ADDR_W + 1)'(HOLD_DEPTH);
+  end else begin : g_no_hold
+    assign hold_out   = '0;
+    assign hold_empty = 1'b1;
+    assign hold_full  = 1'b0;
+  end
+
+  // entry entering the release logic
+  logic               enter;
+  logic               enter_late;
+  logic [STAMP_W-1:0] enter_stamp;
+  logic               enter_due;
+  logic               enter_due_next;
+
+  assign enter = crypt_path ? i_written : i_accept;
+  assign enter_late = crypt_path ? hold_out.late : late;
+  assign enter_stamp = crypt_path ? hold_out.stamp : stamp;
+  assign enter_due = enter_late || (crypt_path ? reached(enter_stamp, now_r) : delay_r == '0);
+  assign enter_due_next = enter_late || (crypt_path ? reached(
+      enter_stamp, next_time_r
+  ) : delay_r == DELAY_W'(1));
+
+  // The head of the crypto path is the next flit in sequence order, so it has checked
+  // when the checked pointer has passed the count of released flits.
+  logic [SEQ_W-1:0] release_seq_r;
+  logic             checked;
+
+  assign checked = !crypt_path || i_checked_seq != release_seq_r;
+
   // A flit due at once skips the queue when nothing is held, which keeps the accept
   // off the queue logic. Everything else enters the queue one cycle after its accept.
-  assign late   = i_replay || too_small_r;
-  assign direct = i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
-  assign push   = i_accept && !direct;
+  assign direct = enter && checked && ((!crypt_path && !i_lat_det) || (enter_due && !pending));
+  assign push = enter && !direct;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -91,10 +195,10 @@ module rd2d_flit_rx_release
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      in_r.late   <= late;
-      in_r.stamp  <= now_r + STAMP_W'(delay_r);
+      in_r.late   <= enter_late;
+      in_r.stamp  <= enter_stamp;
       in_r.end_wp <= i_end_wp;
-      in_due_r    <= late || delay_r == DELAY_W'(1);
+      in_due_r    <= enter_due_next;
     end
   end
 
@@ -150,11 +254,11 @@ module rd2d_flit_rx_release
   // The head holds the oldest entry and its due flag, both set a cycle ahead, so the
   // commit sees neither the candidate select nor a stamp compare. With the head empty
   // only the newest entry can be held, and it is released from its own register.
-  assign head_free   = !head_valid_r || head_due_r;
-  assign bypass      = !head_valid_r && in_valid_r && in_due_r;
+  assign head_free   = !head_valid_r || (head_due_r && checked);
+  assign bypass      = !head_valid_r && in_valid_r && in_due_r && checked;
   assign pop         = head_free && cand_count != '0;
   assign advance     = pop && !bypass;
-  assign release_now = (head_valid_r && head_due_r) || bypass;
+  assign release_now = (head_valid_r && head_due_r && checked) || bypass;
 
   // first candidate and its due flag for the next cycle
   entry_t first;
@@ -165,11 +269,11 @@ module rd2d_flit_rx_release
   logic   head_due_next;
 
   assign first = stage_count_r != '0 ? stage_r[0] : inflight_r ? ram_rdata : in_r;
-  assign stage_due_next = stage_r[0].late || stage_r[0].stamp == next_time_r;
-  assign ram_due_next = ram_rdata.late || ram_rdata.stamp == next_time_r;
-  assign in_due_next = in_r.late || in_r.stamp == next_time_r;
+  assign stage_due_next = stage_r[0].late || on_time(crypt_path, stage_r[0].stamp, next_time_r);
+  assign ram_due_next = ram_rdata.late || on_time(crypt_path, ram_rdata.stamp, next_time_r);
+  assign in_due_next = in_r.late || on_time(crypt_path, in_r.stamp, next_time_r);
   assign first_due_next = stage_count_r != '0 ? stage_due_next : inflight_r ? ram_due_next : in_due_next;
-  assign head_due_next = head_r.late || head_r.stamp == next_time_r;
+  assign head_due_next = head_r.late || on_time(crypt_path, head_r.stamp, next_time_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -283,6 +387,14 @@ module rd2d_flit_rx_release
 
   assign o_commit = commit_r;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      release_seq_r <= '0;
+    end else if (crypt_path && (direct || release_now)) begin
+      release_seq_r <= release_seq_r + 1'b1;
+    end
+  end
+
   // late flits and the offset check
   logic offset_small_r;
   logic ev_late_r;
@@ -295,11 +407,20 @@ module rd2d_flit_rx_release
     end
   end
 
+  // The crypto path counts a late flit when it commits, because only then is it known
+  // whether its epoch had checked by its commit cycle.
+  logic released_late;
+  logic crypt_late;
+
+  assign released_late = direct ? enter_late || enter_stamp != now_r :
+      head_valid_r ? head_r.late || head_r.stamp != now_r : in_r.late || in_r.stamp != now_r;
+  assign crypt_late = (direct || release_now) && released_late;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_late_r <= 1'b0;
     end else begin
-      ev_late_r <= i_accept && i_lat_det && late;
+      ev_late_r <= i_lat_det && (crypt_path ? crypt_late : i_accept && late);
     end
   end
 
@@ -313,18 +434,22 @@ module rd2d_flit_rx_release
   assign oldest_late = head_valid_r ? head_r.late : in_r.late;
   assign overdue = now_r - (head_valid_r ? head_r.stamp : in_r.stamp);
 
-  // an on-time entry is released no later than its release cycle
+  // an on-time entry is released no later than its release cycle, unless it waits for its check
   a_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || crypt_path)
     (head_valid_r || in_valid_r) && !oldest_late |-> overdue == '0 || overdue[STAMP_W-1]);
 
   a_head_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    head_valid_r |-> head_due_r == (head_r.late || head_r.stamp == now_r));
+    head_valid_r |-> head_due_r == (head_r.late || on_time(
+      crypt_path, head_r.stamp, now_r
+  )));
 
   a_in_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    in_valid_r |-> in_due_r == (in_r.late || in_r.stamp == now_r));
+    in_valid_r |-> in_due_r == (in_r.late || on_time(
+      crypt_path, in_r.stamp, now_r
+  )));
 
   a_first_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) advance |-> first == cand[0]);
@@ -348,11 +473,24 @@ module rd2d_flit_rx_release
 
   // the mode changes only at a retrain, after the queue has drained
   a_one_path :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || crypt_path)
     i_accept && !i_lat_det |-> !pending);
 
   a_direct_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !release_now);
+
+  // every written flit was stamped at its accept, and no more wait than the hold keeps
+  a_hold_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    crypt_path && i_accept |-> !hold_full || i_written);
+
+  a_hold_stamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    crypt_path && i_written |-> !hold_empty);
+
+  // the written path is used only in the crypto build
+  a_written_crypt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_written |-> crypt_path);
 `endif
 
 endmodule

@@ -37,6 +37,9 @@ module tb_flit_rx_release;
       .i_accept      (i_accept),
       .i_replay      (i_replay),
       .i_end_wp      (i_end_wp),
+      .i_crypt_on    (1'b0),
+      .i_written     (1'b0),
+      .i_checked_seq ('0),
       .o_commit      (o_commit),
       .o_offset_small(o_offset_small),
       .o_ev_late     (o_ev_late)
