@@ -11,6 +11,17 @@ module tb_flit_rx;
   localparam int unsigned REPLAY_WINDOW = 64;
   localparam int unsigned SEQ_SPACE = 256;
   localparam int unsigned ENTRY_W = RXB_PTR_W - 1;
+  localparam int unsigned OFFSET = 64;
+  localparam int unsigned CHECK_CYCLES = 3;
+  localparam int unsigned WRITE_CYCLES = 3;
+  localparam int unsigned EPOCH_LONGEST = 8;
+  localparam int unsigned EPOCH_IDLE_END = 24;
+
+`ifdef TB_CRYPTO
+  localparam int unsigned CRYPTO = 1;
+`else
+  localparam int unsigned CRYPTO = 0;
+`endif
 
   localparam int unsigned DEPTH[NUM_CH] = '{
       RXB_DEPTH_AW,
@@ -68,15 +79,26 @@ module tb_flit_rx;
   logic [NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_rdptr;
   logic o_ev_crc;
   logic o_ev_late;
+  logic crypt_on;
+  logic lat_det;
+  logic o_acc_valid;
+  flit_hdr_t o_acc_hdr;
+  flit_body_t o_acc_slots;
+  logic i_plain_valid;
+  flit_hdr_t i_plain_hdr;
+  flit_body_t i_plain_slots;
+  logic [SEQ_W-1:0] i_checked_seq;
 
-  rd2d_flit_rx dut (
+  rd2d_flit_rx #(
+      .CRYPTO(CRYPTO)
+  ) dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_rx_enable       (i_rx_enable),
       .i_half_rate       (1'b0),
       .i_ll_ctrl         (i_ll_ctrl),
-      .i_lat_det         (1'b0),
-      .i_offset          (OFFSET_W'(64)),
+      .i_lat_det         (lat_det),
+      .i_offset          (OFFSET_W'(OFFSET)),
       .i_mf_cnt          (i_mf_cnt),
       .i_rx_flit_valid   (i_rx_flit_valid),
       .i_rx_flit         (i_rx_flit),
@@ -91,6 +113,14 @@ module tb_flit_rx;
       .i_exp_seq         (i_exp_seq),
       .i_lock_en         (1'b0),
       .i_lock_drop       (1'b0),
+      .i_crypt_on        (crypt_on),
+      .o_acc_valid       (o_acc_valid),
+      .o_acc_hdr         (o_acc_hdr),
+      .o_acc_slots       (o_acc_slots),
+      .i_plain_valid     (i_plain_valid),
+      .i_plain_hdr       (i_plain_hdr),
+      .i_plain_slots     (i_plain_slots),
+      .i_checked_seq     (i_checked_seq),
       .o_credit_ret_valid(o_credit_ret_valid),
       .o_credit_ret_ch   (o_credit_ret_ch),
       .o_credit_ret_count(o_credit_ret_count),
@@ -412,6 +442,17 @@ module tb_flit_rx;
     return 1'b1;
   endfunction
 
+  // stand-in cipher, the same pad at both ends
+  function automatic flit_body_t keystream(input logic [SEQ_W-1:0] seq);
+    flit_body_t pad;
+    for (int k = 0; k < SLOTS; k++) begin
+      for (int w = 0; w < SLOT_W / 32; w++) begin
+        pad[k][32*w+:32] = (32'(seq) * 32'h9E37_79B1) ^ (32'(k * 4 + w) * 32'h85EB_CA77) ^ 32'h5BD1_E995;
+      end
+    end
+    return pad;
+  endfunction
+
   function automatic flit_t make_flit(input flit_kind_e kind, input int seq,
                                       input logic [SLOTS-1:0][TAG_W-1:0] tags,
                                       input flit_body_t slots);
@@ -425,7 +466,7 @@ module tb_flit_rx;
     f.hdr.tags = tags;
     f.hdr.rsvd = '0;
     f.hdr.crypt = '0;
-    f.slots = slots;
+    f.slots = crypt_on && is_data_kind(kind) ? slots ^ keystream(f.hdr.seq) : slots;
     f.crc = crc_model(f[CRC_COVER_W-1:0]);
     return f;
   endfunction
@@ -441,12 +482,12 @@ module tb_flit_rx;
     // compound assignment twice
     case (mode)
       0: begin
-        slot  = $urandom_range(SLOTS - 1);
+        slot = $urandom_range(SLOTS - 1);
         index = $urandom_range(SLOT_W - 1);
         g.slots[slot][index] = ~g.slots[slot][index];
       end
       1: begin
-        slot  = $urandom_range(SLOTS - 1);
+        slot = $urandom_range(SLOTS - 1);
         index = $urandom_range(TAG_W - 1);
         g.hdr.tags[slot][index] = ~g.hdr.tags[slot][index];
       end
@@ -513,10 +554,73 @@ module tb_flit_rx;
   r_beat_t buf_r[RXB_DEPTH_R];
   s_beat_t buf_s[RXB_DEPTH_S];
 
+  // receive crypto unit and release, played by the testbench
+  typedef struct {
+    flit_hdr_t  hdr;
+    flit_body_t slots;
+    int         due;
+  } plain_t;
+
+  typedef struct {
+    int   accepted_at;
+    int   on_time_at;
+    logic late;
+    int   plain_at;
+    int   checked_at;
+    int   ends[NUM_CH];
+  } held_flit_t;
+
+  typedef struct {
+    int at;
+    int count;
+  } check_t;
+
+  plain_t plain_q[$];
+  held_flit_t held[$];
+  check_t check_q[$];
+  int unsigned plain_delay;
+  int committed_end[NUM_CH];
+  int released;
+  int plain_count;
+  int last_commit;
+  int checked_count;
+  int epoch_left;
+  int epoch_count;
+  int epoch_last_accept;
+  int latency_prev;
+  int unsigned cnt_commit_on_time = 0;
+  int unsigned cnt_commit_late = 0;
+  int unsigned cnt_ev_late = 0;
+  int unsigned case_held_by_check = 0;
+  int unsigned case_held_by_write = 0;
+  int unsigned case_held_by_order = 0;
+
+  function automatic int visible(input int ch);
+    return crypt_on ? committed_end[ch] : exp_commit[ch];
+  endfunction
+
+  function automatic int max2(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  // the check of an epoch is due after a random wait, never ahead of the epoch before it
+  function automatic void end_epoch();
+    check_t c;
+    int wait_cycles;
+    wait_cycles = $urandom_range(99) < 10 ? $urandom_range(90, 30) :
+        $urandom_range(plain_delay + 12, 0);
+    c.at = int'(cycle) + wait_cycles;
+    if (check_q.size() > 0) c.at = max2(c.at, check_q[check_q.size()-1].at);
+    c.count = exp_count;
+    check_q.push_back(c);
+    epoch_count = 0;
+    epoch_left  = $urandom_range(EPOCH_LONGEST, 1);
+  endfunction
+
   function automatic void check_write(input int ch, input logic [ENTRY_W-1:0] addr);
     int unread;
     int offset;
-    unread = exp_commit[ch] - rd_pos[ch];
+    unread = visible(ch) - rd_pos[ch];
     offset = (int'(addr) - rd_pos[ch] % int'(DEPTH[ch]) + int'(DEPTH[ch])) % int'(DEPTH[ch]);
     if (int'(addr) >= int'(DEPTH[ch]) || offset < unread) begin
       $error(
@@ -602,6 +706,17 @@ module tb_flit_rx;
   endfunction
 
   function automatic void link_reset_model();
+    plain_q = {};
+    held = {};
+    check_q = {};
+    released = 0;
+    plain_count = 0;
+    last_commit = -1000;
+    checked_count = 0;
+    epoch_count = 0;
+    epoch_left = $urandom_range(EPOCH_LONGEST, 1);
+    epoch_last_accept = 0;
+    for (int c = 0; c < NUM_CH; c++) committed_end[c] = 0;
     next_seq = 0;
     send_ptr = 0;
     acked = 0;
@@ -691,7 +806,8 @@ module tb_flit_rx;
       default: ;
     endcase
 
-    if (marker_pending != 0) begin
+    // deterministic mode keeps D small so that on-time flits remain
+    if (marker_pending != 0 && (!lat_det || i_mf_cnt < 6)) begin
       marker_pending = 0;
       f = make_flit(KIND_MARKER, 0, '0, '0);
       return;
@@ -727,12 +843,56 @@ module tb_flit_rx;
   int   marker_check_at;
   int   marker_expect;
 
+  // The oldest held flit commits in the cycle after the last of: its commit cycle in
+  // deterministic mode, its check, its writes and the commit of the flit before it.
+  task automatic check_release();
+    logic late_expected;
+    late_expected = 1'b0;
+    if (held.size() > 0 && held[0].plain_at >= 0 && held[0].checked_at >= 0) begin
+      int checked_ready;
+      int written_ready;
+      int order_ready;
+      int ready;
+      checked_ready = held[0].checked_at + 1;
+      written_ready = held[0].plain_at + WRITE_CYCLES;
+      order_ready = last_commit + 1;
+      ready = max2(max2(held[0].on_time_at, checked_ready), max2(written_ready, order_ready));
+      if (ready < int'(cycle)) begin
+        $error("cycle %0d: flit %0d missed its commit in cycle %0d", cycle, released, ready);
+        errors++;
+      end
+      if (ready <= int'(cycle)) begin
+        late_expected = lat_det && (held[0].late || ready != held[0].on_time_at);
+        if (ready > held[0].on_time_at) begin
+          if (ready == checked_ready && ready > written_ready && ready > order_ready)
+            case_held_by_check++;
+          if (ready == written_ready && ready > checked_ready && ready > order_ready)
+            case_held_by_write++;
+          if (ready == order_ready && ready > checked_ready && ready > written_ready)
+            case_held_by_order++;
+        end
+        if (lat_det && late_expected) cnt_commit_late++;
+        else if (lat_det) cnt_commit_on_time++;
+        for (int c = 0; c < NUM_CH; c++) committed_end[c] = held[0].ends[c];
+        last_commit = cycle;
+        released++;
+        void'(held.pop_front());
+      end
+    end
+    if (o_ev_late) cnt_ev_late++;
+    if (o_ev_late != late_expected) begin
+      $error("cycle %0d: late event %0b, expected %0b", cycle, o_ev_late, late_expected);
+      errors++;
+    end
+  endtask
+
   // check outputs registered after the previous cycle's check
   task automatic check_registered();
+    if (crypt_on) check_release();
     for (int c = 0; c < NUM_CH; c++) begin
-      if (o_rxb_commit[c] != RXB_PTR_W'(exp_commit[c])) begin
+      if (o_rxb_commit[c] != RXB_PTR_W'(visible(c))) begin
         $error("cycle %0d: channel %0d commit %0d, expected %0d", cycle, c, o_rxb_commit[c],
-               unsigned'(RXB_PTR_W'(exp_commit[c])));
+               unsigned'(RXB_PTR_W'(visible(c))));
         errors++;
       end
     end
@@ -756,7 +916,7 @@ module tb_flit_rx;
       errors++;
     end
 
-    if (o_offset_small || o_ev_late) begin
+    if (o_offset_small || (o_ev_late && !crypt_on)) begin
       $error("cycle %0d: deterministic-release output in low-latency mode", cycle);
       errors++;
     end
@@ -795,6 +955,23 @@ module tb_flit_rx;
       $error("cycle %0d: flit %0d accepted but never unpacked", cycle, exp_count);
       errors++;
     end
+    if (o_acc_valid != (crypt_on && accept_model)) begin
+      $error("cycle %0d: accepted-flit output %0b, expected %0b", cycle, o_acc_valid,
+             crypt_on && accept_model);
+      errors++;
+    end
+    if (o_acc_valid && (o_acc_hdr != r.flit.hdr || o_acc_slots != r.flit.slots)) begin
+      $error("cycle %0d: flit %0d offered to the crypto unit differs from the flit received",
+             cycle, exp_count);
+      errors++;
+    end
+    if (o_acc_valid) begin
+      plain_t pl;
+      pl.hdr   = o_acc_hdr;
+      pl.slots = o_acc_slots ^ keystream(o_acc_hdr.seq);
+      pl.due   = cycle + plain_delay;
+      plain_q.push_back(pl);
+    end
     if (r.doomed) begin
       cnt_forced++;
       if (r.crc_ok && is_data_kind(r.flit.hdr.kind) && r.flit.hdr.seq == SEQ_W'(exp_count))
@@ -818,6 +995,22 @@ module tb_flit_rx;
       for (int c = 0; c < NUM_CH; c++) exp_commit[c] += sf.comp[c];
       if (sf.hdr_late_straddle) cnt_late_hdr++;
       exp_count++;
+      if (crypt_on) begin
+        held_flit_t h;
+        int delay;
+        delay = int'(OFFSET) - latency_prev - int'(CHECK_CYCLES);
+        h.accepted_at = cycle;
+        h.late = r.flit.hdr.kind == KIND_REPLAY || delay < 0;
+        h.on_time_at = lat_det && !h.late ? int'(cycle) + delay + 1 : 0;
+        h.plain_at = -1;
+        h.checked_at = -1;
+        for (int c = 0; c < NUM_CH; c++) h.ends[c] = exp_commit[c];
+        held.push_back(h);
+        epoch_last_accept = cycle;
+        epoch_count++;
+        epoch_left--;
+        if (epoch_left == 0) end_epoch();
+      end
       nak_sent = 1'b0;
       last_progress = cycle;
       cnt_accept++;
@@ -836,6 +1029,33 @@ module tb_flit_rx;
     end
     return r.unpacked && !accept_model;
   endfunction
+
+  // crypto unit outputs for the next clock
+  task automatic drive_crypto();
+    logic valid;
+    valid = 1'b0;
+    if (crypt_on && i_rst_n && !link_reset) begin
+      if (epoch_count > 0 && int'(cycle) - epoch_last_accept > int'(EPOCH_IDLE_END)) end_epoch();
+      while (check_q.size() > 0 && check_q[0].at <= int'(cycle)) begin
+        for (int i = checked_count; i < check_q[0].count; i++) begin
+          held[i-released].checked_at = cycle + 1;
+        end
+        checked_count = check_q[0].count;
+        void'(check_q.pop_front());
+      end
+      if (plain_q.size() > 0 && plain_q[0].due == int'(cycle) + 1) begin
+        valid = 1'b1;
+        i_plain_hdr   <= plain_q[0].hdr;
+        i_plain_slots <= plain_q[0].slots;
+        held[plain_count-released].plain_at = cycle + 1;
+        plain_count++;
+        void'(plain_q.pop_front());
+      end
+    end
+    i_plain_valid <= valid;
+    i_checked_seq <= SEQ_W'(checked_count);
+    latency_prev = int'(o_marker_latency);
+  endtask
 
   // one link clock of the model, then the stimulus for the next clock
   always @(posedge i_clk) begin
@@ -874,7 +1094,7 @@ module tb_flit_rx;
 
       // fabric side reads what was committed before this clock
       for (int c = 0; c < NUM_CH; c++) begin
-        if (rd_pos[c] < exp_commit[c] && $urandom_range(99) < drain_pct) drain(c);
+        if (rd_pos[c] < visible(c) && $urandom_range(99) < drain_pct) drain(c);
       end
 
       // arrival, predicted from the state before this clock's accept
@@ -893,7 +1113,7 @@ module tb_flit_rx;
       drop_event = 1'b0;
       if (inflight.size() > 0 && inflight[0].arrival == int'(cycle) - 2) begin
         drop_event = resolve(inflight.pop_front());
-      end else if (o_chk_valid) begin
+      end else if (o_chk_valid || o_acc_valid) begin
         $error("cycle %0d: check output with no flit due", cycle);
         errors++;
       end
@@ -942,6 +1162,7 @@ module tb_flit_rx;
     cur_flit  <= f;
     i_mf_cnt  <= i_mf_cnt + 1'b1;
     exp_seq_r <= SEQ_W'(exp_count);
+    drive_crypto();
   end
 
   assign i_rx_flit_valid = cur_valid;
@@ -995,6 +1216,14 @@ module tb_flit_rx;
   initial begin
     build_crc_table();
     verbose = $test$plusargs("verbose");
+    crypt_on = CRYPTO != 0 && !$test$plusargs("crypt_off");
+    lat_det = crypt_on && $test$plusargs("lat_det");
+    plain_delay = $urandom_range(20, 1);
+    latency_prev = 0;
+    i_plain_valid = 1'b0;
+    i_plain_hdr = '0;
+    i_plain_slots = '0;
+    i_checked_seq = '0;
     i_rst_n = 1'b0;
     i_rx_enable = 1'b0;
     link_reset = 1'b0;
@@ -1095,9 +1324,18 @@ module tb_flit_rx;
       $error("crc events %0d, expected %0d", ev_crc_seen, ev_crc_expected);
       errors++;
     end
+    if (crypt_on && (held.size() != 0 || cnt_gated != 0 || case_held_by_check == 0 ||
+                     case_held_by_write == 0 || case_held_by_order == 0 ||
+                     lat_det && (cnt_commit_on_time == 0 || cnt_commit_late == 0))) begin
+      $error(
+          "crypto path: %0d flits never committed, %0d gated cycles, held by check %0d, by writes %0d, by order %0d, %0d on time, %0d late",
+          held.size(), cnt_gated, case_held_by_check, case_held_by_write, case_held_by_order,
+          cnt_commit_on_time, cnt_commit_late);
+      errors++;
+    end
     if (case_dup_ahead == 0 || case_corrupt_idle == 0 || case_replay_in_drop == 0 ||
-        cnt_forced_good_e == 0 || cnt_gated == 0 || cnt_late_hdr == 0 || cnt_late_hdr_bad == 0 ||
-        cnt_marker == 0) begin
+        cnt_forced_good_e == 0 || (cnt_gated == 0 && !crypt_on) || cnt_late_hdr == 0 ||
+        cnt_late_hdr_bad == 0 || cnt_marker == 0) begin
       $error(
           "a directed case did not occur: dup %0d idle %0d drop %0d forced_e %0d gated %0d hdr %0d hdr_bad %0d marker %0d",
           case_dup_ahead, case_corrupt_idle, case_replay_in_drop, cnt_forced_good_e, cnt_gated,
@@ -1108,6 +1346,12 @@ module tb_flit_rx;
         "tb_flit_rx: %0s, %0d cycles, %0d accepted, %0d bad crc, %0d duplicates, %0d forced drops (%0d of E), %0d gated cycles, %0d late headers (%0d with an error), %0d resets, %0d errors",
         errors == 0 ? "PASS" : "FAIL", cycle, cnt_accept, cnt_crc_bad, cnt_dup, cnt_forced,
         cnt_forced_good_e, cnt_gated, cnt_late_hdr, cnt_late_hdr_bad, cnt_reset, errors);
+    if (crypt_on) begin
+      $display(
+          "tb_flit_rx: crypto path, %0s mode, plaintext %0d clocks after the accept, %0d committed (%0d on time, %0d late, %0d late events), held by check %0d, by writes %0d, by order %0d",
+          lat_det ? "deterministic" : "low-latency", plain_delay, released, cnt_commit_on_time,
+          cnt_commit_late, cnt_ev_late, case_held_by_check, case_held_by_write, case_held_by_order);
+    end
     if (errors != 0) $fatal(1, "tb_flit_rx failed");
     $finish;
   end
