@@ -24,15 +24,15 @@ module rd2d_flit_rx_release
 
   localparam int unsigned DEPTH = 256;
   localparam int unsigned QUEUE_ADDR_W = $clog2(DEPTH);
-  // The crypto build compares stamps for order rather than equality, because an entry can
-  // reach the queue after its commit cycle. The extra bit keeps an entry up to 511 link
-  // clocks overdue in order.
-  localparam int unsigned STAMP_W = CRYPTO != 0 ? 10 : 9;
-  localparam int unsigned HOLD_DEPTH = 32;
-  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned STAMP_W = 9;
   localparam int unsigned STAGE = 2;
   localparam int unsigned CHECK_CYCLES = 3;
   localparam int unsigned DELAY_W = OFFSET_W + 2;
+  localparam int unsigned HOLD_DEPTH = 32;
+  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned HISTORY = 2 ** OFFSET_W - CHECK_CYCLES - 2;
+  localparam int unsigned TAP_W = $clog2(HISTORY);
+  localparam int unsigned COUNT_W = SEQ_W + 2;
 
   typedef logic [NUM_CH-1:0][RXB_PTR_W-1:0] ptr_vec_t;
 
@@ -43,25 +43,6 @@ module rd2d_flit_rx_release
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
-
-  typedef struct packed {
-    logic               late;
-    logic [STAMP_W-1:0] stamp;
-  } mark_t;
-
-  logic crypt_path;
-
-  assign crypt_path = CRYPTO != 0 && i_crypt_on;
-
-  function automatic logic reached(logic [STAMP_W-1:0] stamp, logic [STAMP_W-1:0] now);
-    logic [STAMP_W-1:0] ahead;
-    ahead = now - stamp;
-    return !ahead[STAMP_W-1];
-  endfunction
-
-  function automatic logic on_time(logic crypt, logic [STAMP_W-1:0] stamp, logic [STAMP_W-1:0] now);
-    return crypt ? reached(stamp, now) : stamp == now;
-  endfunction
 
   // release time
   logic   [STAMP_W-1:0] now_r;
@@ -104,25 +85,49 @@ module rd2d_flit_rx_release
     end
   end
 
-  // accepted flits awaiting their writes
-  logic  [STAMP_W-1:0] stamp;
-  mark_t               hold_out;
-  logic                hold_empty;
-  logic                hold_full;
+  // crypto path
+  logic               crypt_path;
+  logic               enter;
+  logic               enter_late;
+  logic               hold_late;
+  logic [COUNT_W-1:0] release_count_r;
+  logic               commit;
+  logic               count_due;
+  logic               count_fresh;
+  logic               checked;
 
-  // In the crypto path a flit is stamped at its accept and enters the queue once its
-  // plaintext writes are done. Low-latency mode marks every flit late, so that it is
-  // due as soon as it has checked.
-  assign late  = i_replay || too_small_r || (crypt_path && !i_lat_det);
-  assign stamp = now_r + STAMP_W'(delay_r);
+  assign crypt_path = CRYPTO != 0 && i_crypt_on;
+  assign enter      = crypt_path ? i_written : i_accept;
 
-  if (CRYPTO != 0) begin : g_hold
-    logic                    hold_push;
-    logic                    hold_pop;
-    mark_t [ HOLD_DEPTH-1:0] hold_r;
-    logic  [HOLD_ADDR_W-1:0] hold_wr_r;
-    logic  [HOLD_ADDR_W-1:0] hold_rd_r;
-    logic  [  HOLD_ADDR_W:0] hold_count_r;
+  // The head of the crypto path is the next flit in sequence order, so it has checked
+  // once the checked pointer differs from the count of committed flits.
+  assign checked    = i_checked_seq != release_count_r[SEQ_W-1:0];
+
+  // Low-latency mode marks every flit of the crypto path late, so that it is due as
+  // soon as it has checked.
+  assign late       = i_replay || too_small_r || (crypt_path && !i_lat_det);
+  assign enter_late = crypt_path ? hold_late : late;
+
+  if (CRYPTO != 0) begin : g_crypt
+    logic                   hold_push;
+    logic                   hold_pop;
+    logic [ HOLD_DEPTH-1:0] hold_r;
+    logic [HOLD_ADDR_W-1:0] hold_wr_r;
+    logic [HOLD_ADDR_W-1:0] hold_rd_r;
+    logic [  HOLD_ADDR_W:0] hold_count_r;
+    logic [    HISTORY-1:0] history_r;
+    logic [      TAP_W-1:0] tap;
+    logic                   due_now;
+    logic [    COUNT_W-1:0] accept_count_r;
+    logic [    COUNT_W-1:0] due_ahead_r;
+    logic [    COUNT_W-1:0] due_ahead_nxt;
+    logic                   count_due_r;
+    logic                   count_fresh_r;
+
+    // late flags of accepted flits awaiting their writes
+    assign hold_push = crypt_path && i_accept;
+    assign hold_pop  = crypt_path && i_written;
+    assign hold_late = hold_r[hold_rd_r];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) begin
@@ -140,49 +145,57 @@ module rd2d_flit_rx_release
       end
     end
 
-    assign hold_push = crypt_path && i_accept;
-    assign hold_pop  = crypt_path && i_written;
-
     always_ff @(posedge i_clk) begin
       if (hold_push) begin
-        hold_r[hold_wr_r] <= '{late: late, stamp: stamp};
+        hold_r[hold_wr_r] <= late;
       end
     end
 
-    assign hold_out   = hold_r[hold_rd_r];
-    assign hold_empty = hold_count_r == '0;
-    assign hold_full  = hold_count_r == (HOLD_ADDR_W + 1)'(HOLD_DEPTH);
-  end else begin : g_no_hold
-    assign hold_out   = '0;
-    assign hold_empty = 1'b1;
-    assign hold_full  = 1'b0;
+    // A flit can wait for its check without bound, across a retrain at the worst, so its
+    // commit cycle is not kept as a stamp. The accepts of the last OFFSET cycles are kept
+    // instead, and a flit is due once its accept leaves the window at its delay. The tap
+    // is taken a cycle early so that the count is ready in the commit cycle itself, and
+    // an empty window means every accepted flit is due.
+    assign tap = too_small_r || delay_r < DELAY_W'(2) ? '0 : TAP_W'(delay_r - DELAY_W'(2));
+    assign due_now = history_r[tap];
+
+    always_comb begin
+      if (history_r == '0) begin
+        due_ahead_nxt = accept_count_r - release_count_r - COUNT_W'(commit);
+      end else begin
+        due_ahead_nxt = due_ahead_r + COUNT_W'(due_now) - COUNT_W'(commit);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        history_r      <= '0;
+        accept_count_r <= '0;
+        due_ahead_r    <= '0;
+        count_due_r    <= 1'b0;
+        count_fresh_r  <= 1'b0;
+      end else begin
+        history_r      <= {history_r[HISTORY-2:0], hold_push};
+        accept_count_r <= accept_count_r + COUNT_W'(hold_push);
+        due_ahead_r    <= due_ahead_nxt;
+        count_due_r    <= !due_ahead_nxt[COUNT_W-1] && due_ahead_nxt != '0;
+        count_fresh_r  <= history_r != '0 && due_now && due_ahead_nxt == COUNT_W'(1);
+      end
+    end
+
+    // a flit is on time when it commits in the cycle in which it became due
+    assign count_due   = count_due_r;
+    assign count_fresh = count_fresh_r;
+  end else begin : g_plain
+    assign hold_late   = 1'b0;
+    assign count_due   = 1'b0;
+    assign count_fresh = 1'b0;
   end
-
-  // entry entering the release logic
-  logic               enter;
-  logic               enter_late;
-  logic [STAMP_W-1:0] enter_stamp;
-  logic               enter_due;
-  logic               enter_due_next;
-
-  assign enter = crypt_path ? i_written : i_accept;
-  assign enter_late = crypt_path ? hold_out.late : late;
-  assign enter_stamp = crypt_path ? hold_out.stamp : stamp;
-  assign enter_due = enter_late || (crypt_path ? reached(enter_stamp, now_r) : delay_r == '0);
-  assign enter_due_next = enter_late || (crypt_path ? reached(
-      enter_stamp, next_time_r
-  ) : delay_r == DELAY_W'(1));
-
-  // The head of the crypto path is the next flit in sequence order, so it has checked
-  // when the checked pointer has passed the count of released flits.
-  logic [SEQ_W-1:0] release_seq_r;
-  logic             checked;
-
-  assign checked = !crypt_path || i_checked_seq != release_seq_r;
 
   // A flit due at once skips the queue when nothing is held, which keeps the accept
   // off the queue logic. Everything else enters the queue one cycle after its accept.
-  assign direct = enter && checked && ((!crypt_path && !i_lat_det) || (enter_due && !pending));
+  assign direct = crypt_path ? i_written && !pending && checked && (hold_late || count_due) :
+      i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
   assign push = enter && !direct;
 
   always_ff @(posedge i_clk) begin
@@ -196,9 +209,9 @@ module rd2d_flit_rx_release
   always_ff @(posedge i_clk) begin
     if (push) begin
       in_r.late   <= enter_late;
-      in_r.stamp  <= enter_stamp;
+      in_r.stamp  <= now_r + STAMP_W'(delay_r);
       in_r.end_wp <= i_end_wp;
-      in_due_r    <= enter_due_next;
+      in_due_r    <= enter_late || delay_r == DELAY_W'(1);
     end
   end
 
@@ -222,6 +235,8 @@ module rd2d_flit_rx_release
   entry_t [STAGE:0] cand;
   logic   [    1:0] cand_count;
   logic             in_listed;
+  logic             head_ready;
+  logic             in_ready;
   logic             head_free;
   logic             bypass;
   logic             advance;
@@ -254,11 +269,15 @@ module rd2d_flit_rx_release
   // The head holds the oldest entry and its due flag, both set a cycle ahead, so the
   // commit sees neither the candidate select nor a stamp compare. With the head empty
   // only the newest entry can be held, and it is released from its own register.
-  assign head_free   = !head_valid_r || (head_due_r && checked);
-  assign bypass      = !head_valid_r && in_valid_r && in_due_r && checked;
+  // In the crypto path an entry is due by the count of due flits, and released only
+  // once it has checked.
+  assign head_ready  = crypt_path ? (head_r.late || count_due) && checked : head_due_r;
+  assign in_ready    = crypt_path ? (in_r.late || count_due) && checked : in_due_r;
+  assign head_free   = !head_valid_r || head_ready;
+  assign bypass      = !head_valid_r && in_valid_r && in_ready;
   assign pop         = head_free && cand_count != '0;
   assign advance     = pop && !bypass;
-  assign release_now = (head_valid_r && head_due_r && checked) || bypass;
+  assign release_now = (head_valid_r && head_ready) || bypass;
 
   // first candidate and its due flag for the next cycle
   entry_t first;
@@ -269,11 +288,11 @@ module rd2d_flit_rx_release
   logic   head_due_next;
 
   assign first = stage_count_r != '0 ? stage_r[0] : inflight_r ? ram_rdata : in_r;
-  assign stage_due_next = stage_r[0].late || on_time(crypt_path, stage_r[0].stamp, next_time_r);
-  assign ram_due_next = ram_rdata.late || on_time(crypt_path, ram_rdata.stamp, next_time_r);
-  assign in_due_next = in_r.late || on_time(crypt_path, in_r.stamp, next_time_r);
+  assign stage_due_next = stage_r[0].late || stage_r[0].stamp == next_time_r;
+  assign ram_due_next = ram_rdata.late || ram_rdata.stamp == next_time_r;
+  assign in_due_next = in_r.late || in_r.stamp == next_time_r;
   assign first_due_next = stage_count_r != '0 ? stage_due_next : inflight_r ? ram_due_next : in_due_next;
-  assign head_due_next = head_r.late || on_time(crypt_path, head_r.stamp, next_time_r);
+  assign head_due_next = head_r.late || head_r.stamp == next_time_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -387,11 +406,13 @@ module rd2d_flit_rx_release
 
   assign o_commit = commit_r;
 
+  assign commit   = crypt_path && (direct || release_now);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      release_seq_r <= '0;
-    end else if (crypt_path && (direct || release_now)) begin
-      release_seq_r <= release_seq_r + 1'b1;
+      release_count_r <= '0;
+    end else if (commit) begin
+      release_count_r <= release_count_r + 1'b1;
     end
   end
 
@@ -410,17 +431,16 @@ module rd2d_flit_rx_release
   // The crypto path counts a late flit when it commits, because only then is it known
   // whether its epoch had checked by its commit cycle.
   logic released_late;
-  logic crypt_late;
 
-  assign released_late = direct ? enter_late || enter_stamp != now_r :
-      head_valid_r ? head_r.late || head_r.stamp != now_r : in_r.late || in_r.stamp != now_r;
-  assign crypt_late = (direct || release_now) && released_late;
+  assign released_late = direct ? enter_late : head_valid_r ? head_r.late : in_r.late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_late_r <= 1'b0;
+    end else if (crypt_path) begin
+      ev_late_r <= i_lat_det && commit && (released_late || !count_fresh);
     end else begin
-      ev_late_r <= i_lat_det && (crypt_path ? crypt_late : i_accept && late);
+      ev_late_r <= i_accept && i_lat_det && late;
     end
   end
 
@@ -441,15 +461,11 @@ module rd2d_flit_rx_release
 
   a_head_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    head_valid_r |-> head_due_r == (head_r.late || on_time(
-      crypt_path, head_r.stamp, now_r
-  )));
+    head_valid_r |-> head_due_r == (head_r.late || head_r.stamp == now_r));
 
   a_in_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    in_valid_r |-> in_due_r == (in_r.late || on_time(
-      crypt_path, in_r.stamp, now_r
-  )));
+    in_valid_r |-> in_due_r == (in_r.late || in_r.stamp == now_r));
 
   a_first_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) advance |-> first == cand[0]);
@@ -479,14 +495,34 @@ module rd2d_flit_rx_release
   a_direct_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !release_now);
 
-  // every written flit was stamped at its accept, and no more wait than the hold keeps
-  a_hold_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    crypt_path && i_accept |-> !hold_full || i_written);
+  if (CRYPTO != 0) begin : g_crypt_checks
+    logic [COUNT_W-1:0] undue;
 
-  a_hold_stamped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    crypt_path && i_written |-> !hold_empty);
+    assign undue = g_crypt.accept_count_r - release_count_r - g_crypt.due_ahead_r;
+
+    a_hold_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      g_crypt.hold_push |-> g_crypt.hold_count_r != (HOLD_ADDR_W + 1)'(HOLD_DEPTH) || g_crypt.hold_pop);
+
+    a_hold_stamped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      g_crypt.hold_pop |-> g_crypt.hold_count_r != '0);
+
+    // OFFSET and D change only in a training, when no accept is left in the window
+    a_delay_steady :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      crypt_path && i_lat_det && g_crypt.history_r != '0 |-> $stable(
+        delay_r
+    ));
+
+    // no flit is due before it is accepted, and none commits before it is due
+    a_due_accepted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !undue[COUNT_W-1]);
+
+    a_commit_due :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      commit |-> released_late || count_due);
+  end
 
   // the written path is used only in the crypto build
   a_written_crypt :

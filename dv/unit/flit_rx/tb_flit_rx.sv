@@ -16,6 +16,7 @@ module tb_flit_rx;
   localparam int unsigned WRITE_CYCLES = 3;
   localparam int unsigned EPOCH_LONGEST = 8;
   localparam int unsigned EPOCH_IDLE_END = 24;
+  localparam int unsigned LONG_CHECK_CYCLES = 700;
 
 `ifdef TB_CRYPTO
   localparam int unsigned CRYPTO = 1;
@@ -594,6 +595,8 @@ module tb_flit_rx;
   int unsigned case_held_by_check = 0;
   int unsigned case_held_by_write = 0;
   int unsigned case_held_by_order = 0;
+  int unsigned case_long_check = 0;
+  logic long_check = 1'b0;
 
   function automatic int visible(input int ch);
     return crypt_on ? committed_end[ch] : exp_commit[ch];
@@ -609,6 +612,11 @@ module tb_flit_rx;
     int wait_cycles;
     wait_cycles = $urandom_range(99) < 10 ? $urandom_range(90, 30) :
         $urandom_range(plain_delay + 12, 0);
+    if (long_check) begin
+      wait_cycles = LONG_CHECK_CYCLES;
+      long_check  = 1'b0;
+      case_long_check++;
+    end
     c.at = int'(cycle) + wait_cycles;
     if (check_q.size() > 0) c.at = max2(c.at, check_q[check_q.size()-1].at);
     c.count = exp_count;
@@ -714,7 +722,7 @@ module tb_flit_rx;
     last_commit = -1000;
     checked_count = 0;
     epoch_count = 0;
-    epoch_left = $urandom_range(EPOCH_LONGEST, 1);
+    epoch_left = crypt_on ? $urandom_range(EPOCH_LONGEST, 1) : 0;
     epoch_last_accept = 0;
     for (int c = 0; c < NUM_CH; c++) committed_end[c] = 0;
     next_seq = 0;
@@ -1067,7 +1075,8 @@ module tb_flit_rx;
     logic v;
     cycle++;
 
-    if (i_rst_n && o_ev_crc) ev_crc_seen++;
+    // the event of a flit checked just before a reset of the unit shows in its first clock
+    if ((i_rst_n || (reset_cycles == 0 && cnt_reset > 0)) && o_ev_crc) ev_crc_seen++;
     if (!i_rst_n) begin
       // a reset of the unit discards the link-layer state like a link reset
       if (reset_cycles == 0) begin
@@ -1218,7 +1227,7 @@ module tb_flit_rx;
     verbose = $test$plusargs("verbose");
     crypt_on = CRYPTO != 0 && !$test$plusargs("crypt_off");
     lat_det = crypt_on && $test$plusargs("lat_det");
-    plain_delay = $urandom_range(20, 1);
+    plain_delay = crypt_on ? $urandom_range(20, 1) : 0;
     latency_prev = 0;
     i_plain_valid = 1'b0;
     i_plain_hdr = '0;
@@ -1249,9 +1258,25 @@ module tb_flit_rx;
     // clean mixed traffic
     run(1500);
 
-    // marker between data flits
+    // marker between data flits, or on a quiet link in deterministic mode, where D
+    // changes only in a training
+    if (lat_det) begin
+      settle();
+      run(300);
+    end
     marker_pending = 1;
     run(200);
+    if (lat_det) begin
+      wait (marker_pending == 0);
+      run(300);
+      traffic_on = 1'b1;
+    end
+
+    // one epoch checked far later than any commit cycle, as across a retrain
+    if (crypt_on) begin
+      long_check = 1'b1;
+      run(3000);
+    end
 
     // random errors and timer replays
     err_pct = 5;
@@ -1324,13 +1349,13 @@ module tb_flit_rx;
       $error("crc events %0d, expected %0d", ev_crc_seen, ev_crc_expected);
       errors++;
     end
-    if (crypt_on && (held.size() != 0 || cnt_gated != 0 || case_held_by_check == 0 ||
+    if (crypt_on && (held.size() != 0 || cnt_gated != 0 || case_long_check == 0 || case_held_by_check == 0 ||
                      case_held_by_write == 0 || case_held_by_order == 0 ||
                      lat_det && (cnt_commit_on_time == 0 || cnt_commit_late == 0))) begin
       $error(
-          "crypto path: %0d flits never committed, %0d gated cycles, held by check %0d, by writes %0d, by order %0d, %0d on time, %0d late",
-          held.size(), cnt_gated, case_held_by_check, case_held_by_write, case_held_by_order,
-          cnt_commit_on_time, cnt_commit_late);
+          "crypto path: %0d flits never committed, %0d gated cycles, %0d long checks, held by check %0d, by writes %0d, by order %0d, %0d on time, %0d late",
+          held.size(), cnt_gated, case_long_check, case_held_by_check, case_held_by_write,
+          case_held_by_order, cnt_commit_on_time, cnt_commit_late);
       errors++;
     end
     if (case_dup_ahead == 0 || case_corrupt_idle == 0 || case_replay_in_drop == 0 ||
