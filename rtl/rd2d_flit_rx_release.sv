@@ -97,15 +97,15 @@ module rd2d_flit_rx_release
   logic               checked;
 
   assign crypt_path = CRYPTO != 0 && i_crypt_on;
-  assign enter      = crypt_path ? i_written : i_accept;
+  assign enter = crypt_path ? i_written : i_accept;
 
   // The head of the crypto path is the next flit in sequence order, so it has checked
   // once the checked pointer differs from the count of committed flits.
-  assign checked    = i_checked_seq != release_count_r[SEQ_W-1:0];
+  assign checked = i_checked_seq != release_count_r[SEQ_W-1:0];
 
-  // Low-latency mode marks every flit of the crypto path late, so that it is due as
-  // soon as it has checked.
-  assign late       = i_replay || too_small_r || (crypt_path && !i_lat_det);
+  // In the crypto path low-latency mode marks every flit late, so that it is due as soon
+  // as it has checked. So does a delay below 3, which the crypto path can never meet.
+  assign late = i_replay || too_small_r || (crypt_path && (!i_lat_det || delay_r < DELAY_W'(3)));
   assign enter_late = crypt_path ? hold_late : late;
 
   if (CRYPTO != 0) begin : g_crypt
@@ -117,7 +117,9 @@ module rd2d_flit_rx_release
     logic [  HOLD_ADDR_W:0] hold_count_r;
     logic [    HISTORY-1:0] history_r;
     logic [      TAP_W-1:0] tap;
-    logic                   due_now;
+    logic [      TAP_W-1:0] tap_r;
+    logic                   due_now_r;
+    logic                   window_empty_r;
     logic [    COUNT_W-1:0] accept_count_r;
     logic [    COUNT_W-1:0] due_ahead_r;
     logic [    COUNT_W-1:0] due_ahead_nxt;
@@ -153,33 +155,42 @@ module rd2d_flit_rx_release
 
     // A flit can wait for its check without bound, across a retrain at the worst, so its
     // commit cycle is not kept as a stamp. The accepts of the last OFFSET cycles are kept
-    // instead, and a flit is due once its accept leaves the window at its delay. The tap
-    // is taken a cycle early so that the count is ready in the commit cycle itself, and
-    // an empty window means every accepted flit is due.
-    assign tap = too_small_r || delay_r < DELAY_W'(2) ? '0 : TAP_W'(delay_r - DELAY_W'(2));
-    assign due_now = history_r[tap];
+    // instead, and a flit is due once its accept reaches its delay in the window. The tap
+    // and the window bit are registered, which is why a delay below 3 counts as too small,
+    // and an empty window means every accepted flit is due.
+    assign tap = too_small_r || delay_r < DELAY_W'(3) ? '0 : TAP_W'(delay_r - DELAY_W'(3));
 
-    always_comb begin
-      if (history_r == '0) begin
-        due_ahead_nxt = accept_count_r - release_count_r - COUNT_W'(commit);
-      end else begin
-        due_ahead_nxt = due_ahead_r + COUNT_W'(due_now) - COUNT_W'(commit);
-      end
-    end
+    // The commit of this cycle is applied last, through selects only, because it comes
+    // from the checked pointer and the release decision.
+    logic [COUNT_W-1:0] due_base;
+    logic               base_over_0;
+    logic               base_over_1;
+
+    assign due_base = window_empty_r ? accept_count_r - release_count_r : due_ahead_r + COUNT_W'(due_now_r);
+    assign base_over_0 = !due_base[COUNT_W-1] && due_base != '0;
+    assign base_over_1 = !due_base[COUNT_W-1] && due_base[COUNT_W-2:1] != '0;
+    assign due_ahead_nxt = commit ? due_base - 1'b1 : due_base;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) begin
         history_r      <= '0;
+        window_empty_r <= 1'b1;
+        tap_r          <= '0;
+        due_now_r      <= 1'b0;
         accept_count_r <= '0;
         due_ahead_r    <= '0;
         count_due_r    <= 1'b0;
         count_fresh_r  <= 1'b0;
       end else begin
-        history_r      <= {history_r[HISTORY-2:0], hold_push};
+        history_r <= {history_r[HISTORY-2:0], hold_push};
+        window_empty_r <= history_r[HISTORY-2:0] == '0 && !hold_push;
+        tap_r <= tap;
+        due_now_r <= history_r[tap_r];
         accept_count_r <= accept_count_r + COUNT_W'(hold_push);
-        due_ahead_r    <= due_ahead_nxt;
-        count_due_r    <= !due_ahead_nxt[COUNT_W-1] && due_ahead_nxt != '0;
-        count_fresh_r  <= history_r != '0 && due_now && due_ahead_nxt == COUNT_W'(1);
+        due_ahead_r <= due_ahead_nxt;
+        count_due_r <= commit ? base_over_1 : base_over_0;
+        count_fresh_r  <= !window_empty_r && due_now_r &&
+            (commit ? due_base == COUNT_W'(2) : due_base == COUNT_W'(1));
       end
     end
 
@@ -511,8 +522,10 @@ module rd2d_flit_rx_release
     // OFFSET and D change only in a training, when no accept is left in the window
     a_delay_steady :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      crypt_path && i_lat_det && g_crypt.history_r != '0 |-> $stable(
+      crypt_path && i_lat_det && !g_crypt.window_empty_r |-> $stable(
         delay_r
+    ) && $stable(
+        g_crypt.tap_r
     ));
 
     // no flit is due before it is accepted, and none commits before it is due
