@@ -1227,7 +1227,7 @@ module tb_flit_rx;
     verbose = $test$plusargs("verbose");
     crypt_on = CRYPTO != 0 && !$test$plusargs("crypt_off");
     lat_det = crypt_on && $test$plusargs("lat_det");
-    plain_delay = crypt_on ? $urandom_range(20, 1) : 0;
+    plain_delay = crypt_on ? $urandom_range(20, 4) : 0;
     latency_prev = 0;
     i_plain_valid = 1'b0;
     i_plain_hdr = '0;
