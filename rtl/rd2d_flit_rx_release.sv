@@ -508,8 +508,10 @@ module rd2d_flit_rx_release
 
   if (CRYPTO != 0) begin : g_crypt_checks
     logic [COUNT_W-1:0] undue;
+    logic [COUNT_W-1:0] held;
 
     assign undue = g_crypt.accept_count_r - release_count_r - g_crypt.due_ahead_r;
+    assign held  = g_crypt.accept_count_r - release_count_r;
 
     a_hold_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -527,6 +529,10 @@ module rd2d_flit_rx_release
     ) && $stable(
         g_crypt.tap_r
     ));
+
+    // the checked pointer is told from the committed count by its low bits alone
+    a_checked_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) held < COUNT_W'(2 ** SEQ_W));
 
     // no flit is due before it is accepted, and none commits before it is due
     a_due_accepted :
