@@ -24,6 +24,15 @@ unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
 not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
 order, the epochs and the key switch of the crypto build are not built.
 
+The receive pipeline of the crypto build is built in ``rd2d_flit_rx`` and
+tested in its unit bench, which stands in for the receive crypto unit with a
+pad in place of the cipher (the Verification document, section Crypto
+receive path). The top ties its new ports off, because no receive crypto
+unit is wired there yet, and the receive buffers keep the depths of
+``CRYPTO`` of 0. The crypto path has not run with the lockstep drop of the
+bonded build, in a two-die test or in a proof, and the synthesis of
+``rd2d_flit_rx`` with ``CRYPTO`` of 1 is in no make target.
+
 Missed targets and weaknesses
 =============================
 
@@ -182,6 +191,17 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+
+- The crypto path of ``rd2d_flit_rx`` keeps the late flags of at most 32
+  accepted flits whose plaintext writes are not yet done, so the receive
+  crypto unit must return each flit within 30 link clocks of its accept.
+  The check of a flit compares the low 8 bits of the checked pointer with
+  the count of committed flits, so fewer than 256 accepted flits may wait
+  for their commit. Deterministic release times each flit by the accepts of
+  the last 251 link clocks, so ``OFFSET`` and D must stay unchanged while a
+  flit accepted in that window is held. All three hold when the receive
+  side keeps the specification's 20 link clocks and D changes only in a
+  training, and an assertion of ``rd2d_flit_rx_release`` checks each.
 
 Failing tests
 =============

@@ -518,6 +518,87 @@ write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
 
+Crypto receive path
+===================
+
+``rd2d_flit_rx`` with ``CRYPTO`` of 1 is tested by the flit receiver bench in
+a crypto mode (``dv/unit/flit_rx/tb_flit_rx_crypto.f``), in which the bench
+stands in for the receive crypto unit. The sender encrypts the slots of
+every DATA and REPLAY flit with a pad drawn from its sequence number, so the
+CRC covers the ciphertext and an entry unpacked from the arriving flit
+rather than from the plaintext is read as wrong. The bench decrypts each
+flit offered on ``o_acc_*`` and returns it on ``i_plain_*`` a fixed number
+of link clocks later, 4 to 20, drawn from the seed. It divides the accepted
+flits into epochs of 1 to 8 flits, ends an epoch that has had no accept for
+24 link clocks, and advances ``i_checked_seq`` to the end of each epoch
+after a random wait, in order and never past an accepted flit. One wait in
+ten is 30 to 90 link clocks, and one epoch per run is held for 700 link
+clocks, longer than the 512 link clocks that a 9-bit stamp tells apart. Flit errors,
+replays, forced drops, full buffers, x32 pacing, a link reset and a reset of
+the unit follow the plain test. In deterministic mode (``OFFSET`` of 64) the
+MARKER is sent on a quiet link with D below 8, because D changes only in a
+training.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - accepted flit
+     - offered on ``o_acc_*`` in the clock of its accept, header and slots
+       equal to the flit received, and nothing offered otherwise
+   * - commit
+     - every clock, each channel's commit pointer equals the end position of
+       the flits committed so far, and a flit commits in the clock after
+       the last of its commit cycle (deterministic mode only), its check,
+       its writes becoming visible (3 clocks after its plaintext) and the
+       commit of the flit before it
+   * - late flits
+     - in deterministic mode ``o_ev_late`` pulses with the commit of every
+       REPLAY flit and of every flit that commits after its commit cycle,
+       and never otherwise. Low-latency mode counts none
+   * - entries
+     - each read in order, once, and equal to the message sent, and no
+       write lands on an unread entry
+   * - free-space gate
+     - never met, because every plaintext flit holds credit
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode
+   * - ``flit_rx_crypto``
+     - crypto path, low-latency mode
+   * - ``flit_rx_crypto_det``
+     - crypto path, deterministic mode
+   * - ``flit_rx_crypto_off``
+     - crypto build with ``i_crypt_on`` low, and every check of the plain
+       test
+
+The three tests pass with their listed seeds. ``flit_rx_crypto`` and
+``flit_rx_crypto_det`` also pass with seeds 1 to 20, and
+``flit_rx_crypto_off`` with seeds 1 to 13 (``make test`` with ``--seeds``).
+With its seed ``flit_rx_crypto_det`` commits 1,568 flits on time and 8,544 late, among
+them 299 that wait for their check alone and 18 for their writes alone
+(``make test TESTS=flit_rx_crypto_det``). Rebuilt with Verilator (``make
+coverage TESTS='flit_rx_crypto flit_rx_crypto_det flit_rx_crypto_off
+flit_rx flit_rx_release flit_rx_lock'``), the six tests pass and reach
+every line and branch of ``rd2d_flit_rx`` and ``rd2d_flit_rx_release``. The
+bench was seen to fail with the check of the release queue forced true,
+with the unpack taken from the arriving ciphertext, and with a release queue
+that kept each flit's commit cycle as a stamp, which held the epoch of 700
+link clocks too long. The existing ``flit_rx``, ``flit_rx_release`` and
+``flit_rx_lock`` tests and ``top_traffic``, ``top_flit_errors`` and
+``top_sat_w`` pass on this tree, and the mutant rows of the two files
+(``M21``, ``M33``, ``M34`` and ``M53``) give the results listed for them.
+
+With ``CRYPTO`` of 0, and with ``CRYPTO`` of 1 and ``i_crypt_on`` low,
+``rd2d_flit_rx`` was synthesized with its new inputs tied low and proved
+equivalent to the unit of before the change by the equivalence checker,
+with registers free. These two checks were run by hand, and no make target
+repeats them.
+
 Coverage
 ========
 
