@@ -30,8 +30,8 @@ module rd2d_flit_rx_release
   localparam int unsigned DELAY_W = OFFSET_W + 2;
   localparam int unsigned HOLD_DEPTH = 32;
   localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
-  localparam int unsigned HISTORY = 2 ** OFFSET_W - CHECK_CYCLES - 2;
-  localparam int unsigned TAP_W = $clog2(HISTORY);
+  localparam int unsigned TAP_W = OFFSET_W;
+  localparam int unsigned HISTORY = 2 ** TAP_W;
   localparam int unsigned COUNT_W = SEQ_W + 2;
 
   typedef logic [NUM_CH-1:0][RXB_PTR_W-1:0] ptr_vec_t;
