@@ -154,10 +154,12 @@ module rd2d_flit_rx_release
     end
 
     // A flit can wait for its check without bound, across a retrain at the worst, so its
-    // commit cycle is not kept as a stamp. The accepts of the last OFFSET cycles are kept
+    // commit cycle is not kept as a stamp. The accepts of the last 256 cycles are kept
     // instead, and a flit is due once its accept reaches its delay in the window. The tap
     // and the window bit are registered, which is why a delay below 3 counts as too small,
-    // and an empty window means every accepted flit is due.
+    // and an empty window means every accepted flit is due. The tap is taken only while
+    // the window is empty, because a training loads new settings within a few clocks of
+    // the last accept, and the flits held then keep the delay they were accepted with.
     assign tap = too_small_r || delay_r < DELAY_W'(3) ? '0 : TAP_W'(delay_r - DELAY_W'(3));
 
     // The commit of this cycle is applied last, through selects only, because it comes
@@ -184,7 +186,7 @@ module rd2d_flit_rx_release
       end else begin
         history_r <= {history_r[HISTORY-2:0], hold_push};
         window_empty_r <= history_r[HISTORY-2:0] == '0 && !hold_push;
-        tap_r <= tap;
+        tap_r <= window_empty_r ? tap : tap_r;
         due_now_r <= history_r[tap_r];
         accept_count_r <= accept_count_r + COUNT_W'(hold_push);
         due_ahead_r <= due_ahead_nxt;
@@ -417,7 +419,8 @@ module rd2d_flit_rx_release
 
   assign o_commit = commit_r;
 
-  assign commit   = crypt_path && (direct || release_now);
+  // a link reset discards the flit that would commit in its first clock, uncounted
+  assign commit   = crypt_path && !i_clear && (direct || release_now);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -521,14 +524,10 @@ module rd2d_flit_rx_release
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       g_crypt.hold_pop |-> g_crypt.hold_count_r != '0);
 
-    // OFFSET and D change only in a training, when no accept is left in the window
+    // OFFSET and D change only in a training, so every accept in the window has one delay
     a_delay_steady :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      crypt_path && i_lat_det && !g_crypt.window_empty_r |-> $stable(
-        delay_r
-    ) && $stable(
-        g_crypt.tap_r
-    ));
+      crypt_path && i_accept && !late && !g_crypt.window_empty_r |-> g_crypt.tap == g_crypt.tap_r);
 
     // the checked pointer is told from the committed count by its low bits alone
     a_checked_range :
