@@ -198,10 +198,12 @@ Missed targets and weaknesses
   The check of a flit compares the low 8 bits of the checked pointer with
   the count of committed flits, so fewer than 256 accepted flits may wait
   for their commit. Deterministic release times each flit by the accepts of
-  the last 256 link clocks, so ``OFFSET`` and D must stay unchanged while a
-  flit accepted in that window is held. All three hold when the receive
-  side keeps the specification's 20 link clocks and D changes only in a
-  training, and an assertion of ``rd2d_flit_rx_release`` checks each.
+  the last 256 link clocks, and a flit takes the delay in force when that
+  window was last empty, so ``OFFSET`` and D must not change between two
+  accepts less than 256 link clocks apart. All three hold when the receive
+  side keeps the specification's 20 link clocks and ``OFFSET`` and D change
+  only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
+  each.
 
 Failing tests
 =============

@@ -575,20 +575,37 @@ training.
    * - ``flit_rx_crypto_off``
      - crypto build with ``i_crypt_on`` low, and every check of the plain
        test
+   * - ``flit_rx_release_crypto``
+     - the release queue alone in its crypto path, both modes
 
-The three tests pass with their listed seeds. ``flit_rx_crypto`` and
-``flit_rx_crypto_det`` also pass with seeds 1 to 20, and
-``flit_rx_crypto_off`` with seeds 1 to 13 (``make test`` with ``--seeds``).
-With its seed ``flit_rx_crypto_det`` commits 1,568 flits on time and 8,544 late, among
-them 299 that wait for their check alone and 18 for their writes alone
-(``make test TESTS=flit_rx_crypto_det``). Rebuilt with Verilator (``make
-coverage TESTS='flit_rx_crypto flit_rx_crypto_det flit_rx_crypto_off
-flit_rx flit_rx_release flit_rx_lock'``), the six tests pass and reach
-every line and branch of ``rd2d_flit_rx`` and ``rd2d_flit_rx_release``. The
-bench was seen to fail with the check of the release queue forced true,
-with the unpack taken from the arriving ciphertext, and with a release queue
-that kept each flit's commit cycle as a stamp, which held the epoch of 700
-link clocks too long. The existing ``flit_rx``, ``flit_rx_release`` and
+``flit_rx_release_crypto`` drives the release queue with accepts at up to
+one per clock, the write of each flit a fixed 3 to 22 clocks after its
+accept and the checked pointer as above, without the credit limit of the
+receiver. It retrains with flits still held, so that ``OFFSET`` and D
+change within a few clocks of the last accept, holds one epoch for 700
+clocks, fills the queue to 252 flits at an ``OFFSET`` of 255, runs the waits
+of 0 to 5 clocks and low-latency mode, and resets the link with about 200
+flits held. Its model gives every commit pointer and late event by the rule
+of the commit table above.
+
+The four tests pass with their listed seeds. ``flit_rx_crypto``,
+``flit_rx_crypto_det`` and ``flit_rx_release_crypto`` also pass with seeds
+1 to 20, and ``flit_rx_crypto_off`` with seeds 1 to 13 (``make test`` with
+``--seeds``). With its seed ``flit_rx_crypto_det`` commits 1,568 flits on
+time and 8,544 late, among them 299 that wait for their check alone and 18
+for their writes alone (``make test TESTS=flit_rx_crypto_det``). Rebuilt
+with Verilator (``make coverage TESTS='flit_rx_crypto flit_rx_crypto_det
+flit_rx_crypto_off flit_rx_release_crypto flit_rx flit_rx_release
+flit_rx_lock'``), the seven tests pass and reach every line and branch of
+``rd2d_flit_rx`` and ``rd2d_flit_rx_release``.
+
+The receiver bench was seen to fail with the check of the release queue
+forced true, with the unpack taken from the arriving ciphertext, and with a
+release queue that kept each flit's commit cycle as a stamp, which held the
+epoch of 700 link clocks too long. ``flit_rx_release_crypto`` failed with a
+window tap that followed ``OFFSET`` and D while flits were held, and it
+found a late event counted for a flit that a link reset discarded. Both
+were corrected. The existing ``flit_rx``, ``flit_rx_release`` and
 ``flit_rx_lock`` tests and ``top_traffic``, ``top_flit_errors`` and
 ``top_sat_w`` pass on this tree, and the mutant rows of the two files
 (``M21``, ``M33``, ``M34`` and ``M53``) give the results listed for them.
