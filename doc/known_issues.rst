@@ -196,8 +196,8 @@ Missed targets and weaknesses
   accepted flits whose plaintext writes are not yet done, so the receive
   crypto unit must return each flit within 30 link clocks of its accept.
   The check of a flit compares the low 8 bits of the checked pointer with
-  the count of committed flits, so fewer than 256 accepted flits may wait
-  for their commit. Deterministic release times each flit by the accepts of
+  the count of committed flits, so at most 255 accepted flits may wait for
+  their commit. Deterministic release times each flit by the accepts of
   the last 256 link clocks, and a flit takes the delay in force when that
   window was last empty, so ``OFFSET`` and D must not change between two
   accepts less than 256 link clocks apart. All three hold when the receive
