@@ -245,13 +245,13 @@ top or of their unit, so no test can catch them. Twelve were proved
 equivalent, one is caught by a unit test since the specification defines the
 routing that it changes, and two are waived.
 
-- ``M74``: proved equivalent by ``dv/mutants/M74.eqy``, which ``make
+- ``M80``: proved equivalent by ``dv/mutants/M80.eqy``, which ``make
   mutants`` runs. The fault replaces the decrement ``1'b1`` of the due count
   of the crypto release with ``2'b1``, which is the same value.
-- ``M83``: proved equivalent by ``dv/mutants/M83.eqy``, which ``make
+- ``M88``: proved equivalent by ``dv/mutants/M88.eqy``, which ``make
   mutants`` runs. The fault changes the due flag of the release queue in the
   build with ``CRYPTO`` of 0, where only the crypto path reads it.
-- ``M77``: waived as equivalent. The fault changes the reset value of the
+- ``M82``: waived as equivalent. The fault changes the reset value of the
   empty-window flag of the crypto release. In the first clock after a reset
   the window, the due count and the committed count are all zero as well, so
   both values of the flag give a due count of zero and no fresh flit. No

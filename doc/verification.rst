@@ -609,11 +609,11 @@ were corrected. The existing ``flit_rx``, ``flit_rx_release`` and
 ``flit_rx_lock`` tests and ``top_traffic``, ``top_flit_errors`` and
 ``top_sat_w`` pass on this tree, and the mutant rows of the two files
 (``M21``, ``M33``, ``M34`` and ``M53``) give the results listed for them.
-Eleven rows (``M74``, ``M75`` and ``M77`` to ``M85``) were drawn from the
+Eleven rows (``M80``, ``M81`` and ``M82`` to ``M90``) were drawn from the
 lines that the crypto path added or changed, with
 ``dv/mutants/units_crypt_rx.txt``. Eight are caught by
 ``flit_rx_crypto_det``, two are proved equivalent and one is waived (``make
-mutants MUTANTS='--all M74 M75 M77 M78 M79 M80 M81 M82 M83 M84 M85'``). A
+mutants MUTANTS='--all M80 M81 M82 M83 M84 M85 M86 M87 M88 M89 M90'``). A
 twelfth row did not build and left the table.
 
 With ``CRYPTO`` of 0, and with ``CRYPTO`` of 1 and ``i_crypt_on`` low,
