@@ -46,6 +46,15 @@ passes its ``CRYPTO`` parameter to both units but ties their new inputs to
 no secure stream and no valid key, and leaves their new outputs open, until
 the send and receive units of the crypto build are placed in it.
 
+The receive pipeline of the crypto build is built in ``rd2d_flit_rx`` and
+tested in its unit bench, which stands in for the receive crypto unit with a
+pad in place of the cipher (the Verification document, section Crypto
+receive path). The top ties its new ports off, because no receive crypto
+unit is wired there yet, and the receive buffers keep the depths of
+``CRYPTO`` of 0. The crypto path has not run with the lockstep drop of the
+bonded build, in a two-die test or in a proof, and the synthesis of
+``rd2d_flit_rx`` with ``CRYPTO`` of 1 is in no make target.
+
 Missed targets and weaknesses
 =============================
 
@@ -256,6 +265,18 @@ Missed targets and weaknesses
 - Crypto build: the sequencer reads the next sequence number of each stack
   when it sends ``SBM_CRYPT`` in ``TS_AGREE``. It relies on the packer
   packing nothing between that point and ``TS_ACTIVE``.
+- The crypto path of ``rd2d_flit_rx`` keeps the late flags of at most 32
+  accepted flits whose plaintext writes are not yet done, so the receive
+  crypto unit must return each flit within 30 link clocks of its accept.
+  The check of a flit compares the low 8 bits of the checked pointer with
+  the count of committed flits, so at most 255 accepted flits may wait for
+  their commit. Deterministic release times each flit by the accepts of
+  the last 256 link clocks, and a flit takes the delay in force when that
+  window was last empty, so ``OFFSET`` and D must not change between two
+  accepts less than 256 link clocks apart. All three hold when the receive
+  side keeps the specification's 20 link clocks and ``OFFSET`` and D change
+  only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
+  each.
 
 Failing tests
 =============
@@ -292,10 +313,22 @@ No test is listed as failing in the coverage build.
 Mutants that cannot be caught
 =============================
 
-Twelve rows of the mutant table change no behaviour at the ports of the top
-or of their unit, so no test can catch them. Ten were proved equivalent, one
-is caught by a unit test since the specification defines the routing that it
-changes, and one is waived.
+Fifteen rows of the mutant table change no behaviour at the ports of the
+top or of their unit, so no test can catch them. Twelve were proved
+equivalent, one is caught by a unit test since the specification defines the
+routing that it changes, and two are waived.
+
+- ``M80``: proved equivalent by ``dv/mutants/M80.eqy``, which ``make
+  mutants`` runs. The fault replaces the decrement ``1'b1`` of the due count
+  of the crypto release with ``2'b1``, which is the same value.
+- ``M88``: proved equivalent by ``dv/mutants/M88.eqy``, which ``make
+  mutants`` runs. The fault changes the due flag of the release queue in the
+  build with ``CRYPTO`` of 0, where only the crypto path reads it.
+- ``M82``: waived as equivalent. The fault changes the reset value of the
+  empty-window flag of the crypto release. In the first clock after a reset
+  the window, the due count and the committed count are all zero as well, so
+  both values of the flag give a due count of zero and no fresh flit. No
+  proof was attempted.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its

@@ -1,6 +1,8 @@
 module rd2d_flit_rx_release
   import rd2d_pkg::*;
-(
+#(
+    parameter int unsigned CRYPTO = 0
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_clear,
@@ -12,6 +14,9 @@ module rd2d_flit_rx_release
     input  logic                               i_accept,
     input  logic                               i_replay,
     input  logic [  NUM_CH-1:0][RXB_PTR_W-1:0] i_end_wp,
+    input  logic                               i_crypt_on,
+    input  logic                               i_written,
+    input  logic [   SEQ_W-1:0]                i_checked_seq,
     output logic [  NUM_CH-1:0][RXB_PTR_W-1:0] o_commit,
     output logic                               o_offset_small,
     output logic                               o_ev_late
@@ -23,6 +28,11 @@ module rd2d_flit_rx_release
   localparam int unsigned STAGE = 2;
   localparam int unsigned CHECK_CYCLES = 3;
   localparam int unsigned DELAY_W = OFFSET_W + 2;
+  localparam int unsigned HOLD_DEPTH = 32;
+  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned TAP_W = OFFSET_W;
+  localparam int unsigned HISTORY = 2 ** TAP_W;
+  localparam int unsigned COUNT_W = SEQ_W + 2;
 
   typedef logic [NUM_CH-1:0][RXB_PTR_W-1:0] ptr_vec_t;
 
@@ -75,11 +85,131 @@ module rd2d_flit_rx_release
     end
   end
 
+  // crypto path
+  logic               crypt_path;
+  logic               enter;
+  logic               enter_late;
+  logic               hold_late;
+  logic [COUNT_W-1:0] release_count_r;
+  logic               commit;
+  logic               count_due;
+  logic               count_fresh;
+  logic               checked;
+
+  assign crypt_path = CRYPTO != 0 && i_crypt_on;
+  assign enter = crypt_path ? i_written : i_accept;
+
+  // The head of the crypto path is the next flit in sequence order, so it has checked
+  // once the checked pointer differs from the count of committed flits.
+  assign checked = i_checked_seq != release_count_r[SEQ_W-1:0];
+
+  // In the crypto path low-latency mode marks every flit late, so that it is due as soon
+  // as it has checked. So does a delay below 3, which the crypto path can never meet.
+  assign late = i_replay || too_small_r || (crypt_path && (!i_lat_det || delay_r < DELAY_W'(3)));
+  assign enter_late = crypt_path ? hold_late : late;
+
+  if (CRYPTO != 0) begin : g_crypt
+    logic                   hold_push;
+    logic                   hold_pop;
+    logic [ HOLD_DEPTH-1:0] hold_r;
+    logic [HOLD_ADDR_W-1:0] hold_wr_r;
+    logic [HOLD_ADDR_W-1:0] hold_rd_r;
+    logic [  HOLD_ADDR_W:0] hold_count_r;
+    logic [    HISTORY-1:0] history_r;
+    logic [      TAP_W-1:0] tap;
+    logic [      TAP_W-1:0] tap_r;
+    logic                   due_now_r;
+    logic                   window_empty_r;
+    logic [    COUNT_W-1:0] accept_count_r;
+    logic [    COUNT_W-1:0] due_ahead_r;
+    logic [    COUNT_W-1:0] due_ahead_nxt;
+    logic                   count_due_r;
+    logic                   count_fresh_r;
+
+    // late flags of accepted flits awaiting their writes
+    assign hold_push = crypt_path && i_accept;
+    assign hold_pop  = crypt_path && i_written;
+    assign hold_late = hold_r[hold_rd_r];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        hold_wr_r    <= '0;
+        hold_rd_r    <= '0;
+        hold_count_r <= '0;
+      end else begin
+        if (hold_push) begin
+          hold_wr_r <= hold_wr_r + 1'b1;
+        end
+        if (hold_pop) begin
+          hold_rd_r <= hold_rd_r + 1'b1;
+        end
+        hold_count_r <= hold_count_r + (HOLD_ADDR_W + 1)'(hold_push) - (HOLD_ADDR_W + 1)'(hold_pop);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (hold_push) begin
+        hold_r[hold_wr_r] <= late;
+      end
+    end
+
+    // A flit can wait for its check without bound, across a retrain at the worst, so its
+    // commit cycle is not kept as a stamp. The accepts of the last 256 cycles are kept
+    // instead, and a flit is due once its accept reaches its delay in the window. The tap
+    // and the window bit are registered, which is why a delay below 3 counts as too small,
+    // and an empty window means every accepted flit is due. The tap is taken only while
+    // the window is empty, because a training loads new settings within a few clocks of
+    // the last accept, and the flits held then keep the delay they were accepted with.
+    assign tap = too_small_r || delay_r < DELAY_W'(3) ? '0 : TAP_W'(delay_r - DELAY_W'(3));
+
+    // The commit of this cycle is applied last, through selects only, because it comes
+    // from the checked pointer and the release decision.
+    logic [COUNT_W-1:0] due_base;
+    logic               base_over_0;
+    logic               base_over_1;
+
+    assign due_base = window_empty_r ? accept_count_r - release_count_r : due_ahead_r + COUNT_W'(due_now_r);
+    assign base_over_0 = !due_base[COUNT_W-1] && due_base != '0;
+    assign base_over_1 = !due_base[COUNT_W-1] && due_base[COUNT_W-2:1] != '0;
+    assign due_ahead_nxt = commit ? due_base - 1'b1 : due_base;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        history_r      <= '0;
+        window_empty_r <= 1'b1;
+        tap_r          <= '0;
+        due_now_r      <= 1'b0;
+        accept_count_r <= '0;
+        due_ahead_r    <= '0;
+        count_due_r    <= 1'b0;
+        count_fresh_r  <= 1'b0;
+      end else begin
+        history_r <= {history_r[HISTORY-2:0], hold_push};
+        window_empty_r <= history_r[HISTORY-2:0] == '0 && !hold_push;
+        tap_r <= window_empty_r ? tap : tap_r;
+        due_now_r <= history_r[tap_r];
+        accept_count_r <= accept_count_r + COUNT_W'(hold_push);
+        due_ahead_r <= due_ahead_nxt;
+        count_due_r <= commit ? base_over_1 : base_over_0;
+        count_fresh_r  <= !window_empty_r && due_now_r &&
+            (commit ? due_base == COUNT_W'(2) : due_base == COUNT_W'(1));
+      end
+    end
+
+    // a flit is on time when it commits in the cycle in which it became due
+    assign count_due   = count_due_r;
+    assign count_fresh = count_fresh_r;
+  end else begin : g_plain
+    assign hold_late   = 1'b0;
+    assign count_due   = 1'b0;
+    assign count_fresh = 1'b0;
+  end
+
   // A flit due at once skips the queue when nothing is held, which keeps the accept
   // off the queue logic. Everything else enters the queue one cycle after its accept.
-  assign late   = i_replay || too_small_r;
-  assign direct = i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
-  assign push   = i_accept && !direct;
+  assign direct = crypt_path ? i_written && !pending && checked && (hold_late || count_due) :
+      i_accept && (!i_lat_det || ((late || delay_r == '0) && !pending));
+  assign push = enter && !direct;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -91,10 +221,10 @@ module rd2d_flit_rx_release
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      in_r.late   <= late;
+      in_r.late   <= enter_late;
       in_r.stamp  <= now_r + STAMP_W'(delay_r);
       in_r.end_wp <= i_end_wp;
-      in_due_r    <= late || delay_r == DELAY_W'(1);
+      in_due_r    <= enter_late || delay_r == DELAY_W'(1);
     end
   end
 
@@ -118,6 +248,8 @@ module rd2d_flit_rx_release
   entry_t [STAGE:0] cand;
   logic   [    1:0] cand_count;
   logic             in_listed;
+  logic             head_ready;
+  logic             in_ready;
   logic             head_free;
   logic             bypass;
   logic             advance;
@@ -150,11 +282,15 @@ module rd2d_flit_rx_release
   // The head holds the oldest entry and its due flag, both set a cycle ahead, so the
   // commit sees neither the candidate select nor a stamp compare. With the head empty
   // only the newest entry can be held, and it is released from its own register.
-  assign head_free   = !head_valid_r || head_due_r;
-  assign bypass      = !head_valid_r && in_valid_r && in_due_r;
+  // In the crypto path an entry is due by the count of due flits, and released only
+  // once it has checked.
+  assign head_ready  = crypt_path ? (head_r.late || count_due) && checked : head_due_r;
+  assign in_ready    = crypt_path ? (in_r.late || count_due) && checked : in_due_r;
+  assign head_free   = !head_valid_r || head_ready;
+  assign bypass      = !head_valid_r && in_valid_r && in_ready;
   assign pop         = head_free && cand_count != '0;
   assign advance     = pop && !bypass;
-  assign release_now = (head_valid_r && head_due_r) || bypass;
+  assign release_now = (head_valid_r && head_ready) || bypass;
 
   // first candidate and its due flag for the next cycle
   entry_t first;
@@ -283,6 +419,17 @@ module rd2d_flit_rx_release
 
   assign o_commit = commit_r;
 
+  // a link reset discards the flit that would commit in its first clock, uncounted
+  assign commit   = crypt_path && !i_clear && (direct || release_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      release_count_r <= '0;
+    end else if (commit) begin
+      release_count_r <= release_count_r + 1'b1;
+    end
+  end
+
   // late flits and the offset check
   logic offset_small_r;
   logic ev_late_r;
@@ -295,9 +442,17 @@ module rd2d_flit_rx_release
     end
   end
 
+  // The crypto path counts a late flit when it commits, because only then is it known
+  // whether its epoch had checked by its commit cycle.
+  logic released_late;
+
+  assign released_late = direct ? enter_late : head_valid_r ? head_r.late : in_r.late;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_late_r <= 1'b0;
+    end else if (crypt_path) begin
+      ev_late_r <= i_lat_det && commit && (released_late || !count_fresh);
     end else begin
       ev_late_r <= i_accept && i_lat_det && late;
     end
@@ -313,9 +468,9 @@ module rd2d_flit_rx_release
   assign oldest_late = head_valid_r ? head_r.late : in_r.late;
   assign overdue = now_r - (head_valid_r ? head_r.stamp : in_r.stamp);
 
-  // an on-time entry is released no later than its release cycle
+  // an on-time entry is released no later than its release cycle, unless it waits for its check
   a_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || crypt_path)
     (head_valid_r || in_valid_r) && !oldest_late |-> overdue == '0 || overdue[STAMP_W-1]);
 
   a_head_due :
@@ -348,11 +503,48 @@ module rd2d_flit_rx_release
 
   // the mode changes only at a retrain, after the queue has drained
   a_one_path :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || crypt_path)
     i_accept && !i_lat_det |-> !pending);
 
   a_direct_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct |-> !release_now);
+
+  if (CRYPTO != 0) begin : g_crypt_checks
+    logic [COUNT_W-1:0] undue;
+    logic [COUNT_W-1:0] held;
+
+    assign undue = g_crypt.accept_count_r - release_count_r - g_crypt.due_ahead_r;
+    assign held  = g_crypt.accept_count_r - release_count_r;
+
+    a_hold_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      g_crypt.hold_push |-> g_crypt.hold_count_r != (HOLD_ADDR_W + 1)'(HOLD_DEPTH) || g_crypt.hold_pop);
+
+    a_hold_stamped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      g_crypt.hold_pop |-> g_crypt.hold_count_r != '0);
+
+    // OFFSET and D change only in a training, so every accept in the window has one delay
+    a_delay_steady :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      crypt_path && i_accept && !late && !g_crypt.window_empty_r |-> g_crypt.tap == g_crypt.tap_r);
+
+    // the checked pointer is told from the committed count by its low bits alone
+    a_checked_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) held < COUNT_W'(2 ** SEQ_W));
+
+    // no flit is due before it is accepted, and none commits before it is due
+    a_due_accepted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !undue[COUNT_W-1]);
+
+    a_commit_due :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      commit |-> released_late || count_due);
+  end
+
+  // the written path is used only in the crypto build
+  a_written_crypt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_written |-> crypt_path);
 `endif
 
 endmodule
