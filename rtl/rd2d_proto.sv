@@ -1,145 +1,147 @@
 module rd2d_proto
   import rd2d_pkg::*;
 #(
-    parameter int unsigned STACKS = 1
+    parameter int unsigned STACKS = 1,
+    parameter int unsigned CRYPTO = 0
 ) (
-    input  logic                                                    i_fab_clk,
-    input  logic                                                    i_fab_rst_n,
-    input  logic                                                    i_link_clk,
-    input  logic                                                    i_link_rst_n,
-    input  ll_ctrl_t                                                i_ll_ctrl,
-    input  logic                                                    i_s_axi_awvalid,
-    output logic                                                    o_s_axi_awready,
-    input  logic     [   ID_W-1:0]                                  i_s_axi_awid,
-    input  logic     [ ADDR_W-1:0]                                  i_s_axi_awaddr,
-    input  logic     [  LEN_W-1:0]                                  i_s_axi_awlen,
-    input  logic     [        2:0]                                  i_s_axi_awsize,
-    input  logic     [        1:0]                                  i_s_axi_awburst,
-    input  logic                                                    i_s_axi_awlock,
-    input  logic     [        3:0]                                  i_s_axi_awcache,
-    input  logic     [        2:0]                                  i_s_axi_awprot,
-    input  logic     [        3:0]                                  i_s_axi_awqos,
-    input  logic     [        3:0]                                  i_s_axi_awregion,
-    input  logic                                                    i_s_axi_wvalid,
-    output logic                                                    o_s_axi_wready,
-    input  logic     [ DATA_W-1:0]                                  i_s_axi_wdata,
-    input  logic     [ STRB_W-1:0]                                  i_s_axi_wstrb,
-    input  logic                                                    i_s_axi_wlast,
-    output logic                                                    o_s_axi_bvalid,
-    input  logic                                                    i_s_axi_bready,
-    output logic     [   ID_W-1:0]                                  o_s_axi_bid,
-    output logic     [        1:0]                                  o_s_axi_bresp,
-    input  logic                                                    i_s_axi_arvalid,
-    output logic                                                    o_s_axi_arready,
-    input  logic     [   ID_W-1:0]                                  i_s_axi_arid,
-    input  logic     [ ADDR_W-1:0]                                  i_s_axi_araddr,
-    input  logic     [  LEN_W-1:0]                                  i_s_axi_arlen,
-    input  logic     [        2:0]                                  i_s_axi_arsize,
-    input  logic     [        1:0]                                  i_s_axi_arburst,
-    input  logic                                                    i_s_axi_arlock,
-    input  logic     [        3:0]                                  i_s_axi_arcache,
-    input  logic     [        2:0]                                  i_s_axi_arprot,
-    input  logic     [        3:0]                                  i_s_axi_arqos,
-    input  logic     [        3:0]                                  i_s_axi_arregion,
-    output logic                                                    o_s_axi_rvalid,
-    input  logic                                                    i_s_axi_rready,
-    output logic     [   ID_W-1:0]                                  o_s_axi_rid,
-    output logic     [ DATA_W-1:0]                                  o_s_axi_rdata,
-    output logic     [        1:0]                                  o_s_axi_rresp,
-    output logic                                                    o_s_axi_rlast,
-    output logic                                                    o_m_axi_awvalid,
-    input  logic                                                    i_m_axi_awready,
-    output logic     [   ID_W-1:0]                                  o_m_axi_awid,
-    output logic     [ ADDR_W-1:0]                                  o_m_axi_awaddr,
-    output logic     [  LEN_W-1:0]                                  o_m_axi_awlen,
-    output logic     [        2:0]                                  o_m_axi_awsize,
-    output logic     [        1:0]                                  o_m_axi_awburst,
-    output logic                                                    o_m_axi_awlock,
-    output logic     [        3:0]                                  o_m_axi_awcache,
-    output logic     [        2:0]                                  o_m_axi_awprot,
-    output logic     [        3:0]                                  o_m_axi_awqos,
-    output logic     [        3:0]                                  o_m_axi_awregion,
-    output logic                                                    o_m_axi_wvalid,
-    input  logic                                                    i_m_axi_wready,
-    output logic     [ DATA_W-1:0]                                  o_m_axi_wdata,
-    output logic     [ STRB_W-1:0]                                  o_m_axi_wstrb,
-    output logic                                                    o_m_axi_wlast,
-    input  logic                                                    i_m_axi_bvalid,
-    output logic                                                    o_m_axi_bready,
-    input  logic     [   ID_W-1:0]                                  i_m_axi_bid,
-    input  logic     [        1:0]                                  i_m_axi_bresp,
-    output logic                                                    o_m_axi_arvalid,
-    input  logic                                                    i_m_axi_arready,
-    output logic     [   ID_W-1:0]                                  o_m_axi_arid,
-    output logic     [ ADDR_W-1:0]                                  o_m_axi_araddr,
-    output logic     [  LEN_W-1:0]                                  o_m_axi_arlen,
-    output logic     [        2:0]                                  o_m_axi_arsize,
-    output logic     [        1:0]                                  o_m_axi_arburst,
-    output logic                                                    o_m_axi_arlock,
-    output logic     [        3:0]                                  o_m_axi_arcache,
-    output logic     [        2:0]                                  o_m_axi_arprot,
-    output logic     [        3:0]                                  o_m_axi_arqos,
-    output logic     [        3:0]                                  o_m_axi_arregion,
-    input  logic                                                    i_m_axi_rvalid,
-    output logic                                                    o_m_axi_rready,
-    input  logic     [   ID_W-1:0]                                  i_m_axi_rid,
-    input  logic     [ DATA_W-1:0]                                  i_m_axi_rdata,
-    input  logic     [        1:0]                                  i_m_axi_rresp,
-    input  logic                                                    i_m_axi_rlast,
-    input  logic                                                    i_s_axis_tvalid,
-    output logic                                                    o_s_axis_tready,
-    input  logic     [ DATA_W-1:0]                                  i_s_axis_tdata,
-    input  logic                                                    i_s_axis_tlast,
-    input  logic     [TDEST_W-1:0]                                  i_s_axis_tdest,
-    input  logic     [TUSER_W-1:0]                                  i_s_axis_tuser,
-    output logic                                                    o_m_axis_tvalid,
-    input  logic                                                    i_m_axis_tready,
-    output logic     [ DATA_W-1:0]                                  o_m_axis_tdata,
-    output logic                                                    o_m_axis_tlast,
-    output logic     [TDEST_W-1:0]                                  o_m_axis_tdest,
-    output logic     [TUSER_W-1:0]                                  o_m_axis_tuser,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw_valid,
-    output ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_aw_pop,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w_valid,
-    output w_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_w_pop,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b_valid,
-    output b_rsp_t   [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_b_pop,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar_valid,
-    output ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_ar_pop,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r_valid,
-    output r_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_r_pop,
-    output logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s_valid,
-    output s_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s,
-    input  logic     [ STACKS-1:0][             1:0]                i_txq_s_pop,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_we,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_aw_addr,
-    input  ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_data,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_we,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_w_addr,
-    input  w_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_data,
-    input  logic     [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_we,
-    input  logic     [ STACKS-1:0][  B_PER_SLOT-1:0][RXB_PTR_W-2:0] i_rxb_b_addr,
-    input  b_rsp_t   [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_data,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_we,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_ar_addr,
-    input  ax_req_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_data,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_we,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_r_addr,
-    input  r_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_data,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_we,
-    input  logic     [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_s_addr,
-    input  s_beat_t  [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_data,
-    input  logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
-    output logic     [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
-    output logic     [ STACKS-1:0][      NUM_CH-1:0]                o_rxb_open,
-    output logic     [ STACKS-1:0][      HELD_W-1:0]                o_ev_held,
-    output logic     [       31:0]                                  o_cnt_stream_drop,
-    output logic                                                    o_fab_down
+    input  logic                                                        i_fab_clk,
+    input  logic                                                        i_fab_rst_n,
+    input  logic                                                        i_link_clk,
+    input  logic                                                        i_link_rst_n,
+    input  ll_ctrl_t                                                    i_ll_ctrl,
+    input  crypt_match_t                                                i_crypt_match,
+    input  logic                                                        i_s_axi_awvalid,
+    output logic                                                        o_s_axi_awready,
+    input  logic         [   ID_W-1:0]                                  i_s_axi_awid,
+    input  logic         [ ADDR_W-1:0]                                  i_s_axi_awaddr,
+    input  logic         [  LEN_W-1:0]                                  i_s_axi_awlen,
+    input  logic         [        2:0]                                  i_s_axi_awsize,
+    input  logic         [        1:0]                                  i_s_axi_awburst,
+    input  logic                                                        i_s_axi_awlock,
+    input  logic         [        3:0]                                  i_s_axi_awcache,
+    input  logic         [        2:0]                                  i_s_axi_awprot,
+    input  logic         [        3:0]                                  i_s_axi_awqos,
+    input  logic         [        3:0]                                  i_s_axi_awregion,
+    input  logic                                                        i_s_axi_wvalid,
+    output logic                                                        o_s_axi_wready,
+    input  logic         [ DATA_W-1:0]                                  i_s_axi_wdata,
+    input  logic         [ STRB_W-1:0]                                  i_s_axi_wstrb,
+    input  logic                                                        i_s_axi_wlast,
+    output logic                                                        o_s_axi_bvalid,
+    input  logic                                                        i_s_axi_bready,
+    output logic         [   ID_W-1:0]                                  o_s_axi_bid,
+    output logic         [        1:0]                                  o_s_axi_bresp,
+    input  logic                                                        i_s_axi_arvalid,
+    output logic                                                        o_s_axi_arready,
+    input  logic         [   ID_W-1:0]                                  i_s_axi_arid,
+    input  logic         [ ADDR_W-1:0]                                  i_s_axi_araddr,
+    input  logic         [  LEN_W-1:0]                                  i_s_axi_arlen,
+    input  logic         [        2:0]                                  i_s_axi_arsize,
+    input  logic         [        1:0]                                  i_s_axi_arburst,
+    input  logic                                                        i_s_axi_arlock,
+    input  logic         [        3:0]                                  i_s_axi_arcache,
+    input  logic         [        2:0]                                  i_s_axi_arprot,
+    input  logic         [        3:0]                                  i_s_axi_arqos,
+    input  logic         [        3:0]                                  i_s_axi_arregion,
+    output logic                                                        o_s_axi_rvalid,
+    input  logic                                                        i_s_axi_rready,
+    output logic         [   ID_W-1:0]                                  o_s_axi_rid,
+    output logic         [ DATA_W-1:0]                                  o_s_axi_rdata,
+    output logic         [        1:0]                                  o_s_axi_rresp,
+    output logic                                                        o_s_axi_rlast,
+    output logic                                                        o_m_axi_awvalid,
+    input  logic                                                        i_m_axi_awready,
+    output logic         [   ID_W-1:0]                                  o_m_axi_awid,
+    output logic         [ ADDR_W-1:0]                                  o_m_axi_awaddr,
+    output logic         [  LEN_W-1:0]                                  o_m_axi_awlen,
+    output logic         [        2:0]                                  o_m_axi_awsize,
+    output logic         [        1:0]                                  o_m_axi_awburst,
+    output logic                                                        o_m_axi_awlock,
+    output logic         [        3:0]                                  o_m_axi_awcache,
+    output logic         [        2:0]                                  o_m_axi_awprot,
+    output logic         [        3:0]                                  o_m_axi_awqos,
+    output logic         [        3:0]                                  o_m_axi_awregion,
+    output logic                                                        o_m_axi_wvalid,
+    input  logic                                                        i_m_axi_wready,
+    output logic         [ DATA_W-1:0]                                  o_m_axi_wdata,
+    output logic         [ STRB_W-1:0]                                  o_m_axi_wstrb,
+    output logic                                                        o_m_axi_wlast,
+    input  logic                                                        i_m_axi_bvalid,
+    output logic                                                        o_m_axi_bready,
+    input  logic         [   ID_W-1:0]                                  i_m_axi_bid,
+    input  logic         [        1:0]                                  i_m_axi_bresp,
+    output logic                                                        o_m_axi_arvalid,
+    input  logic                                                        i_m_axi_arready,
+    output logic         [   ID_W-1:0]                                  o_m_axi_arid,
+    output logic         [ ADDR_W-1:0]                                  o_m_axi_araddr,
+    output logic         [  LEN_W-1:0]                                  o_m_axi_arlen,
+    output logic         [        2:0]                                  o_m_axi_arsize,
+    output logic         [        1:0]                                  o_m_axi_arburst,
+    output logic                                                        o_m_axi_arlock,
+    output logic         [        3:0]                                  o_m_axi_arcache,
+    output logic         [        2:0]                                  o_m_axi_arprot,
+    output logic         [        3:0]                                  o_m_axi_arqos,
+    output logic         [        3:0]                                  o_m_axi_arregion,
+    input  logic                                                        i_m_axi_rvalid,
+    output logic                                                        o_m_axi_rready,
+    input  logic         [   ID_W-1:0]                                  i_m_axi_rid,
+    input  logic         [ DATA_W-1:0]                                  i_m_axi_rdata,
+    input  logic         [        1:0]                                  i_m_axi_rresp,
+    input  logic                                                        i_m_axi_rlast,
+    input  logic                                                        i_s_axis_tvalid,
+    output logic                                                        o_s_axis_tready,
+    input  logic         [ DATA_W-1:0]                                  i_s_axis_tdata,
+    input  logic                                                        i_s_axis_tlast,
+    input  logic         [TDEST_W-1:0]                                  i_s_axis_tdest,
+    input  logic         [TUSER_W-1:0]                                  i_s_axis_tuser,
+    output logic                                                        o_m_axis_tvalid,
+    input  logic                                                        i_m_axis_tready,
+    output logic         [ DATA_W-1:0]                                  o_m_axis_tdata,
+    output logic                                                        o_m_axis_tlast,
+    output logic         [TDEST_W-1:0]                                  o_m_axis_tdest,
+    output logic         [TUSER_W-1:0]                                  o_m_axis_tuser,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw_valid,
+    output ax_req_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_aw,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_aw_pop,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w_valid,
+    output w_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_w,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_w_pop,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b_valid,
+    output b_rsp_t       [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_b,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_b_pop,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar_valid,
+    output ax_req_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_ar,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_ar_pop,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r_valid,
+    output r_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_r,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_r_pop,
+    output logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s_valid,
+    output s_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                o_txq_s,
+    input  logic         [ STACKS-1:0][             1:0]                i_txq_s_pop,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_we,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_aw_addr,
+    input  ax_req_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_aw_data,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_we,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_w_addr,
+    input  w_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_w_data,
+    input  logic         [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_we,
+    input  logic         [ STACKS-1:0][  B_PER_SLOT-1:0][RXB_PTR_W-2:0] i_rxb_b_addr,
+    input  b_rsp_t       [ STACKS-1:0][  B_PER_SLOT-1:0]                i_rxb_b_data,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_we,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_ar_addr,
+    input  ax_req_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_ar_data,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_we,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_r_addr,
+    input  r_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_r_data,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_we,
+    input  logic         [ STACKS-1:0][MSG_PER_FLIT-1:0][RXB_PTR_W-2:0] i_rxb_s_addr,
+    input  s_beat_t      [ STACKS-1:0][MSG_PER_FLIT-1:0]                i_rxb_s_data,
+    input  logic         [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] i_rxb_commit,
+    output logic         [ STACKS-1:0][      NUM_CH-1:0][RXB_PTR_W-1:0] o_rxb_rdptr,
+    output logic         [ STACKS-1:0][      NUM_CH-1:0]                o_rxb_open,
+    output logic         [ STACKS-1:0][      HELD_W-1:0]                o_ev_held,
+    output logic         [       31:0]                                  o_cnt_stream_drop,
+    output logic                                                        o_fab_down
 );
 
   localparam int unsigned DROP_W = 8;
@@ -408,6 +410,50 @@ module rd2d_proto
   assign o_m_axi_arqos = m_axi_ar.qos;
   assign o_m_axi_arregion = m_axi_ar.region;
 
+  // The stream matchers change only while the link is not active, so they cross as one word
+  // through a bundle that the link side offers without pause.
+  crypt_match_t fab_match;
+  logic fab_match_valid;
+
+  if (CRYPTO != 0) begin : g_match
+    logic match_arrived;
+    logic match_valid_r;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    rd2d_cdc_bundle #(
+        .WIDTH($bits(crypt_match_t))
+    ) u_match_bundle (
+        .i_src_clk  (i_link_clk),
+        .i_src_rst_n(i_link_rst_n),
+        .i_src_valid(i_link_rst_n),
+        .o_src_ready(),
+        .i_src_data (i_crypt_match),
+        .i_dst_clk  (i_fab_clk),
+        .i_dst_rst_n(i_fab_rst_n),
+        .o_dst_valid(match_arrived),
+        .o_dst_data (fab_match)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge i_fab_clk) begin
+      if (!i_fab_rst_n) begin
+        match_valid_r <= 1'b0;
+      end else if (match_arrived) begin
+        match_valid_r <= 1'b1;
+      end
+    end
+
+    assign fab_match_valid = match_valid_r;
+  end else begin : g_no_match
+    /* verilator lint_off UNUSEDSIGNAL */
+    crypt_match_t match_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign match_unused = i_crypt_match;
+    assign fab_match = CRYPT_MATCH_DEFAULT;
+    assign fab_match_valid = 1'b1;
+  end
+
   // stream ports
   logic st_tx_push;
   s_beat_t st_tx_beat;
@@ -417,11 +463,15 @@ module rd2d_proto
   logic st_rx_pop;
   logic [1:0] st_drops;
 
-  rd2d_proto_stream u_stream (
+  rd2d_proto_stream #(
+      .CRYPTO(CRYPTO)
+  ) u_stream (
       .i_clk          (i_fab_clk),
       .i_rst_n        (i_fab_rst_n),
       .i_up           (fab_up),
       .i_failed       (fab_failed),
+      .i_match        (fab_match),
+      .i_match_valid  (fab_match_valid),
       .i_s_axis_tvalid(i_s_axis_tvalid),
       .o_s_axis_tready(o_s_axis_tready),
       .i_s_axis_tdata (i_s_axis_tdata),
@@ -625,10 +675,11 @@ module rd2d_proto
     i_m_axi_rvalid && !o_m_axi_rready |=> i_m_axi_rvalid && $stable(
       m_r_beat
   ));
+  // the stream of a waiting first beat may follow a matcher change, so only the port is checked
   a_s_axis_hold :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
     i_s_axis_tvalid && !o_s_axis_tready |=> i_s_axis_tvalid && $stable(
-      st_tx_beat
+      {i_s_axis_tdata, i_s_axis_tlast, i_s_axis_tdest, i_s_axis_tuser}
   ));
   a_m_axis_hold :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)

@@ -1,43 +1,53 @@
 module rd2d_proto_stream
   import rd2d_pkg::*;
-(
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_up,
-    input  logic                  i_failed,
-    input  logic                  i_s_axis_tvalid,
-    output logic                  o_s_axis_tready,
-    input  logic    [ DATA_W-1:0] i_s_axis_tdata,
-    input  logic                  i_s_axis_tlast,
-    input  logic    [TDEST_W-1:0] i_s_axis_tdest,
-    input  logic    [TUSER_W-1:0] i_s_axis_tuser,
-    output logic                  o_m_axis_tvalid,
-    input  logic                  i_m_axis_tready,
-    output logic    [ DATA_W-1:0] o_m_axis_tdata,
-    output logic                  o_m_axis_tlast,
-    output logic    [TDEST_W-1:0] o_m_axis_tdest,
-    output logic    [TUSER_W-1:0] o_m_axis_tuser,
-    output logic                  o_tx_push,
-    output s_beat_t               o_tx_beat,
-    input  logic                  i_tx_ready,
-    input  logic                  i_rx_valid,
-    input  s_beat_t               i_rx_beat,
-    output logic                  o_rx_pop,
-    output logic    [        1:0] o_drops
+#(
+    parameter int unsigned CRYPTO = 0
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_up,
+    input  logic                       i_failed,
+    input  crypt_match_t               i_match,
+    input  logic                       i_match_valid,
+    input  logic                       i_s_axis_tvalid,
+    output logic                       o_s_axis_tready,
+    input  logic         [ DATA_W-1:0] i_s_axis_tdata,
+    input  logic                       i_s_axis_tlast,
+    input  logic         [TDEST_W-1:0] i_s_axis_tdest,
+    input  logic         [TUSER_W-1:0] i_s_axis_tuser,
+    output logic                       o_m_axis_tvalid,
+    input  logic                       i_m_axis_tready,
+    output logic         [ DATA_W-1:0] o_m_axis_tdata,
+    output logic                       o_m_axis_tlast,
+    output logic         [TDEST_W-1:0] o_m_axis_tdest,
+    output logic         [TUSER_W-1:0] o_m_axis_tuser,
+    output logic                       o_tx_push,
+    output s_beat_t                    o_tx_beat,
+    input  logic                       i_tx_ready,
+    input  logic                       i_rx_valid,
+    input  s_beat_t                    i_rx_beat,
+    output logic                       o_rx_pop,
+    output logic         [        1:0] o_drops
 );
+
+  localparam logic [CRYPT_STREAM_W-1:0] STREAM_UNMATCHED = CRYPT_STREAM_W'(1);
+  localparam logic [CRYPT_STREAM_W-1:0] STREAM_MATCH2 = CRYPT_STREAM_W'(2);
+  localparam logic [CRYPT_STREAM_W-1:0] STREAM_MATCH3 = CRYPT_STREAM_W'(3);
 
   // outbound packet cut at a link loss
   logic out_open_r;
   logic out_cut_r;
   logic out_drop;
+  logic out_up;
   logic out_take;
   logic out_dropped;
+  logic [CRYPT_STREAM_W-1:0] out_stream;
 
   assign out_drop = out_cut_r || i_failed;
-  assign o_s_axis_tready = out_drop || (i_up && i_tx_ready);
-  assign o_tx_push = i_s_axis_tvalid && !out_drop && i_up && i_tx_ready;
+  assign o_s_axis_tready = out_drop || (out_up && i_tx_ready);
+  assign o_tx_push = i_s_axis_tvalid && !out_drop && out_up && i_tx_ready;
   assign o_tx_beat = '{
-          stream: '0,
+          stream: out_stream,
           last: i_s_axis_tlast,
           user: i_s_axis_tuser,
           dest: i_s_axis_tdest,
@@ -60,6 +70,44 @@ module rd2d_proto_stream
         out_cut_r <= 1'b1;
       end
     end
+  end
+
+  // Every beat of a packet keeps the stream of its first beat, whatever its own tdest. No beat is
+  // taken before the matchers have crossed after a fabric reset, so that no packet is classified by
+  // the reset value of a setting that the link domain has already changed.
+  if (CRYPTO != 0) begin : g_classify
+    logic [CRYPT_STREAM_W-1:0] head_stream;
+    logic [CRYPT_STREAM_W-1:0] packet_stream_r;
+
+    always_comb begin
+      if ((i_s_axis_tdest & i_match.mask2) == i_match.value2) begin
+        head_stream = STREAM_MATCH2;
+      end else if ((i_s_axis_tdest & i_match.mask3) == i_match.value3) begin
+        head_stream = STREAM_MATCH3;
+      end else begin
+        head_stream = STREAM_UNMATCHED;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        packet_stream_r <= STREAM_UNMATCHED;
+      end else if (out_take && !out_open_r) begin
+        packet_stream_r <= head_stream;
+      end
+    end
+
+    assign out_stream = out_open_r ? packet_stream_r : head_stream;
+    assign out_up = i_up && i_match_valid;
+  end else begin : g_no_classify
+    // the matchers are left unconnected in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$bits(crypt_match_t):0] match_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign match_unused = {i_match, i_match_valid};
+    assign out_stream = '0;
+    assign out_up = i_up;
   end
 
   // inbound packet sealed at a link loss
@@ -136,6 +184,9 @@ module rd2d_proto_stream
   ));
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_push |-> i_tx_ready);
+  a_push_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_push |-> (CRYPTO != 0) == (o_tx_beat.stream != '0));
 `endif
 
 endmodule

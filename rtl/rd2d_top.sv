@@ -751,14 +751,17 @@ module rd2d_top
     );
   end
 
+  // the matchers stay at their reset value until the crypto registers are part of the top
   rd2d_proto #(
-      .STACKS(STACKS)
+      .STACKS(STACKS),
+      .CRYPTO(CRYPTO)
   ) u_proto (
       .i_fab_clk        (i_fab_clk),
       .i_fab_rst_n      (i_fab_rst_n),
       .i_link_clk       (i_link_clk),
       .i_link_rst_n     (i_link_rst_n),
       .i_ll_ctrl        (ll_ctrl),
+      .i_crypt_match    (CRYPT_MATCH_DEFAULT),
       .i_s_axi_awvalid  (i_s_axi_awvalid),
       .o_s_axi_awready  (o_s_axi_awready),
       .i_s_axi_awid     (i_s_axi_awid),

@@ -143,6 +143,7 @@ module tb_proto_cases;
       .i_link_clk       (link_clk),
       .i_link_rst_n     (link_rst_n),
       .i_ll_ctrl        (ll_ctrl),
+      .i_crypt_match    (CRYPT_MATCH_DEFAULT),
       .i_s_axi_awvalid  (s_awvalid),
       .o_s_axi_awready  (o_s_axi_awready),
       .i_s_axi_awid     (s_aw.id),
