@@ -36,6 +36,12 @@ module tb_proto;
   localparam int unsigned STACKS = 1;
 `endif
 
+`ifdef RD2D_PROTO_CRYPTO
+  localparam int unsigned CRYPTO = 1;
+`else
+  localparam int unsigned CRYPTO = 0;
+`endif
+
   // clocks and resets
   realtime fab_period = 1.875ns;
   realtime link_period = 2.0ns;
@@ -44,6 +50,7 @@ module tb_proto;
   logic fab_rst_n = 1'b0;
   logic link_rst_n = 1'b0;
   ll_ctrl_t ll_ctrl;
+  crypt_match_t crypt_match = CRYPT_MATCH_DEFAULT;
 
   always #(fab_period / 2) fab_clk = !fab_clk;
   always #(link_period / 2) link_clk = !link_clk;
@@ -95,13 +102,15 @@ module tb_proto;
   logic [STACKS-1:0][HELD_W-1:0] ev_held;
 
   rd2d_proto #(
-      .STACKS(STACKS)
+      .STACKS(STACKS),
+      .CRYPTO(CRYPTO)
   ) u_dut (
       .i_fab_clk        (fab_clk),
       .i_fab_rst_n      (fab_rst_n),
       .i_link_clk       (link_clk),
       .i_link_rst_n     (link_rst_n),
       .i_ll_ctrl        (ll_ctrl),
+      .i_crypt_match    (crypt_match),
       .i_s_axi_awvalid  (s_awvalid),
       .o_s_axi_awready  (s_awready),
       .i_s_axi_awid     (s_awid),
@@ -689,7 +698,7 @@ module tb_proto;
         ti_valid = 1'b1;
         ti_data  = sdata_of(s_pkt, s_idx);
         ti_last  = s_idx == s_len - 1;
-        ti_dest  = TDEST_W'(s_pkt * 7);
+        ti_dest  = CRYPTO != 0 ? crypto_dest() : TDEST_W'(s_pkt * 7);
         ti_user  = TUSER_W'(s_pkt * 13 + s_idx);
       end
       to_ready = long_bursts || chance(ready_pct);
@@ -743,6 +752,126 @@ module tb_proto;
     to_open = !to_last;
     s_beats_rx++;
   endtask
+
+  // secure stream classes
+  localparam int unsigned STREAM_SETS = 1 << CRYPT_STREAM_W;
+
+  typedef logic [STREAM_SETS-1:0] stream_set_t;
+
+  logic [TDEST_W-1:0] dest_choices[5] = '{8'h00, 8'h03, 8'h15, 8'h2A, 8'hFF};
+  crypt_match_t match_before = CRYPT_MATCH_DEFAULT;
+  realtime match_changed_at = 0;
+  realtime match_lag_max = 0;
+  bit match_lag_open = 1'b0;
+  bit match_changes_on = 1'b0;
+  int unsigned match_changes = 0;
+  bit head_open = 1'b0;
+  stream_set_t packet_streams;
+  int unsigned off_class_beats = 0;
+  int unsigned lag_heads = 0;
+  int unsigned streams_seen[STACKS][STREAM_SETS] = '{default: 0};
+  int unsigned reset_streams[STREAM_SETS] = '{default: 0};
+  stream_set_t dealt_streams[STACKS][$];
+
+  // The fabric copy of the matchers may lag a change by one crossing, so in that time a first beat
+  // may take the value before it. After that the packet keeps what its first beat was given.
+  function automatic realtime match_lag();
+    return 12 * link_period + 16 * fab_period;
+  endfunction
+
+  function automatic logic [CRYPT_STREAM_W-1:0] classify(crypt_match_t match,
+                                                         logic [TDEST_W-1:0] dest);
+    if ((dest & match.mask2) == match.value2) return CRYPT_STREAM_W'(2);
+    if ((dest & match.mask3) == match.value3) return CRYPT_STREAM_W'(3);
+    return CRYPT_STREAM_W'(1);
+  endfunction
+
+  function automatic stream_set_t head_streams(logic [TDEST_W-1:0] dest);
+    stream_set_t allowed;
+    if (CRYPTO == 0) return stream_set_t'(1);
+    allowed = stream_set_t'(1) << classify(crypt_match, dest);
+    if ($realtime - match_changed_at < match_lag()) begin
+      if (classify(match_before, dest) != classify(crypt_match, dest)) lag_heads++;
+      allowed |= stream_set_t'(1) << classify(match_before, dest);
+    end
+    return allowed;
+  endfunction
+
+  function automatic logic [TDEST_W-1:0] crypto_dest();
+    if (s_idx != 0 && chance(50)) return ti_dest;
+    return chance(50) ? dest_choices[$urandom_range(0, 4)] : TDEST_W'($urandom);
+  endfunction
+
+  // matchers of every kind: the reset value, all, exact, low bits, sparse, and a value bit outside
+  // the mask, which never matches
+  function automatic logic [2*TDEST_W-1:0] random_matcher();
+    logic [TDEST_W-1:0] pick;
+    logic [TDEST_W-1:0] mask;
+    pick = dest_choices[$urandom_range(0, 4)];
+    case ($urandom_range(0, 5))
+      0: return {8'h00, 8'hFF};
+      1: return {8'h00, 8'h00};
+      2: return {8'hFF, pick};
+      3: return {8'h0F, pick & 8'h0F};
+      4: begin
+        mask = TDEST_W'($urandom) & TDEST_W'($urandom);
+        return {mask, pick & mask};
+      end
+      default: begin
+        mask = TDEST_W'($urandom) & 8'h7F;
+        return {mask, (pick & mask) | 8'h80};
+      end
+    endcase
+  endfunction
+
+  function automatic crypt_match_t random_match();
+    crypt_match_t match;
+    {match.mask2, match.value2} = random_matcher();
+    {match.mask3, match.value3} = random_matcher();
+    return match;
+  endfunction
+
+  task automatic change_match(crypt_match_t match);
+    if (match == crypt_match) return;
+    match_before = crypt_match;
+    crypt_match = match;
+    match_changed_at = $realtime;
+    match_lag_open = 1'b1;
+    match_changes++;
+  endtask
+
+  // streams allowed for the beat at the stream input, and the model's packet state after it
+  function automatic stream_set_t beat_streams();
+    stream_set_t allowed;
+    if (!fab_rst_n) begin
+      head_open = 1'b0;
+      return '0;
+    end
+    if (!(ti_valid && ti_ready)) return '0;
+    if (!head_open) begin
+      packet_streams = head_streams(ti_dest);
+    end else if (CRYPTO != 0 && !packet_streams[classify(crypt_match, ti_dest)]) begin
+      off_class_beats++;
+    end
+    allowed = packet_streams;
+    if (u_dut.st_tx_push && packet_streams[u_dut.st_tx_beat.stream])
+      packet_streams = stream_set_t'(1) << u_dut.st_tx_beat.stream;
+    head_open = !ti_last;
+    return allowed;
+  endfunction
+
+  function automatic void check_stream_class(int s, s_beat_t beat);
+    stream_set_t allowed;
+    if (dealt_streams[s].size() == 0) begin
+      fail($sformatf("stack %0d: stream beat at the send queue without a class record", s));
+      return;
+    end
+    allowed = dealt_streams[s].pop_front();
+    if (!allowed[beat.stream])
+      fail($sformatf("stack %0d: stream beat with tdest %h in stream %0d, expected one of %b", s,
+                     beat.dest, beat.stream, allowed));
+    streams_seen[s][beat.stream]++;
+  endfunction
 
   // link model in loopback, one in-order link per stack
   typedef logic [$bits(w_beat_t)-1:0] entry_t;
@@ -1020,6 +1149,7 @@ module tb_proto;
           for (int k = 0; k < 32'(txq_pop[ch][s]); k++) begin
             flight[s][ch].push_back(txq_entry(s, ch, k));
             check_dealt(s, ch, txq_entry(s, ch, k));
+            if (ch == CH_S) check_stream_class(s, txq_s[s][k]);
             due = link_cycles + (link_fast ? 1 : $urandom_range(1, 8)) + stack_delay[s];
             if (flight_due[s][ch].size() != 0 &&
                 flight_due[s][ch][flight_due[s][ch].size()-1] > due)
@@ -1076,6 +1206,9 @@ module tb_proto;
   endfunction
 
   always @(posedge fab_clk) begin
+    stream_set_t streams;
+    streams = beat_streams();
+    if (u_dut.st_tx_push) dealt_streams[deal_turn[CH_S]].push_back(streams);
     deal_record(CH_AW, u_dut.s_aw_push, entry_t'(u_dut.s_aw_req), 1'b0, 1'b1);
     deal_record(CH_W, u_dut.s_w_push, entry_t'(u_dut.s_w_beat), 1'b1, u_dut.s_w_beat.last);
     deal_record(CH_B, u_dut.m_b_push, entry_t'(u_dut.m_b_rsp), 1'b0, 1'b1);
@@ -1089,8 +1222,12 @@ module tb_proto;
   end
 
   always @(posedge link_clk) begin
-    if (!u_dut.link_side_rst_n)
-      for (int s = 0; s < STACKS; s++) for (int ch = 0; ch < NUM_CH; ch++) dealt[s][ch].delete();
+    if (!u_dut.link_side_rst_n) begin
+      for (int s = 0; s < STACKS; s++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) dealt[s][ch].delete();
+        dealt_streams[s].delete();
+      end
+    end
   end
 
   // each stack's link runs at its own speed, which changes, and pauses now and then
@@ -1270,8 +1407,12 @@ module tb_proto;
     repeat (40) @(posedge link_clk);
     ll_ctrl.link_reset <= 1'b0;
 
-    // mixed traffic with backpressure
+    // mixed traffic with backpressure, the matchers at their reset value
     run_fab(6000);
+    for (int st = 0; st < STACKS; st++) begin
+      for (int n = 0; n < STREAM_SETS; n++) reset_streams[n] += streams_seen[st][n];
+    end
+    match_changes_on = 1'b1;
 
     // link reset with bursts open in both ports
     issue_writes = 1'b1;
@@ -1391,6 +1532,34 @@ module tb_proto;
         end
       end
     end
+    for (int st = 0; st < STACKS; st++) begin
+      $display("tb_proto: stack %0d sent stream beats in classes 0 to 3: %0d %0d %0d %0d", st,
+               streams_seen[st][0], streams_seen[st][1], streams_seen[st][2], streams_seen[st][3]);
+    end
+    if (CRYPTO != 0) begin
+      $display("tb_proto: %0d matcher changes, %0d beats before the first, in classes 0 to 3: %0d %0d %0d %0d",
+               match_changes, reset_streams[0] + reset_streams[1] + reset_streams[2] +
+               reset_streams[3], reset_streams[0], reset_streams[1], reset_streams[2],
+               reset_streams[3]);
+      $display("tb_proto: %0d beats whose own tdest would classify elsewhere, %0d first beats in a matcher change",
+               off_class_beats, lag_heads);
+      $display("tb_proto: matchers reached the fabric side at most %.1f ns after a change (window %.1f ns)",
+               match_lag_max / 1ns, match_lag() / 1ns);
+      if (reset_streams[1] == 0 || reset_streams[0] + reset_streams[2] + reset_streams[3] != 0)
+        fail("the reset matchers did not put every beat of the first phase in stream 1");
+      for (int st = 0; st < STACKS; st++) begin
+        for (int n = 1; n < STREAM_SETS; n++) begin
+          if (streams_seen[st][n] == 0) fail($sformatf("stack %0d never sent stream %0d", st, n));
+        end
+      end
+      if (match_changes < 4) fail($sformatf("only %0d matcher changes", match_changes));
+      if (off_class_beats == 0) fail("no packet changed its tdest to another class");
+      if (match_lag_max > match_lag()) fail("the matchers crossed later than the window allows");
+    end else begin
+      for (int st = 0; st < STACKS; st++) begin
+        if (streams_seen[st][0] == 0) fail($sformatf("stack %0d sent no stream beat", st));
+      end
+    end
     $display(
         "tb_proto: %s, %0d writes (%0d SLVERR), %0d reads (%0d SLVERR), %0d stream beats, %0d fills, %0d closures, %0d drops counted",
         errors == 0 ? "PASS" : "FAIL", wr_done, wr_err, rd_done, rd_err, s_beats_rx, fills,
@@ -1402,6 +1571,30 @@ module tb_proto;
   initial begin
     #2ms;
     $fatal(1, "tb_proto: watchdog");
+  end
+
+  // The matchers change only while the link is not active, and a link-domain reset returns them to
+  // the reset value. The first phase keeps the reset value throughout. These processes stay at the
+  // end of the module, so that the random streams of the processes above do not move.
+  always @(negedge link_clk) begin
+    if (CRYPTO != 0) begin
+      if (!link_rst_n) begin
+        change_match(CRYPT_MATCH_DEFAULT);
+        match_changed_at = $realtime;
+      end else if (match_changes_on && !ll_ctrl.active && chance(3)) begin
+        change_match(random_match());
+      end
+    end
+  end
+
+  always @(posedge fab_clk) begin
+    if (CRYPTO != 0 && match_lag_open && u_dut.fab_match_valid) begin
+      if (u_dut.fab_match == crypt_match) begin
+        if ($realtime - match_changed_at > match_lag_max)
+          match_lag_max = $realtime - match_changed_at;
+        match_lag_open = 1'b0;
+      end
+    end
   end
 
 endmodule

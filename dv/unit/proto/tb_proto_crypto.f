@@ -1,0 +1,2 @@
++define+RD2D_PROTO_CRYPTO
+-f dv/unit/proto/tb_proto.f
