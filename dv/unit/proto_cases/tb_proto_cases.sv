@@ -747,11 +747,18 @@ module tb_proto_cases;
     return ch == CH_W || ch == CH_R || ch == CH_S;
   endfunction
 
+  // the stream field sits above LAST in a stream beat, so the field is taken by name
   function automatic bit entry_last(int ch, entry_t value);
+    w_beat_t w_beat;
+    r_beat_t r_beat;
+    s_beat_t s_beat;
+    w_beat = value[$bits(w_beat_t)-1:0];
+    r_beat = value[$bits(r_beat_t)-1:0];
+    s_beat = value[$bits(s_beat_t)-1:0];
     case (ch)
-      CH_W: return value[$bits(w_beat_t)-1];
-      CH_R: return value[$bits(r_beat_t)-1];
-      CH_S: return value[$bits(s_beat_t)-1];
+      CH_W: return w_beat.last;
+      CH_R: return r_beat.last;
+      CH_S: return s_beat.last;
       default: return 1'b1;
     endcase
   endfunction
