@@ -27,12 +27,16 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FLIST)
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
 	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
+	verilator --lint-only -Wall --top-module $(TOP) -GCRYPTO=1 rtl/lint.vlt -f $(FLIST)
+	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 -GCRYPTO=1 rtl/lint.vlt -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),verilator --lint-only -Wall --top-module $(unit) rtl/lint.vlt -f $(CRYPT_FLIST) &&) true
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
 	slang --top $(TOP) -DRD2D_MACROS -f $(FLIST) -f rtl/rd2d_macros.f
 	slang --top $(TOP) -G MODULES=2 -f $(FLIST)
+	slang --top $(TOP) -G CRYPTO=1 -f $(FLIST)
+	slang --top $(TOP) -G MODULES=2 -G CRYPTO=1 -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),slang --top $(unit) -f $(CRYPT_FLIST) &&) true
 
 test:
