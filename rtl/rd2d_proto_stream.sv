@@ -44,6 +44,7 @@ module rd2d_proto_stream
   logic [CRYPT_STREAM_W-1:0] out_stream;
 
   assign out_drop = out_cut_r || i_failed;
+  assign out_up = i_up && i_match_valid;
   assign o_s_axis_tready = out_drop || (out_up && i_tx_ready);
   assign o_tx_push = i_s_axis_tvalid && !out_drop && out_up && i_tx_ready;
   assign o_tx_beat = '{
@@ -98,16 +99,14 @@ module rd2d_proto_stream
     end
 
     assign out_stream = out_open_r ? packet_stream_r : head_stream;
-    assign out_up = i_up && i_match_valid;
   end else begin : g_no_classify
     // the matchers are left unconnected in this build
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [$bits(crypt_match_t):0] match_unused;
+    crypt_match_t match_unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign match_unused = {i_match, i_match_valid};
-    assign out_stream = '0;
-    assign out_up = i_up;
+    assign match_unused = i_match;
+    assign out_stream   = '0;
   end
 
   // inbound packet sealed at a link loss
