@@ -518,6 +518,87 @@ write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
 
+Stream classes
+==============
+
+In the crypto build the protocol unit classifies each outbound stream packet
+by the TDEST of its first beat, and every beat of the packet carries that
+stream in ``s_beat_t.stream`` to the send queues of every stack. The
+matchers cross from the link clock through a bundle. After a fabric reset
+the stream input takes no beat until the first word has crossed, so that no
+packet is classified by a reset value that the link domain has already
+replaced.
+
+The protocol testbench checks the stream of every S entry that a stack's
+link pops from its send queue against its own model of the two matchers.
+The model reads the matchers as the link domain drives them. A first beat
+taken within 12 link clocks plus 16 fabric clocks of a change may also take
+the value before it, which covers one crossing of the bundle, and every
+later beat of the packet must carry the stream of its first beat. In the
+crypto build the bench draws the TDEST of each first beat from a short list
+or at random and changes the TDEST inside half of the packets. Each matcher
+is drawn as the reset value, as one that takes every TDEST, as an exact
+value, as a low-nibble value, as a sparse mask, or with a value bit outside
+its mask. The matchers change at random while the link is not active and
+return to the reset value while the link domain is in reset. The first
+6,000 fabric clocks run on the reset value, in which every beat must be in
+stream 1. The run fails unless every stack sends all three streams, at
+least four changes are made, and some beat inside a packet has a TDEST that
+would classify elsewhere. Without the crypto build every beat must carry
+stream 0, which the existing ``proto`` tests now check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stacks and link clock
+     - Beats in streams 1, 2 and 3
+     - Matcher changes
+     - Beats with another class inside a packet
+     - Latest crossing after a change
+   * - ``proto_crypto``
+     - one, 500 MHz
+     - 10,076, 1,893 and 1,570
+     - 120
+     - 1,326
+     - 26.4 ns
+   * - ``proto_crypto_slow_link``
+     - one, 267 MHz, random start state
+     - 8,226, 3,358 and 1,885
+     - 82
+     - 2,832
+     - 35.5 ns
+   * - ``proto_x2_crypto``
+     - two, 500 MHz, random start state
+     - 10,028, 1,829 and 1,469
+     - 120
+     - 1,293
+     - 26.4 ns
+   * - ``proto_x2_crypto_slow_link``
+     - two, 267 MHz
+     - 7,413, 3,408 and 1,786
+     - 82
+     - 2,745
+     - 35.5 ns
+
+All four pass on their listed seeds (``make test TESTS='proto_crypto.*
+proto_x2_crypto.*'``), and before the first change every beat was in
+stream 1 (2,173 to 2,427 beats per test). A classification of each beat by
+its own TDEST, matcher 3 tried before matcher 2, a class reloaded on every
+beat and a matcher that ignores its mask, each planted by hand, failed
+``proto_crypto`` and ``proto_x2_crypto``. A stream input that does not wait
+for the first crossing after a fabric reset passed both, because the link
+reset that follows a fabric reset keeps the port closed for longer than
+one crossing in this bench. A non-zero stream in the build without crypto
+failed ``proto`` and ``proto_x2`` on the unit's assertion. The processes
+that the crypto build adds stand at the end of the bench, and ``proto``,
+``proto_x2``, ``proto_slow_link``, ``proto_x2_slow_link``, ``proto_init``
+and ``proto_x2_init`` end with the same counts as on the tree before the
+change. Four mutant rows were drawn from the changed lines (``M74`` to
+``M77``). Three are caught by ``proto_crypto``, and ``M77``, which holds the
+stream input closed in the build without crypto, is caught by ``proto``
+(``make mutants MUTANTS='M74 M75 M76 M77'``).
+
 Coverage
 ========
 
