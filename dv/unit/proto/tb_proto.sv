@@ -979,7 +979,7 @@ module tb_proto;
     bit ends[STACKS][2];
     for (int s = 0; s < STACKS; s++) held[s] = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (!held_run[ch]) begin
+      if (!held_run[ch] || !link_rst_n || ll_ctrl.link_reset) begin
         for (int s = 0; s < STACKS; s++) begin
           held_pub[s][ch] = '0;
           held_groups[s][ch] = 0;

@@ -706,8 +706,8 @@ module tb_proto_cases;
     exp_txq_s.delete();
     exp_m_s.delete();
     if (s_out_open) begin
-      exp_m_s.push_back('{last: 1'b1, user: s_out_last_beat.user, dest: s_out_last_beat.dest,
-                        data: '0});
+      exp_m_s.push_back('{stream: '0, last: 1'b1, user: s_out_last_beat.user,
+                        dest: s_out_last_beat.dest, data: '0});
       drop_expected++;
     end
   endfunction
@@ -896,8 +896,8 @@ module tb_proto_cases;
       if (m_rvalid && o_m_axi_rready) mgr_r_taken(m_r);
       if (si_valid && o_s_axis_tready) stream_in_taken(si);
       if (o_m_axis_tvalid && so_ready)
-        stream_out_seen('{last: o_m_axis_tlast, user: o_m_axis_tuser, dest: o_m_axis_tdest,
-                        data: o_m_axis_tdata});
+        stream_out_seen('{stream: '0, last: o_m_axis_tlast, user: o_m_axis_tuser,
+                          dest: o_m_axis_tdest, data: o_m_axis_tdata});
     end
   end
 
