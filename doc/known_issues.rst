@@ -183,6 +183,20 @@ Missed targets and weaknesses
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
 
+- Stream classes of the crypto build: the stream input classifies a packet
+  by the matchers that ``i_crypt_match`` carries when its first beat is
+  taken, and it takes packets while the link is not active. If the source of
+  that port shows the reset value for a while, as a shadowed setting does
+  after a reset of the link domain until the settings mirror has arrived, a
+  packet taken then goes to stream 1 whatever its TDEST, and is sent clear
+  if stream 1 is clear. The port should carry the setting that the
+  sequencer has agreed, and new packets may need to wait for it. The top
+  ties the port to the reset value until the crypto registers are part of
+  it. The wait for the first crossing of the matchers after a fabric reset
+  is not exercised by any test, because the link reset that follows a
+  fabric reset keeps the stream input closed for longer than one crossing
+  in the protocol testbench.
+
 Failing tests
 =============
 

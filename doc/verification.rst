@@ -594,10 +594,23 @@ failed ``proto`` and ``proto_x2`` on the unit's assertion. The processes
 that the crypto build adds stand at the end of the bench, and ``proto``,
 ``proto_x2``, ``proto_slow_link``, ``proto_x2_slow_link``, ``proto_init``
 and ``proto_x2_init`` end with the same counts as on the tree before the
-change. Four mutant rows were drawn from the changed lines (``M74`` to
+change, except that the merge-hold totals of ``proto_x2_slow_link`` and
+``proto_x2_init`` are one lower, because the bench's merge-hold model now
+also restarts while the link is reset. The clocks in which the unit's count
+is compared are the same. Four mutant rows were drawn from the changed lines (``M74`` to
 ``M77``). Three are caught by ``proto_crypto``, and ``M77``, which holds the
 stream input closed in the build without crypto, is caught by ``proto``
-(``make mutants MUTANTS='M74 M75 M76 M77'``).
+(``make mutants MUTANTS='M74 M75 M76 M77'``). Rebuilt with Verilator
+(``dv/coverage/run.py --by-file`` with ``proto``, ``proto_x2`` and the four
+tests above), all six pass, ``rd2d_proto_stream`` reaches 17 of 17 lines and
+26 of 26 branches, and ``rd2d_proto`` 9 of 9 lines and 10 of 10 branches.
+
+The unit without crypto, with the unread matcher port tied to its reset
+value, was proved equal by the equivalence checker to the synthesized unit
+of the tree before the change, with one stack and with two, in the setting
+that the layout uses for its routed netlists. The proof lets an x of the
+reference take any value, does not look for glitches, and compares the RAM
+macros at their pins.
 
 Coverage
 ========
