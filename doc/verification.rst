@@ -533,7 +533,8 @@ The protocol testbench checks the stream of every S entry that a stack's
 link pops from its send queue against its own model of the two matchers.
 The model reads the matchers as the link domain drives them. A first beat
 taken within 12 link clocks plus 16 fabric clocks of a change may also take
-the value before it, which covers one crossing of the bundle, and every
+any value replaced in that time, which covers one crossing of the bundle,
+and a reset of the link domain holds that time open until it ends. Every
 later beat of the packet must carry the stream of its first beat. In the
 crypto build the bench draws the TDEST of each first beat from a short list
 or at random and changes the TDEST inside half of the packets. Each matcher
@@ -583,7 +584,12 @@ stream 0, which the existing ``proto`` tests now check.
 
 All four pass on their listed seeds (``make test TESTS='proto_crypto.*
 proto_x2_crypto.*'``), and before the first change every beat was in
-stream 1 (2,173 to 2,427 beats per test). A classification of each beat by
+stream 1 (2,173 to 2,427 beats per test). With seeds 1 to 7 (``--seeds``)
+25 of the 28 runs pass. ``proto_x2_crypto`` and
+``proto_x2_crypto_slow_link`` with seed 4 and ``proto_crypto`` with seed 5
+fail the bench's check that some link loss closed an inbound stream packet,
+because none of their three losses met an open one. No run of the seven
+seeds found a stream in a class the model did not allow. A classification of each beat by
 its own TDEST, matcher 3 tried before matcher 2, a class reloaded on every
 beat and a matcher that ignores its mask, each planted by hand, failed
 ``proto_crypto`` and ``proto_x2_crypto``. A stream input that does not wait

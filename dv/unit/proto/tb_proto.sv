@@ -759,7 +759,8 @@ module tb_proto;
   typedef logic [STREAM_SETS-1:0] stream_set_t;
 
   logic [TDEST_W-1:0] dest_choices[5] = '{8'h00, 8'h03, 8'h15, 8'h2A, 8'hFF};
-  crypt_match_t match_before = CRYPT_MATCH_DEFAULT;
+  crypt_match_t match_old[$];
+  realtime match_replaced_at[$];
   realtime match_changed_at = 0;
   realtime match_lag_max = 0;
   bit match_lag_open = 1'b0;
@@ -774,7 +775,8 @@ module tb_proto;
   stream_set_t dealt_streams[STACKS][$];
 
   // The fabric copy of the matchers may lag a change by one crossing, so in that time a first beat
-  // may take the value before it. After that the packet keeps what its first beat was given.
+  // may take any value that was replaced within it, and a link-domain reset holds that time open
+  // until it ends. After that the packet keeps what its first beat was given.
   function automatic realtime match_lag();
     return 12 * link_period + 16 * fab_period;
   endfunction
@@ -790,10 +792,12 @@ module tb_proto;
     stream_set_t allowed;
     if (CRYPTO == 0) return stream_set_t'(1);
     allowed = stream_set_t'(1) << classify(crypt_match, dest);
-    if ($realtime - match_changed_at < match_lag()) begin
-      if (classify(match_before, dest) != classify(crypt_match, dest)) lag_heads++;
-      allowed |= stream_set_t'(1) << classify(match_before, dest);
+    while (match_replaced_at.size() != 0 && $realtime - match_replaced_at[0] >= match_lag()) begin
+      void'(match_old.pop_front());
+      void'(match_replaced_at.pop_front());
     end
+    foreach (match_old[i]) allowed |= stream_set_t'(1) << classify(match_old[i], dest);
+    if (!$onehot(allowed)) lag_heads++;
     return allowed;
   endfunction
 
@@ -833,7 +837,8 @@ module tb_proto;
 
   task automatic change_match(crypt_match_t match);
     if (match == crypt_match) return;
-    match_before = crypt_match;
+    match_old.push_back(crypt_match);
+    match_replaced_at.push_back($realtime);
     crypt_match = match;
     match_changed_at = $realtime;
     match_lag_open = 1'b1;
@@ -1581,6 +1586,9 @@ module tb_proto;
       if (!link_rst_n) begin
         change_match(CRYPT_MATCH_DEFAULT);
         match_changed_at = $realtime;
+        foreach (match_replaced_at[i]) begin
+          if ($realtime - match_replaced_at[i] < match_lag()) match_replaced_at[i] = $realtime;
+        end
       end else if (match_changes_on && !ll_ctrl.active && chance(3)) begin
         change_match(random_match());
       end
