@@ -561,25 +561,25 @@ stream 0, which the existing ``proto`` tests now check.
      - one, 500 MHz
      - 10,076, 1,893 and 1,570
      - 120
-     - 1,326
+     - 1,322
      - 26.4 ns
    * - ``proto_crypto_slow_link``
      - one, 267 MHz, random start state
      - 8,226, 3,358 and 1,885
      - 82
-     - 2,832
+     - 2,824
      - 35.5 ns
    * - ``proto_x2_crypto``
      - two, 500 MHz, random start state
      - 10,028, 1,829 and 1,469
      - 120
-     - 1,293
+     - 1,279
      - 26.4 ns
    * - ``proto_x2_crypto_slow_link``
      - two, 267 MHz
      - 7,413, 3,408 and 1,786
      - 82
-     - 2,745
+     - 2,741
      - 35.5 ns
 
 All four pass on their listed seeds (``make test TESTS='proto_crypto.*
