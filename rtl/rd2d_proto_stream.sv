@@ -44,6 +44,9 @@ module rd2d_proto_stream
   logic [CRYPT_STREAM_W-1:0] out_stream;
 
   assign out_drop = out_cut_r || i_failed;
+
+  // No beat is taken before the matchers have crossed after a fabric reset, so that no packet is
+  // classified by the reset value of a setting that the link domain has already changed.
   assign out_up = i_up && i_match_valid;
   assign o_s_axis_tready = out_drop || (out_up && i_tx_ready);
   assign o_tx_push = i_s_axis_tvalid && !out_drop && out_up && i_tx_ready;
@@ -73,9 +76,7 @@ module rd2d_proto_stream
     end
   end
 
-  // Every beat of a packet keeps the stream of its first beat, whatever its own tdest. No beat is
-  // taken before the matchers have crossed after a fabric reset, so that no packet is classified by
-  // the reset value of a setting that the link domain has already changed.
+  // every beat of a packet keeps the stream of its first beat, whatever its own tdest
   if (CRYPTO != 0) begin : g_classify
     logic [CRYPT_STREAM_W-1:0] head_stream;
     logic [CRYPT_STREAM_W-1:0] packet_stream_r;
