@@ -603,10 +603,10 @@ and ``proto_x2_init`` end with the same counts as on the tree before the
 change, except that the merge-hold totals of ``proto_x2_slow_link`` and
 ``proto_x2_init`` are one lower, because the bench's merge-hold model now
 also restarts while the link is reset. The clocks in which the unit's count
-is compared are the same. Four mutant rows were drawn from the changed lines (``M74`` to
-``M77``). Three are caught by ``proto_crypto``, and ``M77``, which holds the
+is compared are the same. Four mutant rows were drawn from the changed lines (``M91`` to
+``M94``). Three are caught by ``proto_crypto``, and ``M94``, which holds the
 stream input closed in the build without crypto, is caught by ``proto``
-(``make mutants MUTANTS='M74 M75 M76 M77'``). Rebuilt with Verilator
+(``make mutants MUTANTS='M91 M92 M93 M94'``). Rebuilt with Verilator
 (``dv/coverage/run.py --by-file`` with ``proto``, ``proto_x2`` and the four
 tests above), all six pass, ``rd2d_proto_stream`` reaches 17 of 17 lines and
 26 of 26 branches, and ``rd2d_proto`` 9 of 9 lines and 10 of 10 branches.
