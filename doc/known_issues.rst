@@ -277,6 +277,19 @@ Missed targets and weaknesses
   side keeps the specification's 20 link clocks and ``OFFSET`` and D change
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
+- Stream classes of the crypto build: the stream input classifies a packet
+  by the matchers that ``i_crypt_match`` carries when its first beat is
+  taken, and it takes packets while the link is not active. If the source of
+  that port shows the reset value for a while, as a shadowed setting does
+  after a reset of the link domain until the settings mirror has arrived, a
+  packet taken then goes to stream 1 whatever its TDEST, and is sent clear
+  if stream 1 is clear. The port should carry the setting that the
+  sequencer has agreed, and new packets may need to wait for it. The top
+  ties the port to the reset value until the crypto registers are part of
+  it. The wait for the first crossing of the matchers after a fabric reset
+  is not exercised by any test, because the link reset that follows a
+  fabric reset keeps the stream input closed for longer than one crossing
+  in the protocol testbench.
 
 Failing tests
 =============

@@ -628,7 +628,6 @@ Synthesized with ``CRYPTO`` of 1 at the slow corner (``make
 synth-crypt-build``), the send unit has 74,900 cells and 10,317 registers and
 meets the link clock with 98 ps, and the replay buffer meets it with 182 ps.
 Crypto training and sideband
-============================
 
 The sequencer tests of the crypto build run two dies of ``rd2d_train_seq``
 and ``rd2d_sideband`` back to back, as the other sequencer tests do, with
@@ -687,6 +686,36 @@ training.
        write lands on an unread entry
    * - free-space gate
      - never met, because every plaintext flit holds credit
+=======
+Stream classes
+==============
+
+In the crypto build the protocol unit classifies each outbound stream packet
+by the TDEST of its first beat, and every beat of the packet carries that
+stream in ``s_beat_t.stream`` to the send queues of every stack. The
+matchers cross from the link clock through a bundle. After a fabric reset
+the stream input takes no beat until the first word has crossed, so that no
+packet is classified by a reset value that the link domain has already
+replaced.
+
+The protocol testbench checks the stream of every S entry that a stack's
+link pops from its send queue against its own model of the two matchers.
+The model reads the matchers as the link domain drives them. A first beat
+taken within 12 link clocks plus 16 fabric clocks of a change may also take
+any value replaced in that time, which covers one crossing of the bundle,
+and a reset of the link domain holds that time open until it ends. Every
+later beat of the packet must carry the stream of its first beat. In the
+crypto build the bench draws the TDEST of each first beat from a short list
+or at random and changes the TDEST inside half of the packets. Each matcher
+is drawn as the reset value, as one that takes every TDEST, as an exact
+value, as a low-nibble value, as a sparse mask, or with a value bit outside
+its mask. The matchers change at random while the link is not active and
+return to the reset value while the link domain is in reset. The first
+6,000 fabric clocks run on the reset value, in which every beat must be in
+stream 1. The run fails unless every stack sends all three streams, at
+least four changes are made, and some beat inside a packet has a TDEST that
+would classify elsewhere. Without the crypto build every beat must carry
+stream 0, which the existing ``proto`` tests now check.
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +843,71 @@ With ``CRYPTO`` of 0, and with ``CRYPTO`` of 1 and ``i_crypt_on`` low,
 equivalent to the unit of before the change by the equivalence checker,
 with registers free. These two checks were run by hand, and no make target
 repeats them.
+     - Stacks and link clock
+     - Beats in streams 1, 2 and 3
+     - Matcher changes
+     - Beats with another class inside a packet
+     - Latest crossing after a change
+   * - ``proto_crypto``
+     - one, 500 MHz
+     - 10,076, 1,893 and 1,570
+     - 120
+     - 1,322
+     - 26.4 ns
+   * - ``proto_crypto_slow_link``
+     - one, 267 MHz, random start state
+     - 8,226, 3,358 and 1,885
+     - 82
+     - 2,824
+     - 35.5 ns
+   * - ``proto_x2_crypto``
+     - two, 500 MHz, random start state
+     - 10,028, 1,829 and 1,469
+     - 120
+     - 1,279
+     - 26.4 ns
+   * - ``proto_x2_crypto_slow_link``
+     - two, 267 MHz
+     - 7,413, 3,408 and 1,786
+     - 82
+     - 2,741
+     - 35.5 ns
+
+All four pass on their listed seeds (``make test TESTS='proto_crypto.*
+proto_x2_crypto.*'``), and before the first change every beat was in
+stream 1 (2,173 to 2,427 beats per test). With seeds 1 to 7 (``--seeds``)
+25 of the 28 runs pass. ``proto_x2_crypto`` and
+``proto_x2_crypto_slow_link`` with seed 4 and ``proto_crypto`` with seed 5
+fail the bench's check that some link loss closed an inbound stream packet,
+because none of their three losses met an open one. No run of the seven
+seeds found a stream in a class the model did not allow. A classification of each beat by
+its own TDEST, matcher 3 tried before matcher 2, a class reloaded on every
+beat and a matcher that ignores its mask, each planted by hand, failed
+``proto_crypto`` and ``proto_x2_crypto``. A stream input that does not wait
+for the first crossing after a fabric reset passed both, because the link
+reset that follows a fabric reset keeps the port closed for longer than
+one crossing in this bench. A non-zero stream in the build without crypto
+failed ``proto`` and ``proto_x2`` on the unit's assertion. The processes
+that the crypto build adds stand at the end of the bench, and ``proto``,
+``proto_x2``, ``proto_slow_link``, ``proto_x2_slow_link``, ``proto_init``
+and ``proto_x2_init`` end with the same counts as on the tree before the
+change, except that the merge-hold totals of ``proto_x2_slow_link`` and
+``proto_x2_init`` are one lower, because the bench's merge-hold model now
+also restarts while the link is reset. The clocks in which the unit's count
+is compared are the same. Four mutant rows were drawn from the changed lines (``M91`` to
+``M94``). Three are caught by ``proto_crypto``, and ``M94``, which holds the
+stream input closed in the build without crypto, is caught by ``proto``
+(``make mutants MUTANTS='M91 M92 M93 M94'``). Rebuilt with Verilator
+(``dv/coverage/run.py --by-file`` with ``proto``, ``proto_x2`` and the four
+tests above), all six pass, ``rd2d_proto_stream`` reaches 17 of 17 lines and
+26 of 26 branches, and ``rd2d_proto`` 9 of 9 lines and 10 of 10 branches.
+
+The unit without crypto, with the unread matcher port tied to its reset
+value, was proved equal by the equivalence checker to the synthesized unit
+of the tree before the change, with one stack and with two, in the setting
+that the layout uses for its routed netlists. The proof lets an x of the
+reference take any value, does not look for glitches, and compares the RAM
+macros at their pins.
 
 Coverage
 ========

@@ -143,6 +143,7 @@ module tb_proto_cases;
       .i_link_clk       (link_clk),
       .i_link_rst_n     (link_rst_n),
       .i_ll_ctrl        (ll_ctrl),
+      .i_crypt_match    (CRYPT_MATCH_DEFAULT),
       .i_s_axi_awvalid  (s_awvalid),
       .o_s_axi_awready  (o_s_axi_awready),
       .i_s_axi_awid     (s_aw.id),
@@ -705,8 +706,8 @@ module tb_proto_cases;
     exp_txq_s.delete();
     exp_m_s.delete();
     if (s_out_open) begin
-      exp_m_s.push_back('{last: 1'b1, user: s_out_last_beat.user, dest: s_out_last_beat.dest,
-                        data: '0});
+      exp_m_s.push_back('{stream: '0, last: 1'b1, user: s_out_last_beat.user,
+                        dest: s_out_last_beat.dest, data: '0});
       drop_expected++;
     end
   endfunction
@@ -746,11 +747,18 @@ module tb_proto_cases;
     return ch == CH_W || ch == CH_R || ch == CH_S;
   endfunction
 
+  // the stream field sits above LAST in a stream beat, so the field is taken by name
   function automatic bit entry_last(int ch, entry_t value);
+    w_beat_t w_beat;
+    r_beat_t r_beat;
+    s_beat_t s_beat;
+    w_beat = value[$bits(w_beat_t)-1:0];
+    r_beat = value[$bits(r_beat_t)-1:0];
+    s_beat = value[$bits(s_beat_t)-1:0];
     case (ch)
-      CH_W: return value[$bits(w_beat_t)-1];
-      CH_R: return value[$bits(r_beat_t)-1];
-      CH_S: return value[$bits(s_beat_t)-1];
+      CH_W: return w_beat.last;
+      CH_R: return r_beat.last;
+      CH_S: return s_beat.last;
       default: return 1'b1;
     endcase
   endfunction
@@ -888,8 +896,8 @@ module tb_proto_cases;
       if (m_rvalid && o_m_axi_rready) mgr_r_taken(m_r);
       if (si_valid && o_s_axis_tready) stream_in_taken(si);
       if (o_m_axis_tvalid && so_ready)
-        stream_out_seen('{last: o_m_axis_tlast, user: o_m_axis_tuser, dest: o_m_axis_tdest,
-                        data: o_m_axis_tdata});
+        stream_out_seen('{stream: '0, last: o_m_axis_tlast, user: o_m_axis_tuser,
+                          dest: o_m_axis_tdest, data: o_m_axis_tdata});
     end
   end
 
