@@ -3,7 +3,11 @@ module tb_crypt_tx;
   import rd2d_crypt_pkg::*;
   import rd2d_crypt_ref_pkg::*;
 
+`ifdef CRYPT_TX_STACK0
+  localparam int unsigned STACK = 0;
+`else
   localparam int unsigned STACK = 1;
+`endif
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned LATENCY = AES_LATENCY + 1;
   localparam int unsigned TAG_SLOTS_MAX = 4;

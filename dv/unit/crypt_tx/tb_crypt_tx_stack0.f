@@ -1,0 +1,13 @@
++define+CRYPT_TX_STACK0
+rtl/rd2d_pkg.sv
+rtl/rd2d_crypt_pkg.sv
+rtl/rd2d_crypt_field_pkg.sv
+rtl/rd2d_crypt_sbox.sv
+rtl/rd2d_crypt_round.sv
+rtl/rd2d_crypt_aes.sv
+rtl/rd2d_crypt_gfmul.sv
+rtl/rd2d_crypt_ghash.sv
+rtl/rd2d_crypt_tx_mac.sv
+rtl/rd2d_crypt_tx.sv
+dv/tb/rd2d_crypt_ref_pkg.sv
+dv/unit/crypt_tx/tb_crypt_tx.sv
