@@ -19,10 +19,11 @@ of the crypto build has been measured. The other items of the later work are
 not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
-expansion, the GHASH multiplier and the powers of the hash key) are built and
-unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
-not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
-order, the epochs and the key switch of the crypto build are not built.
+expansion, the GHASH multiplier and the powers of the hash key) and the send
+unit ``rd2d_crypt_tx`` are built and unit-tested on their own, from the file
+list ``rtl/rd2d_crypt.f``. They are not yet instantiated in ``rd2d_top``, so
+the packer's epochs, the receive side and the key switch under traffic are
+not built, and the send unit has not met a packer or a retry buffer.
 
 Missed targets and weaknesses
 =============================
@@ -182,6 +183,36 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+
+- Send unit of the crypto build (``rd2d_crypt_tx``): the header names the
+  key set of stream 0 and of the stream whose slots the flit holds, but not
+  that of another secure stream. The GHASH of stream 1 to 3 needs the hash
+  key of the stream's set from the first flit of the epoch in which it is
+  secure, which may come before the first flit with its slots. The unit
+  therefore takes the set of the last flit that named the stream, and the
+  other set when the stream's counter is not the one that follows, because
+  only a key switch restarts a counter. This is wrong in one case: a key
+  switch made after a reset of the link domain before the stream has carried
+  a secure slot, since the counter is 0 before and after the switch. The
+  header blocks of the flits before the first slot of that epoch are then
+  hashed under the old set and the MAC is wrong. The assertion
+  ``a_inferred_set`` fires in simulation in that case. The specification
+  does not say how the receiver finds the set for those header blocks
+  either. ``crypt_tx`` switches a stream only after it has carried a secure
+  slot since its last switch, because the receiver must have followed one
+  switch before software can prepare the next, so it does not reach this
+  case.
+- Send unit of the crypto build: it was not synthesized. It holds about
+  3 million cells, mostly the 17 AES-256 pipelines and the four GHASH units,
+  and has no parameter that makes it smaller, so its timing at 533 MHz is
+  not measured. The paths it adds to those of the units it reuses are the
+  counter-block and round-key selection at its input, the per-stage choice
+  of round key, and the MAC fill and FIFO write after the keystream XOR.
+- Send unit of the crypto build: each stream has its own GHASH unit, whose
+  16 block multipliers form most of its area. Streams 1 to 3 never carry
+  slots in the same flit, so they could share one set of block multipliers,
+  each keeping its own chains and a multiplier for its header block. This
+  was not built.
 
 Failing tests
 =============

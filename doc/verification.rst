@@ -493,6 +493,28 @@ the running value of GCM after flit N is V_N + V_(N-1) H^(k_N).
        full and random, one flit in ten carries no block of the stream,
        every epoch has its own hash key, and gaps carry random inputs.
        Every GHASH is checked with its latency
+   * - ``rd2d_crypt_tx``
+     - 16 clocks from the edge that takes a flit to the first edge at which
+       the retry can take it
+     - ``crypt_tx``, ``crypt_tx_stack0``
+     - 12 rounds of 1,000 flits and 2,300 more from a packer model in the
+       testbench: epochs of 1 to 32 flits with a secure mask drawn per
+       epoch, slots of stream 0 and of one named stream per flit, empty
+       flits in and between epochs, and the MAC slots of each epoch first in
+       flit s + 12. Key switches are made at epoch boundaries, with the
+       counter restarted at 0, once the stream has carried a secure slot
+       since its last switch. The retry stops for 40 to 300 clocks besides
+       random backpressure, the input has gaps, a third of the rounds run
+       at half rate, and every round ends in a link clear with flits and
+       epochs in flight. Half of the clears reload the idle key sets, and
+       four are followed by a bypass phase of 200 clocks. A last phase of
+       2,000 flits runs at one flit per clock with the retry always ready,
+       in which ready must never fall. Every output flit is compared with the model: each
+       secure slot against libcrypto's AES-256 of its counter block, clear
+       slots unchanged, each MAC against the GHASH model XOR the encrypted
+       J0, the header bits, the tags, the order, the count and the latency.
+       One-flit epochs whose stream-0 slots are slots 0 to n-1 are also
+       checked against AES-256-GCM. The two tests differ in ``STACK``
 
 All seven tests pass on this tree (``make test TESTS='crypt_.*'``), each in
 under six seconds on a loaded machine, and ``crypt_ghash`` also passes with
@@ -517,6 +539,19 @@ by ``crypt_ghash``, and two run a loop one step past its array, whose extra
 write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
+
+``crypt_tx`` and ``crypt_tx_stack0`` pass on this tree (``make test
+TESTS='crypt_tx.*'``), and ``crypt_tx`` also passes with seeds 2 to 5
+(``python3 dv/run_tests.py --seeds 2,3,4,5 crypt_tx``). With its seed
+``crypt_tx`` checks 14,649 flits in 1,224 epochs (233 of one flit and
+132 of 32), 60,664 secure and 94,219 clear slots, 1,384 MAC slots (40
+one-flit epochs against AES-256-GCM), 557 key switches and 17 long stops,
+and drops 96 flits at its 20 clears. A J0 counter block of 3 in place of 1,
+a key set taken from the last named flit whatever the counter, the stack
+bit of the IV held at 0 or at 1, a ready that ignores the flits in flight
+and an output FIFO one entry short, each planted by hand, failed
+``crypt_tx`` or ``crypt_tx_stack0``.
+No mutant rows were drawn from the send unit.
 
 Coverage
 ========
