@@ -110,7 +110,7 @@ module rd2d_crypt_tx
   // key set of each stream for its hash
   stream_mask_t                 track_set_r;
   stream_mask_t                 track_open_r;
-  crypt_ctr_t   [  STREAMS-1:0] track_next_r;
+  stream_mask_t                 track_seen_r;
   stream_mask_t                 set_named;
   stream_mask_t                 set_in_flit;
   stream_mask_t                 set_inferred;
@@ -168,13 +168,13 @@ module rd2d_crypt_tx
 
   // The header names the key set of stream 0 and of the stream whose slots
   // the flit holds. A stream that is secure in a flit without its slots takes
-  // the set it last had, or the other set when its counter has restarted,
+  // the set it last had, or the other set once its counter is back at 0,
   // because only a key switch restarts a counter.
   always_comb begin
     for (int n = 0; n < STREAMS; n++) begin
       set_named[n] = n == 0 ? zero_secure : named_secure && named == stream_t'(n);
-      set_inferred[n] = track_open_r[n] || i_crypt.ctr[n] == track_next_r[n] ? track_set_r[n]
-                                                                              : !track_set_r[n];
+      set_inferred[n] = track_set_r[n] ^ (track_seen_r[n] && !track_open_r[n]
+          && i_crypt.ctr[n] == '0);
       set_in_flit[n] = set_named[n] ? (n == 0 ? i_crypt.hdr.kset0 : i_crypt.hdr.ksetn)
                                     : set_inferred[n];
     end
@@ -183,15 +183,15 @@ module rd2d_crypt_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       track_set_r  <= '0;
+      track_seen_r <= '0;
       track_open_r <= '0;
-      track_next_r <= '0;
     end else if (i_clear) begin
       track_open_r <= '0;
     end else if (take) begin
       for (int n = 0; n < STREAMS; n++) begin
         if (set_named[n]) begin
           track_set_r[n]  <= set_in_flit[n];
-          track_next_r[n] <= i_crypt.ctr[n] + crypt_ctr_t'(1);
+          track_seen_r[n] <= 1'b1;
         end
         if (i_crypt.member) begin
           track_open_r[n] <= (track_open_r[n] || set_named[n]) && !i_crypt.hdr.eend;
