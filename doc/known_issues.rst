@@ -190,10 +190,11 @@ Missed targets and weaknesses
   key of the stream's set from the first flit of the epoch in which it is
   secure, which may come before the first flit with its slots. The unit
   therefore takes the set of the last flit that named the stream, and the
-  other set when the stream's counter is not the one that follows, because
+  other set when the stream's counter is back at 0 in a later epoch, because
   only a key switch restarts a counter. This is wrong in one case: a key
   switch made after a reset of the link domain before the stream has carried
-  a secure slot, since the counter is 0 before and after the switch. The
+  a secure slot, since no flit has named its set and the counter is 0 before
+  and after the switch. The
   header blocks of the flits before the first slot of that epoch are then
   hashed under the old set and the MAC is wrong. The assertion
   ``a_inferred_set`` fires in simulation in that case. The specification
