@@ -56,7 +56,14 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
     lappend parameters -parameter $word
   }
 }
-read_rtl -top $top -define RD2D_MACROS {*}$parameters {*}$sources
+# modules left as black boxes, as names, for a unit too large to build whole
+set boxes {}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach name $::env(SYNTH_BLACKBOXES) {
+    lappend boxes -blackbox $name
+  }
+}
+read_rtl -top $top -define RD2D_MACROS {*}$parameters {*}$boxes {*}$sources
 
 set_design_rules -same_polarity
 
