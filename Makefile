@@ -62,7 +62,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded synth-crypt
+.PHONY: synth synth-bonded synth-crypt synth-crypt-boxes
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -76,11 +76,22 @@ synth-bonded:
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt
 
+# The send unit is millions of cells whole, so it is left out here, and its own logic is
+# synthesized with the cipher and GHASH units as black boxes.
+CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_tx,$(CRYPT_UNITS))
+
 synth-crypt: FLIST := $(CRYPT_FLIST)
 synth-crypt:
 	@mkdir -p $(BUILD)/synth_crypt
-	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
+	$(foreach unit,$(CRYPT_SYNTH_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
+
+synth-crypt-boxes: FLIST := $(CRYPT_FLIST)
+synth-crypt-boxes:
+	@mkdir -p $(BUILD)/synth_crypt_boxes
+	SYNTH_BLACKBOXES="rd2d_crypt_aes rd2d_crypt_ghash" \
+		$(call SYNTH_RUN_IN,rd2d_crypt_tx,syn/unit.sdc,$(BUILD)/synth_crypt_boxes)
+	cat $(BUILD)/synth_crypt_boxes/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build
