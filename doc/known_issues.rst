@@ -203,12 +203,16 @@ Missed targets and weaknesses
   slot since its last switch, because the receiver must have followed one
   switch before software can prepare the next, so it does not reach this
   case.
-- Send unit of the crypto build: it was not synthesized. It holds about
-  3 million cells, mostly the 17 AES-256 pipelines and the four GHASH units,
-  and has no parameter that makes it smaller, so its timing at 533 MHz is
-  not measured. The paths it adds to those of the units it reuses are the
-  counter-block and round-key selection at its input, the per-stage choice
-  of round key, and the MAC fill and FIFO write after the keystream XOR.
+- Send unit of the crypto build: it was not synthesized whole. It holds
+  about 3 million cells, mostly the 17 AES-256 pipelines and the four GHASH
+  units, and has no parameter that makes it smaller. With those units left
+  as black boxes, its own logic meets 533 MHz at the slow corner with
+  +314 ps (``make synth-crypt-boxes``), but the paths into and out of the
+  boxes are then timed against the synthesis tool's estimate of their pins
+  (``tools/README.rst``), not against the units. The paths that cross them
+  are the counter-block and round-key selection at the input, the
+  per-stage choice of round key, which enters each round at its last XOR,
+  and the keystream XOR, MAC fill and FIFO write after the last round.
 - Send unit of the crypto build: each stream has its own GHASH unit, whose
   16 block multipliers form most of its area. Streams 1 to 3 never carry
   slots in the same flit, so they could share one set of block multipliers,
