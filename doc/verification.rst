@@ -503,7 +503,9 @@ the running value of GCM after flit N is V_N + V_(N-1) H^(k_N).
        flits in and between epochs, and the MAC slots of each epoch first in
        flit s + 12. Key switches are made at epoch boundaries, with the
        counter restarted at 0, once the stream has carried a secure slot
-       since its last switch. The retry stops for 40 to 300 clocks besides
+       since its last switch. Before one flit in a hundred inside an epoch
+       the secure streams change, as at a retrain, once every flit has left
+       the unit. The retry stops for 40 to 300 clocks besides
        random backpressure, the input has gaps, a third of the rounds run
        at half rate, and every round ends in a link clear with flits and
        epochs in flight. Half of the clears reload the idle key sets, and
@@ -543,10 +545,11 @@ are not yet in a two-die test or a proof.
 ``crypt_tx`` and ``crypt_tx_stack0`` pass on this tree (``make test
 TESTS='crypt_tx.*'``), and ``crypt_tx`` also passes with seeds 2 to 5
 (``python3 dv/run_tests.py --seeds 2,3,4,5 crypt_tx``). With its seed
-``crypt_tx`` checks 14,649 flits in 1,224 epochs (233 of one flit and
-132 of 32), 60,664 secure and 94,219 clear slots, 1,384 MAC slots (40
-one-flit epochs against AES-256-GCM), 557 key switches and 17 long stops,
-and drops 96 flits at its 20 clears. A J0 counter block of 3 in place of 1,
+``crypt_tx`` checks 14,890 flits in 1,236 epochs (245 of one flit and
+123 of 32), 63,328 secure and 94,244 clear slots, 1,541 MAC slots (47
+one-flit epochs against AES-256-GCM), 592 key switches, 133 changes of the
+secure streams inside an epoch and 24 long stops, and drops 88 flits at its
+20 clears. A J0 counter block of 3 in place of 1,
 a key set taken from the last named flit whatever the counter, the stack
 bit of the IV held at 0 or at 1, a ready that ignores the flits in flight
 and an output FIFO one entry short, each planted by hand, failed

@@ -118,6 +118,7 @@ module tb_crypt_tx;
   int unsigned              fillers;
   int unsigned              max_latency;
   int unsigned              rate_misses;
+  int unsigned              setting_changes;
   int unsigned              rate_flits;
   int unsigned              sets_used          [STREAMS] [SETS];
   int unsigned              last_given;
@@ -566,6 +567,13 @@ module tb_crypt_tx;
     expected_t want;
     bit took;
     for (int f = 0; f < count; f++) begin
+      // a retrain that changes the secure streams inside an epoch, after
+      // which nothing new is packed until every flit has left
+      if (!full_rate && epoch_open && epoch_index != 0 && $urandom_range(99, 0) == 0) begin
+        while (expected.size() != 0) clock(took);
+        epoch_secure = stream_mask_t'($urandom());
+        setting_changes++;
+      end
       next_flit(tags, slots, pack, want);
       in_valid = 1'b1;
       in_tags = tags;
@@ -641,6 +649,7 @@ module tb_crypt_tx;
     half_rate = 1'b0;
     full_rate = 1'b0;
     rate_misses = 0;
+    setting_changes = 0;
     rate_flits = 0;
     stop_left = 0;
     seq = '0;
@@ -693,19 +702,19 @@ module tb_crypt_tx;
     end
     if (short_epochs == 0 || long_epochs == 0 || switches == 0 || macs_checked == 0
         || mac_flits_in_epoch == 0 || gcm_checked == 0 || fillers == 0 || long_stops == 0
-        || bypass_flits == 0 || clear_slots == 0) begin
+        || bypass_flits == 0 || clear_slots == 0 || setting_changes == 0) begin
       $error(
-          "cases missed: %0d short, %0d long, %0d switches, %0d macs, %0d in epochs, %0d gcm, %0d fillers, %0d stops, %0d bypass, %0d clear slots",
+          "cases missed: %0d short, %0d long, %0d switches, %0d macs, %0d in epochs, %0d gcm, %0d fillers, %0d stops, %0d bypass, %0d clear slots, %0d setting changes",
           short_epochs, long_epochs, switches, macs_checked, mac_flits_in_epoch, gcm_checked,
-          fillers, long_stops, bypass_flits, clear_slots);
+          fillers, long_stops, bypass_flits, clear_slots, setting_changes);
       errors++;
     end
     if (errors != 0) $fatal(1, "tb_crypt_tx failed: %0d errors", errors);
     $display(
-        "tb_crypt_tx passed: %0d flits checked (%0d dropped by %0d clears), %0d epochs (%0d of 1 flit, %0d of %0d), %0d secure and %0d clear slots, %0d macs (%0d gcm), %0d switches, %0d bypass flits, %0d long stops, latency %0d, %0d flits at full rate",
+        "tb_crypt_tx passed: %0d flits checked (%0d dropped by %0d clears), %0d epochs (%0d of 1 flit, %0d of %0d), %0d secure and %0d clear slots, %0d macs (%0d gcm), %0d switches, %0d bypass flits, %0d long stops, %0d setting changes, latency %0d, %0d flits at full rate",
         flits_checked, flits_dropped, clears, epochs, short_epochs, long_epochs, EPOCH_MAX,
         secure_slots, clear_slots, macs_checked, gcm_checked, switches, bypass_flits, long_stops,
-        max_latency, rate_flits);
+        setting_changes, max_latency, rate_flits);
     $finish;
   end
 
