@@ -364,6 +364,11 @@ module rd2d_crypt_tx
   crypt_ctr_t   [      STREAMS-1:0] epoch_ctr_r;
   stream_mask_t                     unnamed_r;
   slot_mask_t                       stream_slots;
+  out_entry_t                       offer;
+  logic                             offer_held;
+
+  assign offer = '{tags: o_tags, slots: o_slots, hdr: o_crypt};
+  assign offer_held = o_valid && !i_bypass && !(i_flit_en && i_ready) && !i_clear;
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
@@ -432,14 +437,7 @@ module rd2d_crypt_tx
   assert property (flight_r <= out_count_t'(OUT_DEPTH) && out_count_r <= flight_r);
 
   a_hold_offer :
-  assert property (o_valid && !i_bypass && !(i_flit_en && i_ready) && !i_clear |=>
-                   o_valid && $stable(
-      o_slots
-  ) && $stable(
-      o_tags
-  ) && $stable(
-      o_crypt
-  ));
+  assert property (offer_held |=> o_valid && $stable(offer));
 `endif
 
 endmodule

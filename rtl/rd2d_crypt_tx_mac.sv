@@ -243,7 +243,6 @@ module rd2d_crypt_tx_mac
 
   a_mac_distance :
   assert property (pop |-> i_seq == head.seq + SEQ_W'(MAC_DISTANCE));
-
 `endif
 
 endmodule
