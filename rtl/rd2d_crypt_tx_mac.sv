@@ -7,19 +7,19 @@ module rd2d_crypt_tx_mac
     input logic i_clear,
 
     // flits after the keystream xor, one per clock
-    input logic                                                       i_valid,
-    input logic                                                       i_member,
-    input logic                                                       i_first,
-    input logic         [  SEQ_W-1:0]                                 i_seq,
-    input logic         [  SLOTS-1:0][    TAG_W-1:0]                  i_tags,
-    input crypt_hdr_t                                                 i_hdr,
-    input flit_body_t                                                 i_slots,
-    input stream_mask_t                                               i_hash_valid,
-    input logic         [STREAMS-1:0][    SLOTS-1:0]                  i_hash_mask,
-    input stream_mask_t                                               i_hash_set,
-    input logic         [STREAMS-1:0][MAC_CTR_W-1:0]                  i_ctr_low,
+    input logic                                                         i_valid,
+    input logic                                                         i_member,
+    input logic                                                         i_first,
+    input logic         [    SEQ_W-1:0]                                 i_seq,
+    input logic         [    SLOTS-1:0][    TAG_W-1:0]                  i_tags,
+    input crypt_hdr_t                                                   i_hdr,
+    input flit_body_t                                                   i_slots,
+    input stream_mask_t                                                 i_hash_valid,
+    input logic         [  STREAMS-1:0][    SLOTS-1:0]                  i_hash_mask,
+    input stream_mask_t                                                 i_hash_set,
+    input logic         [  STREAMS-1:0][MAC_CTR_W-1:0]                  i_ctr_low,
     input block_t       [SCHEDULES-1:0]                                 i_j0,
-    input block_t       [STREAMS-1:0][     SETS-1:0][HASH_POWERS-1:0] i_powers,
+    input block_t       [  STREAMS-1:0][     SETS-1:0][HASH_POWERS-1:0] i_powers,
 
     // the same flit with its mac slots filled
     output flit_body_t o_slots
