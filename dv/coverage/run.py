@@ -39,8 +39,10 @@ def make_flags(filelist):
     # one file whose compile would otherwise take most of the build. The bonded top splits into
     # dozens of files that each hold one function of some 18,000 lines, which take 10 to 16
     # minutes each at -O2, so its bench takes -O1. The mixed bench runs one short test, which
-    # costs less at -O0 than its build does at -O1.
-    levels = {"tb_top_x128": "-O1", "tb_top_x128_x64": "-O0"}
+    # costs less at -O0 than its build does at -O1. The crypto send unit's bench had not
+    # finished one file after 43 minutes at -O2, and builds in under five minutes at -O0.
+    levels = {"tb_top_x128": "-O1", "tb_top_x128_x64": "-O0", "tb_crypt_tx": "-O0",
+              "tb_crypt_tx_stack0": "-O0"}
     level = levels.get(Path(filelist).stem, "-O2")
     return ["-MAKEFLAGS", f"OPT_FAST={level} -f {HERE / 'large_files.mk'}"]
 
