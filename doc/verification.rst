@@ -553,8 +553,10 @@ secure streams inside an epoch and 24 long stops, and drops 88 flits at its
 a key set taken from the last named flit whatever the counter, the stack
 bit of the IV held at 0 or at 1, a ready that ignores the flits in flight
 and an output FIFO one entry short, each planted by hand, failed
-``crypt_tx`` or ``crypt_tx_stack0``.
-No mutant rows were drawn from the send unit.
+``crypt_tx`` or ``crypt_tx_stack0``. Rebuilt with Verilator (``make
+coverage TESTS=crypt_tx``), ``crypt_tx`` passes and reaches all 67 lines
+and 44 branches of ``rd2d_crypt_tx`` and all 28 lines and 14 branches of its
+MAC sub-unit. No mutant rows were drawn from the send unit.
 
 Coverage
 ========
