@@ -8,7 +8,7 @@ BUILD := build
 # the crypto units stand apart from the top until it instantiates them
 CRYPT_FLIST := rtl/rd2d_crypt.f
 CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul rd2d_crypt_powers rd2d_crypt_key \
-	rd2d_crypt_ghash
+	rd2d_crypt_ghash rd2d_crypt_tx
 
 # link-layer units whose crypto build the top does not instantiate yet
 CRYPT_LINK_UNITS := rd2d_flit_tx rd2d_retry
@@ -71,7 +71,7 @@ SYNTH_UNITS := rd2d_regs rd2d_sideband rd2d_train_seq rd2d_clk_cal rd2d_eye_swee
 SYNTH_BONDED := rd2d_regs:MODULES=2 rd2d_train_seq:MODULES=2 rd2d_deskew:NUM_LANES=136 \
 	rd2d_proto:STACKS=2 rd2d_bond_xbar:
 
-.PHONY: synth synth-bonded synth-crypt synth-crypt-build
+.PHONY: synth synth-bonded synth-crypt synth-crypt-build synth-crypt-boxes
 synth: synth-bonded
 	@mkdir -p $(BUILD)/synth
 	$(foreach unit,$(SYNTH_UNITS),$(call SYNTH_RUN,$(unit),syn/unit.sdc);)
@@ -88,18 +88,28 @@ synth-bonded:
 # the units of the top's file list that take the crypto build's parameter, at CRYPTO of 1
 SYNTH_CRYPT_BUILD := rd2d_train_seq rd2d_sideband rd2d_flit_tx rd2d_retry
 
+# The send unit is millions of cells whole, so it is left out here, and its own logic is
+# synthesized with the cipher and GHASH units as black boxes.
+CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_tx,$(CRYPT_UNITS))
+
 synth-crypt: FLIST := $(CRYPT_FLIST)
 synth-crypt: synth-crypt-build
 	@mkdir -p $(BUILD)/synth_crypt
-	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
+	$(foreach unit,$(CRYPT_SYNTH_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
-
 
 synth-crypt-build: FLIST := $(FLIST)
 synth-crypt-build:
 	@mkdir -p $(BUILD)/synth_crypt
 	$(foreach unit,$(SYNTH_CRYPT_BUILD),SYNTH_PARAMS="CRYPTO=1" \
 		$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
+
+synth-crypt-boxes: FLIST := $(CRYPT_FLIST)
+synth-crypt-boxes:
+	@mkdir -p $(BUILD)/synth_crypt_boxes
+	SYNTH_BLACKBOXES="rd2d_crypt_aes rd2d_crypt_ghash" \
+		$(call SYNTH_RUN_IN,rd2d_crypt_tx,syn/unit.sdc,$(BUILD)/synth_crypt_boxes)
+	cat $(BUILD)/synth_crypt_boxes/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
 # and SWEEP_ARGS=--bonded sweeps the bonded build

@@ -54,6 +54,11 @@ unit is wired there yet, and the receive buffers keep the depths of
 ``CRYPTO`` of 0. The crypto path has not run with the lockstep drop of the
 bonded build, in a two-die test or in a proof, and the synthesis of
 ``rd2d_flit_rx`` with ``CRYPTO`` of 1 is in no make target.
+expansion, the GHASH multiplier and the powers of the hash key) and the send
+unit ``rd2d_crypt_tx`` are built and unit-tested on their own, from the file
+list ``rtl/rd2d_crypt.f``. They are not yet instantiated in ``rd2d_top``, so
+the packer's epochs, the receive side and the key switch under traffic are
+not built, and the send unit has not met a packer or a retry buffer.
 
 Missed targets and weaknesses
 =============================
@@ -290,6 +295,40 @@ Missed targets and weaknesses
   is not exercised by any test, because the link reset that follows a
   fabric reset keeps the stream input closed for longer than one crossing
   in the protocol testbench.
+- Send unit of the crypto build (``rd2d_crypt_tx``): the header names the
+  key set of stream 0 and of the stream whose slots the flit holds, but not
+  that of another secure stream. The GHASH of stream 1 to 3 needs the hash
+  key of the stream's set from the first flit of the epoch in which it is
+  secure, which may come before the first flit with its slots. The unit
+  therefore takes the set of the last flit that named the stream, and the
+  other set when the stream's counter is back at 0 in a later epoch, because
+  only a key switch restarts a counter. This is wrong in one case: a key
+  switch made after a reset of the link domain before the stream has carried
+  a secure slot, since no flit has named its set and the counter is 0 before
+  and after the switch. The
+  header blocks of the flits before the first slot of that epoch are then
+  hashed under the old set and the MAC is wrong. The assertion
+  ``a_inferred_set`` fires in simulation in that case. The specification
+  does not say how the receiver finds the set for those header blocks
+  either. ``crypt_tx`` switches a stream only after it has carried a secure
+  slot since its last switch, because the receiver must have followed one
+  switch before software can prepare the next, so it does not reach this
+  case.
+- Send unit of the crypto build: it was not synthesized whole. It holds
+  about 3 million cells, mostly the 17 AES-256 pipelines and the four GHASH
+  units, and has no parameter that makes it smaller. With those units left
+  as black boxes, its own logic meets 533 MHz at the slow corner with
+  +314 ps (``make synth-crypt-boxes``), but the paths into and out of the
+  boxes are then timed against the synthesis tool's estimate of their pins
+  (``tools/README.rst``), not against the units. The paths that cross them
+  are the counter-block and round-key selection at the input, the
+  per-stage choice of round key, which enters each round at its last XOR,
+  and the keystream XOR, MAC fill and FIFO write after the last round.
+- Send unit of the crypto build: each stream has its own GHASH unit, whose
+  16 block multipliers form most of its area. Streams 1 to 3 never carry
+  slots in the same flit, so they could share one set of block multipliers,
+  each keeping its own chains and a multiplier for its header block. This
+  was not built.
 
 Failing tests
 =============
