@@ -1,5 +1,16 @@
 module rd2d_top
   import rd2d_pkg::*;
+  import rd2d_crypt_pkg::SIDES;
+  import rd2d_crypt_pkg::SIDE_TX;
+  import rd2d_crypt_pkg::SIDE_RX;
+  import rd2d_crypt_pkg::STREAMS;
+  import rd2d_crypt_pkg::SETS;
+  import rd2d_crypt_pkg::HASH_POWERS;
+  import rd2d_crypt_pkg::block_t;
+  import rd2d_crypt_pkg::key_t;
+  import rd2d_crypt_pkg::fixed_t;
+  import rd2d_crypt_pkg::schedule_t;
+  import rd2d_crypt_pkg::stream_t;
 #(
     parameter int unsigned MODULES = 1,
     parameter int unsigned CRYPTO  = 0
@@ -318,6 +329,49 @@ module rd2d_top
   // lane status for the register file
   lane_stat_t   [       MODULES-1:0][ LANES-1:0]                lane_stat;
 
+  // crypto settings, keys and status
+  crypt_cfg_t                                                   crypt_cfg_pending;
+  crypt_match_t                                                 crypt_match_pending;
+  crypt_cfg_t                                                   crypt_cfg;
+  crypt_match_t                                                 crypt_match;
+  logic                                                         crypt_bypass;
+  logic                                                         crypt_set_held;
+  logic                                                         crypt_ev_set_held;
+  logic                                                         crypt_drain;
+  logic         [        STACKS-1:0]                            crypt_change_valid;
+  stream_mask_t                                                 crypt_change_secure;
+  logic         [        STACKS-1:0][SEQ_W-1:0]                 crypt_change_seq;
+  crypt_exchange_t [     STACKS-1:0]                            crypt_exchange;
+  stream_mask_t                                                 crypt_switch_req;
+  crypt_status_t                                                crypt_status;
+  crypt_event_t                                                 crypt_event;
+  logic                                                         key_wr_valid;
+  logic                                                         key_wr_ready;
+  logic                                                         key_wr_side;
+  stream_t                                                      key_wr_stream;
+  logic                                                         key_wr_set;
+  key_t                                                         key_wr_key;
+  fixed_t                                                       key_wr_fixed;
+  schedule_t    [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_schedule;
+  block_t       [         SIDES-1:0][STREAMS-1:0][SETS-1:0][HASH_POWERS-1:0] key_powers;
+  fixed_t       [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_fixed;
+  logic         [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_valid;
+  stream_mask_t                                                 key_switch_pending;
+  logic                                                         key_refused;
+  stream_mask_t [        STACKS-1:0]                            tx_switch_pending;
+  stream_mask_t [        STACKS-1:0]                            tx_set;
+  stream_mask_t [        STACKS-1:0]                            tx_switch;
+  stream_mask_t [        STACKS-1:0]                            rx_set;
+  stream_mask_t [        STACKS-1:0]                            rx_switch;
+  stream_mask_t [        STACKS-1:0]                            rx_retire;
+  crypt_ctr_t   [        STACKS-1:0][STREAMS-1:0]               tx_ctr;
+  logic         [        STACKS-1:0][SEQ_W-1:0]                 next_seq;
+  stream_mask_t [        STACKS-1:0]                            ctr_max;
+  logic         [        STACKS-1:0]                            ev_ctr_max;
+  logic         [        STACKS-1:0]                            integrity;
+  stream_mask_t [        STACKS-1:0]                            integrity_stream;
+  logic         [        STACKS-1:0]                            epoch_checked;
+
   always_comb begin
     for (int module_index = 0; module_index < MODULES; module_index++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -386,18 +440,18 @@ module rd2d_top
       .i_ev_retrain      (ev_retrain),
       .i_linkup_cycles   (linkup_cycles),
       .i_cnt_stream_drop (cnt_stream_drop),
-      .o_crypt_cfg       (),
-      .o_crypt_match     (),
-      .o_crypt_switch_req(),
-      .i_crypt_status    ('0),
-      .i_crypt_event     ('0),
-      .o_key_wr_valid    (),
-      .i_key_wr_ready    (1'b0),
-      .o_key_wr_side     (),
-      .o_key_wr_stream   (),
-      .o_key_wr_set      (),
-      .o_key_wr_key      (),
-      .o_key_wr_fixed    ()
+      .o_crypt_cfg       (crypt_cfg_pending),
+      .o_crypt_match     (crypt_match_pending),
+      .o_crypt_switch_req(crypt_switch_req),
+      .i_crypt_status    (crypt_status),
+      .i_crypt_event     (crypt_event),
+      .o_key_wr_valid    (key_wr_valid),
+      .i_key_wr_ready    (key_wr_ready),
+      .o_key_wr_side     (key_wr_side),
+      .o_key_wr_stream   (key_wr_stream),
+      .o_key_wr_set      (key_wr_set),
+      .o_key_wr_key      (key_wr_key),
+      .o_key_wr_fixed    (key_wr_fixed)
   );
 
   rd2d_sideband u_sideband (
@@ -432,7 +486,8 @@ module rd2d_top
   );
 
   rd2d_train_seq #(
-      .MODULES(MODULES)
+      .MODULES(MODULES),
+      .CRYPTO (CRYPTO)
   ) u_train_seq (
       .i_clk           (i_link_clk),
       .i_rst_n         (i_link_rst_n),
@@ -486,8 +541,138 @@ module rd2d_top
       .o_failed        (link_failed),
       .o_rate          (link_rate),
       .o_ev_retrain    (ev_retrain),
-      .o_linkup_cycles (linkup_cycles)
+      .o_linkup_cycles (linkup_cycles),
+      .i_crypt_cfg_pending  (crypt_cfg_pending),
+      .i_crypt_match_pending(crypt_match_pending),
+      .i_tx_ctr             (tx_ctr),
+      .i_tx_set             (tx_set),
+      .i_tx_key_valid       (key_valid[SIDE_TX]),
+      .i_rx_key_valid       (key_valid[SIDE_RX]),
+      .i_next_seq           (next_seq),
+      .i_integrity          (|integrity),
+      .i_integrity_stream   (integrity_any),
+      .o_crypt_cfg          (crypt_cfg),
+      .o_crypt_match        (crypt_match),
+      .o_crypt_bypass       (crypt_bypass),
+      .o_crypt_set_held     (crypt_set_held),
+      .o_crypt_ev_set_held  (crypt_ev_set_held),
+      .o_crypt_change_valid (crypt_change_valid),
+      .o_crypt_change_secure(crypt_change_secure),
+      .o_crypt_change_seq   (crypt_change_seq),
+      .o_crypt_drain        (crypt_drain),
+      .o_exchange           (crypt_exchange)
   );
+
+  // key sets of both sides, shared by the stacks
+  stream_mask_t                                    integrity_any;
+  stream_mask_t                                    invalidate;
+  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange;
+  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange_set;
+  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange_valid;
+  stream_mask_t                                    integrity_seen_r;
+  logic                                            link_active_r;
+
+  always_comb begin
+    integrity_any = '0;
+    invalidate = '0;
+    rx_exchange = '0;
+    rx_exchange_set = '0;
+    rx_exchange_valid = '0;
+    for (int stack = 0; stack < STACKS; stack++) begin
+      if (integrity[stack]) begin
+        integrity_any = integrity_any | integrity_stream[stack];
+      end
+      if (crypt_exchange[stack].valid) begin
+        rx_exchange[stack][crypt_exchange[stack].stream] = 1'b1;
+        rx_exchange_set[stack][crypt_exchange[stack].stream] = crypt_exchange[stack].set;
+        rx_exchange_valid[stack][crypt_exchange[stack].stream] = crypt_exchange[stack].key_valid;
+        if (crypt_exchange[stack].failure) begin
+          invalidate[crypt_exchange[stack].stream] = 1'b1;
+        end
+      end
+    end
+    invalidate = invalidate | integrity_any;
+  end
+
+  if (CRYPTO != 0) begin : g_crypt_key
+    rd2d_crypt_key #(
+        .STACKS(STACKS)
+    ) u_crypt_key (
+        .i_clk              (i_link_clk),
+        .i_rst_n            (i_link_rst_n),
+        .i_wr_valid         (key_wr_valid),
+        .o_wr_ready         (key_wr_ready),
+        .i_wr_side          (key_wr_side),
+        .i_wr_stream        (key_wr_stream),
+        .i_wr_set           (key_wr_set),
+        .i_wr_key           (key_wr_key),
+        .i_wr_fixed         (key_wr_fixed),
+        .i_switch_req       (crypt_switch_req),
+        .i_invalidate       (invalidate),
+        .i_tx_switch        (tx_switch),
+        .o_tx_switch_pending(tx_switch_pending),
+        .o_tx_set           (tx_set),
+        .i_rx_switch        (rx_switch),
+        .i_rx_retire        (rx_retire),
+        .i_rx_exchange      (rx_exchange),
+        .i_rx_exchange_set  (rx_exchange_set),
+        .i_rx_exchange_valid(rx_exchange_valid),
+        .o_rx_set           (rx_set),
+        .o_rx_keep          (),
+        .o_schedule         (key_schedule),
+        .o_powers           (key_powers),
+        .o_fixed            (key_fixed),
+        .o_key_valid        (key_valid),
+        .o_switch_pending   (key_switch_pending),
+        .o_key_refused      (key_refused)
+    );
+  end else begin : g_no_crypt_key
+    assign key_wr_ready       = 1'b0;
+    assign tx_switch_pending  = '0;
+    assign tx_set             = '0;
+    assign rx_set             = '0;
+    assign key_schedule       = '0;
+    assign key_powers         = '0;
+    assign key_fixed          = '0;
+    assign key_valid          = '0;
+    assign key_switch_pending = '0;
+    assign key_refused        = 1'b0;
+  end
+
+  // A stream's integrity bit stays set until the link is next active.
+  always_ff @(posedge i_link_clk) begin
+    if (!i_link_rst_n) begin
+      integrity_seen_r <= '0;
+      link_active_r    <= 1'b0;
+    end else begin
+      link_active_r <= link_active;
+      if (link_active && !link_active_r) begin
+        integrity_seen_r <= integrity_any;
+      end else begin
+        integrity_seen_r <= integrity_seen_r | integrity_any;
+      end
+    end
+  end
+
+  always_comb begin
+    crypt_status                = '0;
+    crypt_status.key_valid      = key_valid;
+    crypt_status.integrity      = integrity_seen_r;
+    crypt_status.switch_pending = key_switch_pending;
+    crypt_status.rx_set         = rx_set[0];
+    crypt_status.tx_set         = tx_set[0];
+    crypt_status.set_held       = crypt_set_held;
+    crypt_status.bypass         = crypt_bypass;
+    crypt_status.secure         = crypt_cfg.secure;
+    for (int stack = 0; stack < STACKS; stack++) begin
+      crypt_status.ctr_max = crypt_status.ctr_max | ctr_max[stack];
+    end
+    crypt_event.key_refused   = key_refused;
+    crypt_event.ctr_max       = |ev_ctr_max;
+    crypt_event.set_held      = crypt_ev_set_held;
+    crypt_event.integrity     = |integrity;
+    crypt_event.epoch_checked = epoch_checked[0];
+  end
 
   // clock calibration, eye sweep and lane map of each physical module
   for (genvar m = 0; m < MODULES; m++) begin : g_module
@@ -621,11 +806,28 @@ module rd2d_top
     logic                                   chk_force;
     logic                                   lock_in;
     crypt_hdr_t                             body_crypt;
+    crypt_pack_t                            pack_crypt;
+    logic                                   send_valid;
+    logic       [SLOTS-1:0][   TAG_W-1:0]   send_tags;
+    flit_body_t                             send_slots;
+    crypt_hdr_t                             send_crypt;
+    logic                                   send_ready;
+    logic                                   send_empty;
+    logic                                   replay_empty;
+    logic                                   acc_valid;
+    flit_hdr_t                              acc_hdr;
+    flit_body_t                             acc_slots;
+    logic                                   plain_valid;
+    flit_hdr_t                              plain_hdr;
+    flit_body_t                             plain_slots;
+    logic       [SEQ_W-1:0]                 checked_seq;
 
     // the partner stack's drops, in deterministic mode of the bonded build
     assign lock_in = BONDED ? lock_drop[STACKS-1-s] : 1'b0;
 
-    rd2d_flit_tx u_flit_tx (
+    rd2d_flit_tx #(
+        .CRYPTO(CRYPTO)
+    ) u_flit_tx (
         .i_clk             (i_link_clk),
         .i_rst_n           (i_link_rst_n),
         .i_flit_en         (flit_en[s]),
@@ -672,34 +874,70 @@ module rd2d_top
         .i_marker_req      (marker_req[s]),
         .o_marker_sent     (marker_sent[s]),
         .o_tx_flit         (tx_flit[s]),
-        .i_crypt_bypass    (1'b1),
-        .i_crypt_cfg       (CRYPT_CFG_DEFAULT),
-        .i_crypt_drain     (1'b0),
-        .i_replay_empty    (1'b1),
-        .i_send_empty      (1'b1),
-        .i_tx_set          ('0),
-        .i_tx_switch_pending('0),
-        .o_tx_switch       (),
-        .i_tx_key_valid    ('0),
-        .o_pack_crypt      (),
+        .i_crypt_bypass    (crypt_bypass),
+        .i_crypt_cfg       (crypt_cfg),
+        .i_crypt_drain     (crypt_drain),
+        .i_replay_empty    (replay_empty),
+        .i_send_empty      (send_empty),
+        .i_tx_set          (tx_set[s]),
+        .i_tx_switch_pending(tx_switch_pending[s]),
+        .o_tx_switch       (tx_switch[s]),
+        .i_tx_key_valid    (key_valid[SIDE_TX]),
+        .o_pack_crypt      (pack_crypt),
         .i_body_crypt      (body_crypt),
-        .o_tx_ctr          (),
-        .o_next_seq        (),
-        .o_ctr_max         (),
-        .o_ev_ctr_max      ()
+        .o_tx_ctr          (tx_ctr[s]),
+        .o_next_seq        (next_seq[s]),
+        .o_ctr_max         (ctr_max[s]),
+        .o_ev_ctr_max      (ev_ctr_max[s])
     );
 
-    rd2d_retry u_retry (
+    // send unit between the packer and the replay buffer
+    if (CRYPTO != 0) begin : g_crypt_tx
+      rd2d_crypt_tx #(
+          .STACK(s)
+      ) u_crypt_tx (
+          .i_clk     (i_link_clk),
+          .i_rst_n   (i_link_rst_n),
+          .i_flit_en (flit_en[s]),
+          .i_clear   (ll_ctrl.link_reset),
+          .i_bypass  (crypt_bypass),
+          .i_valid   (pack_valid),
+          .i_tags    (pack_tags),
+          .i_slots   (pack_slots),
+          .i_crypt   (pack_crypt),
+          .o_ready   (pack_ready),
+          .o_valid   (send_valid),
+          .o_tags    (send_tags),
+          .o_slots   (send_slots),
+          .o_crypt   (send_crypt),
+          .i_ready   (send_ready),
+          .i_schedule(key_schedule[SIDE_TX]),
+          .i_powers  (key_powers[SIDE_TX]),
+          .i_fixed   (key_fixed[SIDE_TX]),
+          .o_empty   (send_empty)
+      );
+    end else begin : g_no_crypt_tx
+      assign send_valid = pack_valid;
+      assign send_tags  = pack_tags;
+      assign send_slots = pack_slots;
+      assign send_crypt = '0;
+      assign pack_ready = send_ready;
+      assign send_empty = 1'b1;
+    end
+
+    rd2d_retry #(
+        .CRYPTO(CRYPTO)
+    ) u_retry (
         .i_clk          (i_link_clk),
         .i_rst_n        (i_link_rst_n),
         .i_flit_en      (flit_en[s]),
         .i_replay_timer (cfg.replay_timer),
         .i_timer_retrain(cfg.timer_retrain),
         .i_ll_ctrl      (ll_ctrl),
-        .i_pack_valid   (pack_valid),
-        .i_pack_tags    (pack_tags),
-        .i_pack_slots   (pack_slots),
-        .o_pack_ready   (pack_ready),
+        .i_pack_valid   (send_valid),
+        .i_pack_tags    (send_tags),
+        .i_pack_slots   (send_slots),
+        .o_pack_ready   (send_ready),
         .o_body_kind    (body_kind),
         .o_body_seq     (body_seq),
         .o_body_tags    (body_tags),
@@ -717,15 +955,16 @@ module rd2d_top
         .o_chk_accept   (chk_accept),
         .o_exp_seq      (exp_seq),
         .o_retrain_req  (retry_retrain_req[s]),
-        .o_empty        (),
+        .o_empty        (replay_empty),
         .o_ev_replay    (ev_replay[s]),
         .o_ev_timer     (ev_timer[s]),
-        .i_pack_crypt   ('0),
+        .i_pack_crypt   (send_crypt),
         .o_body_crypt   (body_crypt)
     );
 
     rd2d_flit_rx #(
-        .STACK(s)
+        .STACK (s),
+        .CRYPTO(CRYPTO)
     ) u_flit_rx (
         .i_clk             (i_link_clk),
         .i_rst_n           (i_link_rst_n),
@@ -778,18 +1017,73 @@ module rd2d_top
         .i_rxb_rdptr       (rxb_rdptr[s]),
         .i_rxb_open        (rxb_open[s]),
         .o_ev_crc          (ev_crc[s]),
-        .o_ev_late         (ev_late[s])
+        .o_ev_late         (ev_late[s]),
+        .i_crypt_on        (CRYPTO != 0 && !crypt_bypass),
+        .o_acc_valid       (acc_valid),
+        .o_acc_hdr         (acc_hdr),
+        .o_acc_slots       (acc_slots),
+        .i_plain_valid     (plain_valid),
+        .i_plain_hdr       (plain_hdr),
+        .i_plain_slots     (plain_slots),
+        .i_checked_seq     (checked_seq)
     );
+
+    // receive unit between the check and the unpack
+    if (CRYPTO != 0) begin : g_crypt_rx
+      rd2d_crypt_rx #(
+          .STACK(s)
+      ) u_crypt_rx (
+          .i_clk             (i_link_clk),
+          .i_rst_n           (i_link_rst_n),
+          .i_clear           (ll_ctrl.link_reset),
+          .i_bypass          (crypt_bypass),
+          .i_valid           (acc_valid),
+          .i_hdr             (acc_hdr),
+          .i_slots           (acc_slots),
+          .i_secure          (crypt_cfg.secure),
+          .i_change_valid    (crypt_change_valid[s]),
+          .i_change_secure   (crypt_change_secure),
+          .i_change_seq      (crypt_change_seq[s]),
+          .o_valid           (plain_valid),
+          .o_hdr             (plain_hdr),
+          .o_slots           (plain_slots),
+          .o_checked_seq     (checked_seq),
+          .i_schedule        (key_schedule[SIDE_RX]),
+          .i_powers          (key_powers[SIDE_RX]),
+          .i_fixed           (key_fixed[SIDE_RX]),
+          .i_key_valid       (key_valid[SIDE_RX]),
+          .i_rx_set          (rx_set[s]),
+          .o_rx_switch       (rx_switch[s]),
+          .o_rx_retire       (rx_retire[s]),
+          .i_exchange        (crypt_exchange[s]),
+          .o_integrity       (integrity[s]),
+          .o_integrity_stream(integrity_stream[s]),
+          .o_epoch_checked   (epoch_checked[s]),
+          .o_rx_ctr          ()
+      );
+    end else begin : g_no_crypt_rx
+      assign plain_valid         = 1'b0;
+      assign plain_hdr           = '0;
+      assign plain_slots         = '0;
+      assign checked_seq         = '0;
+      assign rx_switch[s]        = '0;
+      assign rx_retire[s]        = '0;
+      assign integrity[s]        = 1'b0;
+      assign integrity_stream[s] = '0;
+      assign epoch_checked[s]    = 1'b0;
+    end
   end
 
   rd2d_proto #(
-      .STACKS(STACKS)
+      .STACKS(STACKS),
+      .CRYPTO(CRYPTO)
   ) u_proto (
       .i_fab_clk        (i_fab_clk),
       .i_fab_rst_n      (i_fab_rst_n),
       .i_link_clk       (i_link_clk),
       .i_link_rst_n     (i_link_rst_n),
       .i_ll_ctrl        (ll_ctrl),
+      .i_crypt_match    (crypt_match),
       .i_s_axi_awvalid  (i_s_axi_awvalid),
       .o_s_axi_awready  (o_s_axi_awready),
       .i_s_axi_awid     (i_s_axi_awid),
