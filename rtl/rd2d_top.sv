@@ -627,12 +627,38 @@ module rd2d_top
         .o_key_refused      (key_refused)
     );
   end else begin : g_no_crypt_key
+    // the other builds leave the crypto requests unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_crypt;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_crypt = ^{
+        key_wr_valid,
+        key_wr_side,
+        key_wr_stream,
+        key_wr_set,
+        key_wr_key,
+        key_wr_fixed,
+        crypt_switch_req,
+        tx_switch,
+        rx_switch,
+        rx_retire,
+        rx_exchange,
+        rx_exchange_set,
+        rx_exchange_valid,
+        crypt_change_valid,
+        crypt_change_secure,
+        crypt_change_seq
+    };
+
     assign key_wr_ready       = 1'b0;
     assign tx_switch_pending  = '0;
     assign tx_set             = '0;
     assign rx_set             = '0;
+    /* verilator lint_off WIDTHCONCAT */
     assign key_schedule       = '0;
     assign key_powers         = '0;
+    /* verilator lint_on WIDTHCONCAT */
     assign key_fixed          = '0;
     assign key_valid          = '0;
     assign key_switch_pending = '0;
@@ -917,6 +943,11 @@ module rd2d_top
           .o_empty   (send_empty)
       );
     end else begin : g_no_crypt_tx
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_pack_crypt;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_pack_crypt = ^pack_crypt;
       assign send_valid = pack_valid;
       assign send_tags  = pack_tags;
       assign send_slots = pack_slots;
@@ -1062,6 +1093,11 @@ module rd2d_top
           .o_rx_ctr          ()
       );
     end else begin : g_no_crypt_rx
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_accepted;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_accepted     = ^{acc_valid, acc_hdr, acc_slots};
       assign plain_valid         = 1'b0;
       assign plain_hdr           = '0;
       assign plain_slots         = '0;
