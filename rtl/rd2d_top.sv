@@ -352,9 +352,12 @@ module rd2d_top
   logic                                                         key_wr_set;
   key_t                                                         key_wr_key;
   fixed_t                                                       key_wr_fixed;
+  // read by the crypto units only
+  /* verilator lint_off UNUSEDSIGNAL */
   schedule_t    [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_schedule;
   block_t       [         SIDES-1:0][STREAMS-1:0][SETS-1:0][HASH_POWERS-1:0] key_powers;
   fixed_t       [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [         SIDES-1:0][STREAMS-1:0][SETS-1:0]     key_valid;
   stream_mask_t                                                 key_switch_pending;
   logic                                                         key_refused;
