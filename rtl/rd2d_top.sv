@@ -683,6 +683,13 @@ module rd2d_top
     end
   end
 
+  // status reports stack 0 only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_stack_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_stack_status = ^{rx_set, epoch_checked};
+
   always_comb begin
     crypt_status                = '0;
     crypt_status.key_valid      = key_valid;
