@@ -7,24 +7,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_seed_pkg.sv"
 // the sequencer uses the rate, width and training fields of its own copy
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_top.sv" -match "*Bits of signal are not used: 'cfg'*"
 
-// the replay buffer's empty flag is only read by its own unit testbench
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_empty'*"
-
-// the crypto ports of the register file are left open until the top instantiates the crypto units
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_crypt_*'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_key_wr_*'*"
-// the packer's crypto outputs are left open until the top has a crypto build
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_tx_switch'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_pack_crypt'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_tx_ctr'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_next_seq'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ctr_max'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_ev_ctr_max'*"
-// the sequencer's crypto outputs wait for the crypto units of the top
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_crypt_*'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_exchange'*"
-// no receive crypto unit takes the accepted flits until the top places one
-lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_acc_*'*"
+// the key engine's keep flags and the receive counters are read only by the unit tests
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_rx_keep'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_rx_ctr'*"
 
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
