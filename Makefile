@@ -8,7 +8,7 @@ BUILD := build
 # the crypto units stand apart from the top until it instantiates them
 CRYPT_FLIST := rtl/rd2d_crypt.f
 CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul rd2d_crypt_powers rd2d_crypt_key \
-	rd2d_crypt_ghash
+	rd2d_crypt_ghash rd2d_crypt_rx
 
 include tools/tools.mk
 include tools/synth.mk

@@ -23,3 +23,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_crypt_field_pkg.sv"
 
 // the cipher's valid checks look back over the whole pipeline, in simulation only
 lint_off -rule TICKCOUNT -file "*rtl/rd2d_crypt_aes.sv"
+
+// the key engine takes the set and flags of a counter exchange, the receive side only its counter
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_crypt_rx.sv" -match "*'i_exchange'*"

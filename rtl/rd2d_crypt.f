@@ -1,3 +1,4 @@
+rtl/rd2d_pkg.sv
 rtl/rd2d_crypt_pkg.sv
 rtl/rd2d_crypt_field_pkg.sv
 rtl/rd2d_crypt_sbox.sv
@@ -8,3 +9,5 @@ rtl/rd2d_crypt_gfmul.sv
 rtl/rd2d_crypt_powers.sv
 rtl/rd2d_crypt_key.sv
 rtl/rd2d_crypt_ghash.sv
+rtl/rd2d_crypt_rx_check.sv
+rtl/rd2d_crypt_rx.sv
