@@ -145,6 +145,12 @@ module tb_crypt_rx;
 
   // session records, indexed by flit and epoch within one link session
   int                       flit_epoch           [      $];
+  bit                       flit_last            [      $];
+  int unsigned              epoch_last_time      [      $];
+  bit                       epoch_has_mac        [      $];
+  int unsigned              first_check_min;
+  int unsigned              mac_check_min;
+  int unsigned              mac_check_max;
   int                       flit_total;
   bit                       flit_barrier         [      $];
   int                       epoch_start          [      $];
@@ -371,6 +377,8 @@ module tb_crypt_rx;
       epoch_id = epoch_start.size();
       epoch_start.push_back(flit_total);
       epoch_ok.push_back(NEVER);
+      epoch_last_time.push_back(NEVER);
+      epoch_has_mac.push_back(1'b0);
       epoch_tainted.push_back(1'b0);
     end else if (member) begin
       index++;
@@ -456,12 +464,14 @@ module tb_crypt_rx;
         end
         if (carried == '0) rec.plain_end_epoch = epoch_id;
         else mac_queue.push_back(due);
+        epoch_has_mac[epoch_id] = carried != '0;
         open = 1'b0;
         epochs_ended++;
       end
     end
 
     flit_epoch.push_back(rec.epoch);
+    flit_last.push_back(member && rec.hdr.crypt.eend);
     flit_barrier.push_back(1'b0);
     flit_total++;
     seq = (seq + 1) % 256;
@@ -569,6 +579,17 @@ module tb_crypt_rx;
                  e, now);
           errors++;
         end
+        if (e >= 0 && flit_last[checked_verified] && !epoch_tainted[e]) begin
+          int unsigned after_last;
+          after_last = now - epoch_last_time[e];
+          if (!epoch_has_mac[e] && after_last < first_check_min) first_check_min = after_last;
+          if (epoch_has_mac[e]) begin
+            int unsigned after_mac;
+            after_mac = now - (epoch_ok[e] - 1);
+            if (after_mac < mac_check_min) mac_check_min = after_mac;
+            if (after_mac > mac_check_max) mac_check_max = after_mac;
+          end
+        end
         checked_verified++;
       end
     end
@@ -597,6 +618,7 @@ module tb_crypt_rx;
       if (rec.switch_mask[n]) switch_due[n].push_back(now + 1);
     end
     if (rec.mac_epoch >= 0 && !epoch_tainted[rec.mac_epoch]) epoch_ok[rec.mac_epoch] = now + 1;
+    if (rec.epoch >= 0 && rec.hdr.crypt.eend) epoch_last_time[rec.epoch] = now;
     if (rec.plain_end_epoch >= 0 && !epoch_tainted[rec.plain_end_epoch]) begin
       epoch_ok[rec.plain_end_epoch] = now + 1;
     end
@@ -636,6 +658,9 @@ module tb_crypt_rx;
     to_drive.delete();
     expected.delete();
     flit_epoch.delete();
+    flit_last.delete();
+    epoch_last_time.delete();
+    epoch_has_mac.delete();
     flit_barrier.delete();
     epoch_start.delete();
     epoch_ok.delete();
@@ -1040,6 +1065,9 @@ module tb_crypt_rx;
     follow = '0;
     open = 1'b0;
     max_pending = 0;
+    first_check_min = NEVER;
+    mac_check_min = NEVER;
+    mac_check_max = 0;
     changes = 0;
     changes_at_once = 0;
     late_switches = 0;
@@ -1087,9 +1115,10 @@ module tb_crypt_rx;
     end
     if (errors != 0) $fatal(1, "tb_crypt_rx failed: %0d errors", errors);
     $display(
-        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d exchanges, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots",
+        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d exchanges, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots, checked pointer past an epoch %0d to %0d clocks after its MAC flit, an epoch without MAC slots at least %0d after its last flit",
         flits_checked, secure_slots, epochs_checked_total, switches, late_switches, retires,
-        changes, changes_at_once, exchanges, detected_kinds, int'(ERR_SET_MOVED), max_pending);
+        changes, changes_at_once, exchanges, detected_kinds, int'(ERR_SET_MOVED), max_pending,
+        mac_check_min, mac_check_max, first_check_min);
     $finish;
   end
 
