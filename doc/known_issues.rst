@@ -14,15 +14,17 @@ Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
 of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
 protocol is model-checked by ``model/crypt.m`` at the sizes given there.
-Its RTL, its tests, synthesis and timing closure are not built, so no figure
-of the crypto build has been measured. The other items of the later work are
+Its RTL is built only in part, as the next paragraph says, and it has no
+two-die test, synthesis or timing closure, so no figure of the crypto build
+has been measured. The other items of the later work are
 not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
-expansion, the GHASH multiplier and the powers of the hash key) are built and
-unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
-not yet instantiated in ``rd2d_top``, so the counter blocks, the GHASH input
-order, the epochs and the key switch of the crypto build are not built.
+expansion, the GHASH multiplier and the powers of the hash key) and its
+receive unit (``rd2d_crypt_rx``) are built and unit-tested on their own, from
+the file list ``rtl/rd2d_crypt.f``. They are not yet instantiated in
+``rd2d_top``, and the send unit and the packer's epochs are not built, so no
+flit of the crypto build has crossed a link.
 
 Missed targets and weaknesses
 =============================
@@ -182,6 +184,29 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+- The crypto receive unit has not been synthesized, so its timing at
+  533 MHz and its area are not known. It holds 17 AES-256 pipelines and
+  eight GHASH units, and ``make synth-crypt`` measured one GHASH unit at
+  69,043 um2.
+- A flit names the key set of streams 1 to 3 only when it holds their slots,
+  but a stream's GHASH also takes the header blocks of the epoch's earlier
+  flits, whose key set is learned only at the stream's first slot. The
+  receive unit therefore runs a GHASH unit for each key set of every stream
+  and keeps the result of the set that the stream names. Stream 0, whose set
+  every secure flit names, has two units as well, and one would do.
+- A key-set bit that would switch a stream while the receive unit still keeps
+  the old set for earlier epochs is taken as an integrity failure, because
+  the key engine cannot follow a second switch before the retirement. The
+  specification's table of errors does not list the case.
+- After an integrity failure the receive unit goes on decrypting, but a
+  failure at a key-set bit or at the epoch limit leaves its counters and
+  epoch index undefined, so the plaintext of later flits is wrong until the
+  link reset. None of it is committed, because the checked pointer stops.
+- The receive unit does not check the reserved bits 103:98 of a MAC slot, and
+  it passes ``TAG_S_*`` slots of a flit whose ``sstream`` is 0 in clear,
+  without an integrity failure.
+- ``crypt_rx`` has no mutant row, and the receive unit is in no two-die test
+  or proof.
 
 Failing tests
 =============

@@ -428,6 +428,25 @@ flit N becomes H, so the output is V_(N-1) H^(k_N + 1) + V_N H, with the
 term of V_(N-1) left out of a one-flit epoch. This equals GHASH, because
 the running value of GCM after flit N is V_N + V_(N-1) H^(k_N).
 
+The receive unit (``rd2d_crypt_rx``, with its check stage in
+``rd2d_crypt_rx_check``) puts each accepted flit into 15 AES pipelines, one
+per slot, and two more for the J0 blocks of stream 0 and of the named stream
+when their first secure slot of the epoch is in the flit. Each pipeline stage
+takes its round key from the flit it holds, so flits under different streams
+and key sets follow each other on every clock. The plaintext leaves 16
+clocks after the edge that takes the flit. One clock after that edge the
+flit reaches the check stage, which opens, fills and closes a record per
+epoch (32 records), feeds the GHASH units and compares the MAC slots of the
+flit with the record of the epoch that ended 12 flits before. A header names
+the key set of streams 1 to 3 only in flits that hold their slots, while the
+stream's GHASH also takes the header blocks of the epoch's earlier flits, so
+every stream has a GHASH unit per key set and the check takes the one named
+at the stream's first secure slot. The tag, the encrypted J0 and the received
+MAC of each stream are summed into one 96-bit word of the record as they
+arrive, and the epoch matches when the word is zero. Records leave in order,
+one per clock, and ``o_checked_seq`` is registered from the first flit of the
+oldest record still held, so it follows a check by one clock.
+
 .. list-table::
    :header-rows: 1
 
@@ -493,10 +512,45 @@ the running value of GCM after flit N is V_N + V_(N-1) H^(k_N).
        full and random, one flit in ten carries no block of the stream,
        every epoch has its own hash key, and gaps carry random inputs.
        Every GHASH is checked with its latency
+   * - ``rd2d_crypt_rx``
+     - 16 clocks from the edge that takes a flit to its plaintext. The
+       checked pointer passes an epoch 4 to 6 clocks after the clock in
+       which its MAC flit is offered, and an epoch without MAC slots at
+       least 4 clocks after its last flit
+     - ``crypt_rx``, ``crypt_rx_s2``
+     - A sender model in the testbench packs flits as the specification's
+       Epochs, Counter blocks and Authentication sections give them, with
+       libcrypto for the keystream and the GHASH model for the tags, and
+       the unit takes them with random gaps. Each run has five clean link
+       sessions (epochs of 8 with gaps, of 32 and of 1 back to back, setting
+       changes, random epochs and settings) with key switches of every
+       stream, then one session per error of the specification's table
+       (a MAC bit, a ciphertext bit, a missing MAC slot, a MAC slot one flit
+       early and one late, MAC slots out of stream order, wrong counter
+       bits, a MAC slot where no epoch ended, a key-set bit naming an
+       invalid set, an epoch of 33 flits and a key-set bit changing inside
+       an epoch), a clean session, a bypassed one and a last clean one.
+       Every session starts with a link reset and the counter exchange of
+       all four streams. Every plaintext slot is compared at its latency.
+       The checked pointer must never move back or pass a flit whose epoch
+       has not had its MAC flit taken or holds the error. Every switch pulse
+       is expected in the clock after the flit that first carries the new
+       set, every retirement only after the old set's epochs and before the
+       session ends, every counter after its exchange, and exactly one
+       integrity pulse naming the affected stream per error session. A
+       setting change is announced either once the unit has taken every
+       flit before its number or while flits before it are still to come,
+       and the bypassed unit must pass every input through in the same
+       clock
 
-All seven tests pass on this tree (``make test TESTS='crypt_.*'``), each in
-under six seconds on a loaded machine, and ``crypt_ghash`` also passes with
-seeds 2 to 7. With its seed ``crypt_key`` publishes 626 sets, refuses
+All nine tests pass on this tree (``make test TESTS='crypt_.*'``), each in
+under fifteen seconds on a loaded machine, ``crypt_ghash`` also passes with
+seeds 2 to 7 and ``crypt_rx`` with seeds 3 to 8. With seed 1 ``crypt_rx``
+checks 4,171 flits holding 33,231 secure slots and 899 epochs, with 38 key
+switches (17 of them on streams 1 to 3 after the epoch's first flit), 38
+retirements, 17 setting changes (9 at once) and 76 exchanges, and at most 12
+epochs waited for their MAC slots at once. The two latency figures of the
+receive unit's row are those of seeds 1 and 2. With its seed ``crypt_key`` publishes 626 sets, refuses
 360 commits and cancels 156 expansions by an invalidation, and
 ``crypt_key_single`` publishes 610, refuses 290 and cancels 175. Rebuilt
 with Verilator (``make coverage TESTS='crypt_key crypt_key_single'``), both
@@ -516,7 +570,12 @@ were drawn from the key unit's lines and are all caught by ``crypt_key``. Six
 by ``crypt_ghash``, and two run a loop one step past its array, whose extra
 write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
-are not yet in a two-die test or a proof.
+are not yet in a two-die test or a proof. In the receive unit, a checked
+pointer that ignores the epochs, a MAC compare that always matches, MAC slots
+whose counter bits are not compared, a retirement that does not wait for the
+old set's epochs and a check that takes the GHASH of key set 0 for every
+stream, each planted by hand in a copy, failed ``crypt_rx``. No mutant row
+has been drawn from the receive unit.
 
 Coverage
 ========
