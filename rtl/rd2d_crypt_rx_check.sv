@@ -112,6 +112,9 @@ module rd2d_crypt_rx_check
   // reaches the hash units.
   assign feed = i_valid && !failed_r && !i_error;
 
+  // A header names the key set of streams 1 to 3 only in flits with their
+  // slots, after earlier header blocks of the epoch were hashed, so every
+  // stream is hashed under both sets and the check keeps the one named.
   for (genvar n = 0; n < STREAMS; n++) begin : g_stream
     for (genvar s = 0; s < SETS; s++) begin : g_set
       rd2d_crypt_ghash #(
