@@ -91,7 +91,9 @@ module rd2d_crypt_rx
   logic                                            last;
   logic                                            too_long;
   logic         [EPOCH_INDEX_W-1:0]                index;
-  count_t                                          base;
+  count_t                                          base_next;
+  count_t       [        SLOTS-1:0]                slot_count;
+  crypt_ctr_t   [      STREAMS-1:0]                ctr_after;
   stream_mask_t                                    flit_secure;
   stream_mask_t                                    secure_now;
   logic                                            apply_change;
@@ -204,12 +206,22 @@ module rd2d_crypt_rx
   assign last = member && crypt.eend;
   assign too_long = member && open_r && index_r == EPOCH_INDEX_W'(EPOCH_MAX - 1);
   assign index = first ? '0 : index_r + EPOCH_INDEX_W'(1);
-  assign base = count_t'(index) * count_t'(FLIT_BLOCKS) + count_t'(BLOCK_BASE);
+
+  // The block counts and the counter after the epoch are formed from the
+  // registers alone, and the flit only selects, to keep the adders off the
+  // path from the flit header.
+  assign base_next = count_t'(index_r) * count_t'(FLIT_BLOCKS) + count_t'(FLIT_BLOCKS + BLOCK_BASE);
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_count[k] = first ? count_t'(BLOCK_BASE + k) : base_next + count_t'(k);
+    end
+  end
 
   // A change applies from the flit that carries the announced number.
-  assign secure_now = changed_r ? secure_r : i_secure;
+  assign secure_now   = changed_r ? secure_r : i_secure;
   assign apply_change = change_pending_r && i_hdr.seq == change_seq_r;
-  assign flit_secure = apply_change ? change_secure_r : secure_now;
+  assign flit_secure  = apply_change ? change_secure_r : secure_now;
 
   // streams of the flit and their key sets
   always_comb begin
@@ -240,11 +252,14 @@ module rd2d_crypt_rx
       moved_set[n] = keyed[n] && bound_before[n] && flit_set[n] != bound_set_r[n];
       early_switch[n] = switch_seen[n] && retire_wait_r[n];
       if (carried_before[n]) begin
-        ctr_used[n] = epoch_ctr_r[n];
+        ctr_used[n]  = epoch_ctr_r[n];
+        ctr_after[n] = epoch_ctr_r[n] + CRYPT_CTR_W'(1);
       end else if (switch_seen[n]) begin
-        ctr_used[n] = '0;
+        ctr_used[n]  = '0;
+        ctr_after[n] = CRYPT_CTR_W'(1);
       end else begin
-        ctr_used[n] = ctr_r[n];
+        ctr_used[n]  = ctr_r[n];
+        ctr_after[n] = ctr_r[n] + CRYPT_CTR_W'(1);
       end
     end
   end
@@ -331,7 +346,7 @@ module rd2d_crypt_rx
         if (exchange_here && i_exchange.stream == stream_t'(n)) begin
           ctr_r[n] <= i_exchange.ctr;
         end else if (take && last && (carried_before[n] || carries[n])) begin
-          ctr_r[n] <= ctr_used[n] + CRYPT_CTR_W'(1);
+          ctr_r[n] <= ctr_after[n];
         end
       end
     end
@@ -372,7 +387,7 @@ module rd2d_crypt_rx
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      slot_block[k] = counter_block(stream_slot[k] ? iv_named : iv_axi, base + count_t'(k));
+      slot_block[k] = counter_block(stream_slot[k] ? iv_named : iv_axi, slot_count[k]);
       key_sel[k] = stream_slot[k];
       decrypt[k] = (axi_slot[k] && flit_secure[0]) || (stream_slot[k] && flit_secure[crypt.sstream]);
     end
