@@ -41,6 +41,7 @@ module rd2d_crypt_rx
   localparam int unsigned FLIT_BLOCKS = 15;
   localparam int unsigned BLOCK_BASE = 2;
   localparam int unsigned IV_W = 96;
+  localparam int unsigned CHUNK_W = 16;
   localparam logic [SEQ_W-1:0] HALF_SEQ = SEQ_W'(1 << (SEQ_W - 1));
 
   typedef logic [RECORD_W-1:0] record_t;
@@ -60,6 +61,20 @@ module rd2d_crypt_rx
       iv[INT_W+BYTE_W*i+:BYTE_W] = ctr[CRYPT_CTR_W-BYTE_W*(i+1)+:BYTE_W];
     end
     return iv;
+  endfunction
+
+  // The counter is stepped in chunks that each take the carry of the chunks
+  // below at once, because a plain 64-bit increment was synthesized as one
+  // carry chain and missed 533 MHz.
+  function automatic crypt_ctr_t increment(input crypt_ctr_t value);
+    crypt_ctr_t result;
+    logic carry;
+    carry = 1'b1;
+    for (int c = 0; c < CRYPT_CTR_W / CHUNK_W; c++) begin
+      result[CHUNK_W*c+:CHUNK_W] = value[CHUNK_W*c+:CHUNK_W] + CHUNK_W'(carry);
+      carry = carry && &value[CHUNK_W*c+:CHUNK_W];
+    end
+    return result;
   endfunction
 
   function automatic block_t counter_block(input iv_t iv, input count_t count);
@@ -253,13 +268,13 @@ module rd2d_crypt_rx
       early_switch[n] = switch_seen[n] && retire_wait_r[n];
       if (carried_before[n]) begin
         ctr_used[n]  = epoch_ctr_r[n];
-        ctr_after[n] = epoch_ctr_r[n] + CRYPT_CTR_W'(1);
+        ctr_after[n] = increment(epoch_ctr_r[n]);
       end else if (switch_seen[n]) begin
         ctr_used[n]  = '0;
         ctr_after[n] = CRYPT_CTR_W'(1);
       end else begin
         ctr_used[n]  = ctr_r[n];
-        ctr_after[n] = ctr_r[n] + CRYPT_CTR_W'(1);
+        ctr_after[n] = increment(ctr_r[n]);
       end
     end
   end
