@@ -181,6 +181,7 @@ module tb_crypt_rx;
   int unsigned              changes;
   int unsigned              changes_at_once;
   int unsigned              late_switches;
+  int unsigned              chunk_carries;
   int unsigned              exchanges;
   int unsigned              detected_kinds;
   int unsigned              epochs_checked_total;
@@ -459,6 +460,7 @@ module tb_crypt_rx;
             slot.stream = 2'(n);
             slot.mac = epoch_mac(n);
             due.slots.push_back(slot);
+            if (epoch_ctr[n][15:0] == 16'hFFFF) chunk_carries++;
             tx_ctr[n] = epoch_ctr[n] + 1;
           end
         end
@@ -770,7 +772,7 @@ module tb_crypt_rx;
     gap_weight = gaps;
     link_reset(secure);
     for (int r = 0; r < rounds; r++) begin
-      if (switching && $urandom_range(2, 0) == 0) request_switch($urandom_range(STREAMS - 1, 0));
+      if (switching && r >= 2 && $urandom_range(2, 0) == 0) request_switch($urandom_range(STREAMS - 1, 0));
       if (changing && r % 4 == 3) begin
         stream_mask_t next;
         next = stream_mask_t'($urandom());
@@ -1071,6 +1073,7 @@ module tb_crypt_rx;
     changes = 0;
     changes_at_once = 0;
     late_switches = 0;
+    chunk_carries = 0;
     switches = 0;
     retires = 0;
     exchanges = 0;
@@ -1080,7 +1083,8 @@ module tb_crypt_rx;
     early_end = 1'b1;
     detected_kinds = 0;
     for (int n = 0; n < STREAMS; n++) begin
-      tx_ctr[n] = {$urandom(), $urandom()} >> $urandom_range(40, 0);
+      tx_ctr[n] = n == 0 ?
+          {$urandom(), $urandom()} >> $urandom_range(40, 0) : (64'h1 << (16 * n)) - 64'(1);
       for (int s = 0; s < SETS; s++) load_key(n, s);
       retire_wait[n] = 1'b0;
     end
@@ -1107,18 +1111,19 @@ module tb_crypt_rx;
     clean_session("after the bypass", 10, EPOCH_DEFAULT, 1, 4'b0011, 1'b0, 1'b0);
 
     if (switches == 0 || retires == 0 || late_switches == 0 || changes_at_once == 0
+        || chunk_carries < 3
         || changes_at_once == changes || secure_slots == 0) begin
       $error(
-          "cases missed: %0d switches (%0d after the epoch's first flit), %0d retires, %0d changes (%0d at once), %0d secure slots",
-          switches, late_switches, retires, changes, changes_at_once, secure_slots);
+          "cases missed: %0d switches (%0d after the epoch's first flit), %0d retires, %0d changes (%0d at once), %0d counter carries, %0d secure slots",
+          switches, late_switches, retires, changes, changes_at_once, chunk_carries, secure_slots);
       errors++;
     end
     if (errors != 0) $fatal(1, "tb_crypt_rx failed: %0d errors", errors);
     $display(
-        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d exchanges, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots, checked pointer past an epoch %0d to %0d clocks after its MAC flit, an epoch without MAC slots at least %0d after its last flit",
+        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d counter carries past bit 15, %0d exchanges, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots, checked pointer past an epoch %0d to %0d clocks after its MAC flit, an epoch without MAC slots at least %0d after its last flit",
         flits_checked, secure_slots, epochs_checked_total, switches, late_switches, retires,
-        changes, changes_at_once, exchanges, detected_kinds, int'(ERR_SET_MOVED), max_pending,
-        mac_check_min, mac_check_max, first_check_min);
+        changes, changes_at_once, chunk_carries, exchanges, detected_kinds, int'(ERR_SET_MOVED),
+        max_pending, mac_check_min, mac_check_max, first_check_min);
     $finish;
   end
 
