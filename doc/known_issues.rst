@@ -184,7 +184,7 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
-- The crypto receive unit has not been synthesized, so its timing at
+- The crypto receive unit has not been synthesized in full, so its timing at
   533 MHz and its area are not known. It holds 17 AES-256 pipelines and
   eight GHASH units, and ``make synth-crypt`` measured one GHASH unit at
   69,043 um2.
@@ -205,8 +205,8 @@ Missed targets and weaknesses
 - The receive unit does not check the reserved bits 103:98 of a MAC slot, and
   it passes ``TAG_S_*`` slots of a flit whose ``sstream`` is 0 in clear,
   without an integrity failure.
-- ``crypt_rx`` has no mutant row, and the receive unit is in no two-die test
-  or proof.
+- The receive unit is in no two-die test or proof, and its mutant rows are
+  not run in continuous integration.
 
 Failing tests
 =============
@@ -243,10 +243,10 @@ No test is listed as failing in the coverage build.
 Mutants that cannot be caught
 =============================
 
-Twelve rows of the mutant table change no behaviour at the ports of the top
-or of their unit, so no test can catch them. Ten were proved equivalent, one
-is caught by a unit test since the specification defines the routing that it
-changes, and one is waived.
+Fourteen rows of the mutant table change no behaviour at the ports of the
+top or of their unit, so no test can catch them. Eleven were proved
+equivalent, one is caught by a unit test since the specification defines the
+routing that it changes, and two are waived.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
@@ -270,6 +270,18 @@ changes, and one is waived.
   ``dv/mutants/M73.eqy``, which ``make mutants`` runs. Each runs a loop of
   the GHASH unit one step past its array, whose extra write is dropped. The
   proofs read the multipliers as black boxes.
+- ``M78``: proved equivalent by ``dv/mutants/M78.eqy``, which ``make
+  mutants`` runs. The fault runs the loop that marks the named stream's
+  slots in the crypto receive unit over a sixteenth slot, whose write is
+  dropped. The proof reads the cipher pipelines and the check stage as black
+  boxes and took about ten minutes on two slots.
+- ``M74``: waived as equivalent. The fault writes the last sequence number of
+  the epoch record that the receive check stage is filling at every valid
+  flit and at every clock whose stale end flag is set, not only at the
+  epoch's last flit. That record is read only once its epoch has ended, and
+  the write at the last flit is the final one, so the value read is
+  unchanged. No proof was tried, because the GHASH units would have to be
+  black boxes tied equal in both copies of a miter.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every
