@@ -530,7 +530,8 @@ oldest record still held, so it follows a check by one clock.
        early and one late, MAC slots out of stream order, wrong counter
        bits, a MAC slot where no epoch ended, a key-set bit naming an
        invalid set, an epoch of 33 flits and a key-set bit changing inside
-       an epoch), a clean session, a bypassed one and a last clean one.
+       an epoch), a clean session, eight link resets with flits in the
+       pipelines, a bypassed session and a last clean one.
        Every session starts with a link reset and the counter exchange of
        all four streams, and streams 1 to 3 start one below a carry out of
        counter bit 15, 31 and 47. Every plaintext slot is compared at its latency.
@@ -548,11 +549,11 @@ oldest record still held, so it follows a check by one clock.
 All nine tests pass on this tree (``make test TESTS='crypt_.*'``), each in
 under fifteen seconds on a loaded machine, ``crypt_ghash`` also passes with
 seeds 2 to 7 and ``crypt_rx`` with seeds 3 to 8. With seed 1 ``crypt_rx``
-checks 4,288 flits holding 35,290 secure slots and 876 epochs, with 34 key
+checks 4,384 flits holding 38,445 secure slots and 886 epochs, with 34 key
 switches (13 of them on streams 1 to 3 after the epoch's first flit), 34
 retirements, 17 setting changes (7 at once), three counter carries past bit
-15 and 76 exchanges, and at most 12 epochs waited for their MAC slots at
-once. The two latency figures of the
+15, 112 exchanges and 6 link resets while an epoch was open and flits were
+in the pipelines, and at most 12 epochs waited for their MAC slots at once. The two latency figures of the
 receive unit's row are those of seeds 1 and 2. With its seed ``crypt_key`` publishes 626 sets, refuses
 360 commits and cancels 156 expansions by an invalidation, and
 ``crypt_key_single`` publishes 610, refuses 290 and cancels 175. Rebuilt

@@ -182,6 +182,7 @@ module tb_crypt_rx;
   int unsigned              changes_at_once;
   int unsigned              late_switches;
   int unsigned              chunk_carries;
+  int unsigned              resets_in_flight;
   int unsigned              exchanges;
   int unsigned              detected_kinds;
   int unsigned              epochs_checked_total;
@@ -635,6 +636,24 @@ module tb_crypt_rx;
     end
   endtask
 
+  // A link reset with flits in the pipelines and epochs open drops them all,
+  // so nothing of them may come out.
+  task automatic reset_in_flight(input int rounds);
+    epoch_len  = $urandom_range(12, 2);
+    gap_weight = 1;
+    link_reset(4'b1111);
+    for (int r = 0; r < rounds; r++) begin
+      traffic($urandom_range(40, 20), 10);
+      repeat ($urandom_range(to_drive.size() - 1, 1)) drive_one();
+      resets_in_flight += expected.size() != 0 && open;
+      link_reset(stream_mask_t'($urandom()) | 4'b0001);
+    end
+    traffic(30, 10);
+    drive_all();
+    drain();
+    check_session("link reset in flight", 1'b1);
+  endtask
+
   // ends the open epoch and sends the fillers that carry its MAC slots
   task automatic drain();
     if (open) produce(1'b0, 1'b1);
@@ -772,7 +791,8 @@ module tb_crypt_rx;
     gap_weight = gaps;
     link_reset(secure);
     for (int r = 0; r < rounds; r++) begin
-      if (switching && r >= 2 && $urandom_range(2, 0) == 0) request_switch($urandom_range(STREAMS - 1, 0));
+      if (switching && r >= 2 && $urandom_range(2, 0) == 0)
+        request_switch($urandom_range(STREAMS - 1, 0));
       if (changing && r % 4 == 3) begin
         stream_mask_t next;
         next = stream_mask_t'($urandom());
@@ -1074,6 +1094,7 @@ module tb_crypt_rx;
     changes_at_once = 0;
     late_switches = 0;
     chunk_carries = 0;
+    resets_in_flight = 0;
     switches = 0;
     retires = 0;
     exchanges = 0;
@@ -1107,11 +1128,12 @@ module tb_crypt_rx;
     error_session(ERR_SET_MOVED);
 
     clean_session("after the errors", 10, EPOCH_DEFAULT, 2, 4'b1111, 1'b1, 1'b0);
+    reset_in_flight(8);
     bypass_session(200);
     clean_session("after the bypass", 10, EPOCH_DEFAULT, 1, 4'b0011, 1'b0, 1'b0);
 
     if (switches == 0 || retires == 0 || late_switches == 0 || changes_at_once == 0
-        || chunk_carries < 3
+        || chunk_carries < 3 || resets_in_flight == 0
         || changes_at_once == changes || secure_slots == 0) begin
       $error(
           "cases missed: %0d switches (%0d after the epoch's first flit), %0d retires, %0d changes (%0d at once), %0d counter carries, %0d secure slots",
@@ -1120,10 +1142,10 @@ module tb_crypt_rx;
     end
     if (errors != 0) $fatal(1, "tb_crypt_rx failed: %0d errors", errors);
     $display(
-        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d counter carries past bit 15, %0d exchanges, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots, checked pointer past an epoch %0d to %0d clocks after its MAC flit, an epoch without MAC slots at least %0d after its last flit",
+        "tb_crypt_rx passed: %0d flits and %0d secure slots checked, %0d epochs checked, %0d switches (%0d after the epoch's first flit), %0d retires, %0d setting changes (%0d at once), %0d counter carries past bit 15, %0d exchanges, %0d link resets in flight, %0d of %0d errors detected, at most %0d epochs waiting for MAC slots, checked pointer past an epoch %0d to %0d clocks after its MAC flit, an epoch without MAC slots at least %0d after its last flit",
         flits_checked, secure_slots, epochs_checked_total, switches, late_switches, retires,
-        changes, changes_at_once, chunk_carries, exchanges, detected_kinds, int'(ERR_SET_MOVED),
-        max_pending, mac_check_min, mac_check_max, first_check_min);
+        changes, changes_at_once, chunk_carries, exchanges, resets_in_flight, detected_kinds,
+        int'(ERR_SET_MOVED), max_pending, mac_check_min, mac_check_max, first_check_min);
     $finish;
   end
 
