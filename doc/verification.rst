@@ -577,8 +577,10 @@ black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof. In the receive unit, a checked
 pointer that ignores the epochs, a MAC compare that always matches, MAC slots
 whose counter bits are not compared, a retirement that does not wait for the
-old set's epochs and a check that takes the GHASH of key set 0 for every
-stream, each planted by hand in a copy, failed ``crypt_rx``. Eight mutant
+old set's epochs, a check that takes the GHASH of key set 0 for every
+stream, a counter step without carries between its 16-bit chunks and a
+flit pipeline that a link reset does not empty, each planted by hand in a
+copy, failed ``crypt_rx``. Eight mutant
 rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
 caught by ``crypt_rx``, ``M78`` is proved equivalent and ``M74`` is waived as
 equivalent (``make mutants MUTANTS='--all M74 M75 M76 M77 M78 M79 M80
