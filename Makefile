@@ -76,10 +76,14 @@ synth-bonded:
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt
 
+# The receive unit holds seventeen AES pipelines and eight GHASH units, millions of cells
+# whole, so it is left out of the per-unit crypto synthesis.
+CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_rx,$(CRYPT_UNITS))
+
 synth-crypt: FLIST := $(CRYPT_FLIST)
 synth-crypt:
 	@mkdir -p $(BUILD)/synth_crypt
-	$(foreach unit,$(CRYPT_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
+	$(foreach unit,$(CRYPT_SYNTH_UNITS),$(call SYNTH_RUN_IN,$(unit),syn/unit.sdc,$(BUILD)/synth_crypt);)
 	cat $(BUILD)/synth_crypt/*.summary.txt
 
 # link-up over 200 seeded PHY models, outside continuous integration; make -jN or JOBS=N sets the parallel runs,
