@@ -206,7 +206,9 @@ Missed targets and weaknesses
   it passes ``TAG_S_*`` slots of a flit whose ``sstream`` is 0 in clear,
   without an integrity failure.
 - The receive unit is in no two-die test or proof, and its mutant rows are
-  not run in continuous integration.
+  not run in continuous integration. Its line and branch coverage is not
+  measured, because Verilator's C++ of its bench was still compiling after
+  33 minutes and ``crypt_rx`` is left out of the coverage build.
 
 Failing tests
 =============

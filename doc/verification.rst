@@ -560,7 +560,9 @@ receive unit's row are those of seeds 1 and 2. With its seed ``crypt_key`` publi
 with Verilator (``make coverage TESTS='crypt_key crypt_key_single'``), both
 pass and reach all 145 lines and 48 branches of the RTL they build.
 ``crypt_ghash`` passes in the same build (``make coverage
-TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL. In
+TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL. The
+receive unit's tests are left out of that build (``dv/coverage/skipped_tests.txt``),
+so its line and branch coverage has not been measured. In
 the GHASH unit, a second chain that is not cleared at an epoch's second
 flit, a one-flit epoch that keeps the other chain's term and a last step
 that ignores the epoch's end, each planted by hand, failed ``crypt_ghash``. A wrong first round constant, a wrong reduction
