@@ -16,8 +16,7 @@ of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
 protocol is model-checked by ``model/crypt.m`` at the sizes given there.
 Its RTL is built only in part, as the next paragraph says, and it has no
 two-die test, synthesis or timing closure, so no figure of the crypto build
-has been measured. The other items of the later work are
-not built.
+has been measured. The other items of the later work are not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
 expansion, the GHASH multiplier and the powers of the hash key) and its

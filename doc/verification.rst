@@ -525,16 +525,15 @@ oldest record still held, so it follows a check by one clock.
        sessions (epochs of 8 with gaps, of 32 and of 1 back to back, setting
        changes, random epochs and settings) with key switches of random
        streams from the third round on, then one session per error of the
-       specification's table
-       (a MAC bit, a ciphertext bit, a missing MAC slot, a MAC slot one flit
+       specification's table (a MAC bit, a ciphertext bit, a missing MAC slot, a MAC slot one flit
        early and one late, MAC slots out of stream order, wrong counter
        bits, a MAC slot where no epoch ended, a key-set bit naming an
        invalid set, an epoch of 33 flits and a key-set bit changing inside
-       an epoch), a clean session, eight link resets with flits in the
-       pipelines, a bypassed session and a last clean one.
-       Every session starts with a link reset and the counter exchange of
-       all four streams, and streams 1 to 3 start one below a carry out of
-       counter bit 15, 31 and 47. Every plaintext slot is compared at its latency.
+       an epoch), a clean session, eight link resets in the middle of
+       traffic, a bypassed session and a last clean one. Every session
+       starts with a link reset and the counter exchange of all four
+       streams, and streams 1 to 3 start one below a carry out of counter
+       bit 15, 31 and 47. Every plaintext slot is compared at its latency.
        The checked pointer must never move back or pass a flit whose epoch
        has not had its MAC flit taken or holds the error. Every switch pulse
        is expected in the clock after the flit that first carries the new
@@ -553,16 +552,17 @@ checks 4,384 flits holding 38,445 secure slots and 886 epochs, with 34 key
 switches (13 of them on streams 1 to 3 after the epoch's first flit), 34
 retirements, 17 setting changes (7 at once), three counter carries past bit
 15, 112 exchanges and 6 link resets while an epoch was open and flits were
-in the pipelines, and at most 12 epochs waited for their MAC slots at once. The two latency figures of the
-receive unit's row are those of seeds 1 and 2. With its seed ``crypt_key`` publishes 626 sets, refuses
-360 commits and cancels 156 expansions by an invalidation, and
+in the pipelines, and at most 12 epochs waited for their MAC slots at once.
+The two latency figures of the receive unit's row are those of seeds 1 and
+2. With its seed ``crypt_key`` publishes 626 sets, refuses 360 commits and cancels 156 expansions by an invalidation, and
 ``crypt_key_single`` publishes 610, refuses 290 and cancels 175. Rebuilt
 with Verilator (``make coverage TESTS='crypt_key crypt_key_single'``), both
 pass and reach all 145 lines and 48 branches of the RTL they build.
 ``crypt_ghash`` passes in the same build (``make coverage
-TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL. The
-receive unit's tests are left out of that build (``dv/coverage/skipped_tests.txt``),
-so its line and branch coverage has not been measured. In
+TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL.
+The receive unit's tests are left out of that build
+(``dv/coverage/skipped_tests.txt``), so its line and branch coverage has not
+been measured. In
 the GHASH unit, a second chain that is not cleared at an epoch's second
 flit, a one-flit epoch that keeps the other chain's term and a last step
 that ignores the epoch's end, each planted by hand, failed ``crypt_ghash``. A wrong first round constant, a wrong reduction
@@ -582,8 +582,7 @@ whose counter bits are not compared, a retirement that does not wait for the
 old set's epochs, a check that takes the GHASH of key set 0 for every
 stream, a counter step without carries between its 16-bit chunks and a
 flit pipeline that a link reset does not empty, each planted by hand in a
-copy, failed ``crypt_rx``. Eight mutant
-rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
+copy, failed ``crypt_rx``. Eight mutant rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
 caught by ``crypt_rx``, ``M78`` is proved equivalent and ``M74`` is waived as
 equivalent (``make mutants MUTANTS='--all M74 M75 M76 M77 M78 M79 M80
 M81'``). The unit is not in ``dv/mutants/enabled.txt``, so continuous
