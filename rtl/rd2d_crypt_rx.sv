@@ -192,6 +192,7 @@ module rd2d_crypt_rx
   stream_mask_t                                    check_secure_r;
   stream_mask_t                                    check_first_carry_r;
   stream_mask_t                                    check_set_r;
+  logic                                            check_hash_set_r;
   logic         [      STREAMS-1:0][MAC_CTR_W-1:0] check_ctr_r;
   slot_mask_t   [      STREAMS-1:0]                check_mask_r;
   logic                                            check_error_r;
@@ -498,6 +499,7 @@ module rd2d_crypt_rx
     check_secure_r        <= flit_secure;
     check_first_carry_r   <= first_carry;
     check_set_r           <= flit_set;
+    check_hash_set_r      <= keyed[0] ? crypt.kset0 : bound_set_r[0];
     check_mask_r          <= stream_mask;
     check_error_r         <= flit_error;
     check_error_streams_r <= error_streams;
@@ -523,6 +525,7 @@ module rd2d_crypt_rx
       .i_secure          (check_secure_r),
       .i_first_carry     (check_first_carry_r),
       .i_set             (check_set_r),
+      .i_hash_set        (check_hash_set_r),
       .i_ctr             (check_ctr_r),
       .i_mask            (check_mask_r),
       .i_error           (check_error_r),

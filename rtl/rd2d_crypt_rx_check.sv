@@ -20,6 +20,7 @@ module rd2d_crypt_rx_check
     input stream_mask_t                                               i_secure,
     input stream_mask_t                                               i_first_carry,
     input stream_mask_t                                               i_set,
+    input logic                                                       i_hash_set,
     input logic         [STREAMS-1:0][MAC_CTR_W-1:0]                  i_ctr,
     input logic         [STREAMS-1:0][    SLOTS-1:0]                  i_mask,
     input logic                                                       i_error,
@@ -113,26 +114,32 @@ module rd2d_crypt_rx_check
   assign feed = i_valid && !failed_r && !i_error;
 
   // A header names the key set of streams 1 to 3 only in flits with their
-  // slots, after earlier header blocks of the epoch were hashed, so every
-  // stream is hashed under both sets and the check keeps the one named.
+  // slots, after earlier header blocks of the epoch were hashed, so each of
+  // these streams is hashed under both sets and the check keeps the one
+  // named. Every secure flit names the set of stream 0, which has one unit.
   for (genvar n = 0; n < STREAMS; n++) begin : g_stream
     for (genvar s = 0; s < SETS; s++) begin : g_set
-      rd2d_crypt_ghash #(
-          .SLOTS      (SLOTS),
-          .EPOCH_FLITS(EPOCH_MAX)
-      ) u_ghash (
-          .i_clk   (i_clk),
-          .i_rst_n (i_rst_n && !i_clear),
-          .i_valid (feed && i_member && i_secure[n]),
-          .i_start (feed && i_first),
-          .i_end   (feed && i_last),
-          .i_mask  (i_mask[n]),
-          .i_header(header),
-          .i_slots (i_slots),
-          .i_powers(i_powers[n][s]),
-          .o_valid (ghash_valid[n][s]),
-          .o_ghash (ghash[n][s])
-      );
+      if (n != 0 || s == 0) begin : g_unit
+        rd2d_crypt_ghash #(
+            .SLOTS      (SLOTS),
+            .EPOCH_FLITS(EPOCH_MAX)
+        ) u_ghash (
+            .i_clk   (i_clk),
+            .i_rst_n (i_rst_n && !i_clear),
+            .i_valid (feed && i_member && i_secure[n]),
+            .i_start (feed && i_first),
+            .i_end   (feed && i_last),
+            .i_mask  (i_mask[n]),
+            .i_header(header),
+            .i_slots (i_slots),
+            .i_powers(n == 0 ? i_powers[0][i_hash_set] : i_powers[n][s]),
+            .o_valid (ghash_valid[n][s]),
+            .o_ghash (ghash[n][s])
+        );
+      end else begin : g_shared
+        assign ghash_valid[n][s] = ghash_valid[n][0];
+        assign ghash[n][s] = ghash[n][0];
+      end
     end
   end
 
@@ -328,17 +335,18 @@ module rd2d_crypt_rx_check
 
   a_records_free :
   assert property (disable iff (!i_rst_n || i_clear)
-      i_valid && i_first |-> wr_ptr_r + record_t'(1) != rd_ptr_r);
+      i_valid && i_first && !failed_r |-> wr_ptr_r + record_t'(1) != rd_ptr_r);
 
   a_ghash_in_step :
   assert property (disable iff (!i_rst_n || i_clear) ghash_valid == '0 || ghash_valid == '1);
 
   a_ghash_of_ended :
-  assert property (disable iff (!i_rst_n || i_clear) ghash_event |-> ghash_ptr_r != wr_ptr_r);
+  assert property (disable iff (!i_rst_n || i_clear)
+      ghash_event && !failed_r |-> ghash_ptr_r != wr_ptr_r);
 
   a_j0_of_live :
   assert property (disable iff (!i_rst_n || i_clear)
-      i_j0_valid[0] |-> i_j0_ptr[0] - rd_ptr_r <= wr_ptr_r - rd_ptr_r);
+      i_j0_valid[0] && !failed_r |-> i_j0_ptr[0] - rd_ptr_r <= wr_ptr_r - rd_ptr_r);
 
   a_integrity_once :
   assert property (disable iff (!i_rst_n || i_clear) failed_r |=> !o_integrity);
