@@ -992,8 +992,11 @@ module tb_crypt_rx;
     foreach (to_drive[f]) begin
       if (to_drive[f].barrier) flit_barrier[flit_total-to_drive.size()+f] = 1'b1;
     end
+    // Flits keep coming after the failure until the link resets, and more
+    // epochs than the unit has records may pass before then.
     early_end = 1'b1;
-    traffic(4, 0);
+    epoch_len = 1;
+    traffic($urandom_range(100, 40), 0);
     drain();
     if (integrity_count != 1) begin
       $error("%s: %0d integrity failures, expected 1", kind.name(), integrity_count);
