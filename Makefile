@@ -5,12 +5,12 @@ TOP   := rd2d_top
 FLIST := rtl/rd2d.f
 BUILD := build
 
-# the crypto units stand apart from the top until it instantiates them
+# the crypto units, also linted and synthesized on their own
 CRYPT_FLIST := rtl/rd2d_crypt.f
 CRYPT_UNITS := rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_gfmul rd2d_crypt_powers rd2d_crypt_key \
-	rd2d_crypt_ghash rd2d_crypt_tx
+	rd2d_crypt_ghash rd2d_crypt_tx rd2d_crypt_rx
 
-# link-layer units whose crypto build the top does not instantiate yet
+# link-layer units linted with CRYPTO set
 CRYPT_LINK_UNITS := rd2d_flit_tx rd2d_retry
 
 include tools/tools.mk
@@ -88,9 +88,9 @@ synth-bonded:
 # the units of the top's file list that take the crypto build's parameter, at CRYPTO of 1
 SYNTH_CRYPT_BUILD := rd2d_train_seq rd2d_sideband rd2d_flit_tx rd2d_retry
 
-# The send unit is millions of cells whole, so it is left out here, and its own logic is
-# synthesized with the cipher and GHASH units as black boxes.
-CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_tx,$(CRYPT_UNITS))
+# The send and receive units are millions of cells whole, so they are left out here. The send
+# unit's own logic is synthesized with the cipher and GHASH units as black boxes.
+CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_tx rd2d_crypt_rx,$(CRYPT_UNITS))
 
 synth-crypt: FLIST := $(CRYPT_FLIST)
 synth-crypt: synth-crypt-build

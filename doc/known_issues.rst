@@ -59,6 +59,16 @@ unit ``rd2d_crypt_tx`` are built and unit-tested on their own, from the file
 list ``rtl/rd2d_crypt.f``. They are not yet instantiated in ``rd2d_top``, so
 the packer's epochs, the receive side and the key switch under traffic are
 not built, and the send unit has not met a packer or a retry buffer.
+Its RTL is built only in part, as the next paragraph says, and it has no
+two-die test, synthesis or timing closure, so no figure of the crypto build
+has been measured. The other items of the later work are not built.
+
+The cipher units of the crypto build (the AES-256 pipeline, the key
+expansion, the GHASH multiplier and the powers of the hash key) and its
+receive unit (``rd2d_crypt_rx``) are built and unit-tested on their own, from
+the file list ``rtl/rd2d_crypt.f``. They are not yet instantiated in
+``rd2d_top``, and the send unit and the packer's epochs are not built, so no
+flit of the crypto build has crossed a link.
 
 Missed targets and weaknesses
 =============================
@@ -225,6 +235,31 @@ Missed targets and weaknesses
   four ``top_bond_det_latency`` tests (seeds 207 to 210) after theirs. None
   of the bonded tests that use the three watches was run in the coverage
   build, where none of them runs in continuous integration.
+- The crypto receive unit has not been synthesized in full, so its timing at
+  533 MHz and its area are not known. It holds 17 AES-256 pipelines and
+  eight GHASH units, and ``make synth-crypt`` measured one GHASH unit at
+  69,043 um2.
+- A flit names the key set of streams 1 to 3 only when it holds their slots,
+  but a stream's GHASH also takes the header blocks of the epoch's earlier
+  flits, whose key set is learned only at the stream's first slot. The
+  receive unit therefore runs a GHASH unit for each key set of every stream
+  and keeps the result of the set that the stream names. Stream 0, whose set
+  every secure flit names, has two units as well, and one would do.
+- A key-set bit that would switch a stream while the receive unit still keeps
+  the old set for earlier epochs is taken as an integrity failure, because
+  the key engine cannot follow a second switch before the retirement. The
+  specification's table of errors does not list the case.
+- After an integrity failure the receive unit goes on decrypting, but a
+  failure at a key-set bit or at the epoch limit leaves its counters and
+  epoch index undefined, so the plaintext of later flits is wrong until the
+  link reset. None of it is committed, because the checked pointer stops.
+- The receive unit does not check the reserved bits 103:98 of a MAC slot, and
+  it passes ``TAG_S_*`` slots of a flit whose ``sstream`` is 0 in clear,
+  without an integrity failure.
+- The receive unit is in no two-die test or proof, and its mutant rows are
+  not run in continuous integration. Its line and branch coverage is not
+  measured, because Verilator's C++ of its bench was still compiling after
+  33 minutes and ``crypt_rx`` is left out of the coverage build.
 
 - Key commits: a second write of word 8 of a key set while the set's first
   commit is still queued in the register file joins that commit, so the
@@ -381,6 +416,10 @@ routing that it changes, and two are waived.
   the window, the due count and the committed count are all zero as well, so
   both values of the flag give a due count of zero and no fresh flit. No
   proof was attempted.
+Fourteen rows of the mutant table change no behaviour at the ports of the
+top or of their unit, so no test can catch them. Eleven were proved
+equivalent, one is caught by a unit test since the specification defines the
+routing that it changes, and two are waived.
 
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
@@ -404,6 +443,18 @@ routing that it changes, and two are waived.
   ``dv/mutants/M73.eqy``, which ``make mutants`` runs. Each runs a loop of
   the GHASH unit one step past its array, whose extra write is dropped. The
   proofs read the multipliers as black boxes.
+- ``M78``: proved equivalent by ``dv/mutants/M78.eqy``, which ``make
+  mutants`` runs. The fault runs the loop that marks the named stream's
+  slots in the crypto receive unit over a sixteenth slot, whose write is
+  dropped. The proof reads the cipher pipelines and the check stage as black
+  boxes and took about ten minutes on two slots.
+- ``M74``: waived as equivalent. The fault writes the last sequence number of
+  the epoch record that the receive check stage is filling at every valid
+  flit and at every clock whose stale end flag is set, not only at the
+  epoch's last flit. That record is read only once its epoch has ended, and
+  the write at the last flit is the final one, so the value read is
+  unchanged. No proof was tried, because the GHASH units would have to be
+  black boxes tied equal in both copies of a miter.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every

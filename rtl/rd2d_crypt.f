@@ -11,3 +11,5 @@ rtl/rd2d_crypt_key.sv
 rtl/rd2d_crypt_ghash.sv
 rtl/rd2d_crypt_tx_mac.sv
 rtl/rd2d_crypt_tx.sv
+rtl/rd2d_crypt_rx_check.sv
+rtl/rd2d_crypt_rx.sv
