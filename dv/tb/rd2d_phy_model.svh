@@ -14,6 +14,12 @@ typedef struct {
   int ack;
 } ack_seen_t;
 
+// DATA and REPLAY flits as sent, and those changed on the wire with a good CRC
+virtual class rd2d_flit_observer;
+  pure virtual function void flit(int stack, bit [FLIT_W-1:0] content);
+  pure virtual function void flipped(int stack, bit [FLIT_W-1:0] content);
+endclass
+
 class rd2d_phy_model;
   string name;
   virtual rd2d_phy_if vif;
@@ -81,6 +87,10 @@ class rd2d_phy_model;
   rd2d_phy_model reverse;
   ack_seen_t ack_log[2][$];
   int ack_last[2] = '{-1, -1};
+
+  // crypto build: header bits 94:90 and DATA flits that hold no message are allowed
+  bit crypto_fields = 1'b0;
+  rd2d_flit_observer observer;
 
   // DATA and REPLAY flits with a good crc, logged one cycle after their last word
   bit launch_log = 1'b0;
@@ -492,6 +502,7 @@ class rd2d_phy_model;
           b_slot_t responses = flit[HDR_W+SLOT_W*s+:SLOT_W];
           b_packed += responses.count;
         end
+    if (observer != null && !probe && (hdr.kind == KIND_DATA || hdr.kind == KIND_REPLAY)) observer.flit(stack, flit);
     if (hdr.kind == KIND_DATA) begin
       if (crc_check_en && last_seq >= 0 && int'(hdr.seq) != (last_seq + 1) % 256)
         format_error($sformatf("DATA sequence expected %0d, seen %0d", (last_seq + 1) % 256, hdr.seq), hdr, stack);
@@ -515,10 +526,10 @@ class rd2d_phy_model;
       tag_count[hdr.tags[s]]++;
       if (hdr.tags[s] != TAG_EMPTY) any_tag = 1'b1;
     end
-    if (hdr.rsvd != '0 || hdr.crypt != '0) format_error("reserved header bits set", hdr);
+    if (hdr.rsvd != '0 || (hdr.crypt != '0 && !crypto_fields)) format_error("reserved header bits set", hdr);
     if ((hdr.kind == KIND_IDLE || hdr.kind == KIND_MARKER) && (any_tag || hdr.seq != '0 || flit[HDR_W+:BODY_W] != '0))
       format_error("IDLE or MARKER flit with a tag, a slot or a sequence number", hdr);
-    if (hdr.kind == KIND_DATA && !any_tag) format_error("DATA flit with every slot EMPTY", hdr);
+    if (hdr.kind == KIND_DATA && !any_tag && !crypto_fields) format_error("DATA flit with every slot EMPTY", hdr);
     return 1'b1;
   endfunction
 
@@ -538,6 +549,11 @@ class rd2d_phy_model;
     if (cfg.corrupt_flits == 0) return 1'b0;
     if (cfg.corrupt_kind >= 0 && int'(hdr.kind) != cfg.corrupt_kind) return 1'b0;
     if (cfg.corrupt_nak_only && !hdr.nak) return 1'b0;
+    if (cfg.corrupt_tag >= 0) begin
+      bit holds = 1'b0;
+      for (int s = 0; s < SLOTS; s++) if (int'(hdr.tags[s]) == cfg.corrupt_tag) holds = 1'b1;
+      if (!holds) return 1'b0;
+    end
     if (cfg.corrupt_skip > 0) begin
       cfg.corrupt_skip--;
       return 1'b0;
@@ -555,6 +571,26 @@ class rd2d_phy_model;
     int unsigned lane = flit_lanes[$urandom % lanes];
     int unsigned bit_index = $urandom % WORD_W;
     tx[lane][bit_index] = ~tx[lane][bit_index];
+  endfunction
+
+  // One bit of the first message slot is flipped and the CRC word rewritten, so the receiver
+  // accepts the flit and only its integrity check can catch the change.
+  function bit flip_message_slot(ref lane_word_t tx[LANES]);
+    bit [FLIT_W-1:0] flit = last_flit;
+    flit_hdr_t hdr = flit[HDR_W-1:0];
+    int slot = -1;
+    int bit_index;
+    if (hdr.kind != KIND_DATA) return 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) if (hdr.tags[s] inside {[TAG_AW : TAG_S_DATA_LAST]}) slot = s;
+    if (slot < 0) return 1'b0;
+    bit_index = HDR_W + SLOT_W * slot + int'($urandom % SLOT_W);
+    flit[bit_index] = ~flit[bit_index];
+    flit[FLIT_W-1-:CRC_W] = rd2d_flit_crc(flit[CRC_COVER_W-1:0]);
+    for (int i = 0; i < LOG_LANES; i++) tx[flit_lanes[i]] = flit[WORD_W*i+:WORD_W];
+    cfg.cipher_flips--;
+    injected++;
+    if (observer != null) observer.flipped(last_flit_stack, last_flit);
+    return 1'b1;
   endfunction
 
   // faults injected on flit lanes before the channel, after the monitor
@@ -585,6 +621,7 @@ class rd2d_phy_model;
     end
 
     if (!x64_now) return;
+    if (cfg.cipher_flips != 0 && flip_message_slot(tx)) return;
     if (corrupt_match()) begin
       flip_bit(tx, LOG_LANES);
       flit_corrupt = 1'b1;

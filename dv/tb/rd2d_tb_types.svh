@@ -84,8 +84,12 @@ class rd2d_phy_cfg;
   int unsigned corrupt_skip = 0;
   int corrupt_kind = -1;
   bit corrupt_nak_only = 1'b0;
+  // only flits that hold a slot with this tag, -1 for any
+  int corrupt_tag = -1;
   // stack whose flits take the injected errors, -1 for any
   int error_stack = -1;
+  // a bit of the first message slot of the next DATA flits flipped, with the CRC made good again
+  int unsigned cipher_flips = 0;
 
   function new();
     foreach (skew[l]) begin
