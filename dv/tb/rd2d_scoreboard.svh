@@ -109,6 +109,10 @@ class rd2d_scoreboard;
   longint unsigned det_entries[DIES] = '{0, 0};
   bit det_held[DIES][string];
 
+  // data of beats that must never reach a fabric port, by sending die
+  bit forbidden[DIES][logic [DATA_W-1:0]];
+  longint unsigned forbidden_seen = 0;
+
   // W beats of bursts accepted at each subordinate port
   int unsigned burst_len[DIES][$];
   realtime burst_at[DIES][$];
@@ -292,6 +296,10 @@ class rd2d_scoreboard;
     int source = model.partner(die);
     int index = model.match(chan, source, payload);
     if (index < 0) return 1'b0;
+    if (chan inside {MC_W, MC_R, MC_S} && forbidden[source].exists(payload[DATA_W-1:0])) begin
+      forbidden_seen++;
+      fail($sformatf("%s %s beat from an epoch that failed its check delivered", route(source), chan.name()));
+    end
     lost[chan][source] += index;
     entry = model.take(chan, source, index);
     count[chan][source]++;
