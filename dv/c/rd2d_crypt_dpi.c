@@ -147,3 +147,29 @@ int rd2d_aes256_gcm_encrypt(const svBitVecVal *key, const svBitVecVal *iv, const
   EVP_CIPHER_CTX_free(context);
   return status;
 }
+
+/* count blocks, each under aes-256 with one key, block k in bits 128k+127:128k, 0 on success */
+int rd2d_aes256_blocks(const svBitVecVal *key, const svBitVecVal *blocks, int count, svBitVecVal *out)
+{
+  unsigned char key_bytes[32];
+  unsigned char in_bytes[15 * 16];
+  unsigned char out_bytes[15 * 16 + 16];
+  int length = 0;
+  int status = -1;
+  EVP_CIPHER_CTX *context;
+
+  if (count < 1 || count > 15)
+    return -1;
+  to_bytes(key, key_bytes, 32);
+  to_bytes(blocks, in_bytes, 16 * count);
+  context = EVP_CIPHER_CTX_new();
+  if (context && EVP_EncryptInit_ex(context, EVP_aes_256_ecb(), NULL, key_bytes, NULL) == 1
+      && EVP_CIPHER_CTX_set_padding(context, 0) == 1
+      && EVP_EncryptUpdate(context, out_bytes, &length, in_bytes, 16 * count) == 1
+      && length == 16 * count) {
+    from_bytes(out_bytes, out, 16 * count);
+    status = 0;
+  }
+  EVP_CIPHER_CTX_free(context);
+  return status;
+}

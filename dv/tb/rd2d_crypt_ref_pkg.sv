@@ -12,6 +12,12 @@ package rd2d_crypt_ref_pkg;
     input  bit [BLOCK_W-1:0] block,
     output bit [BLOCK_W-1:0] out
   );
+  import "DPI-C" function int rd2d_aes256_blocks(
+    input  bit [  KEY_W-1:0] key,
+    input  bit [GCM_MAX_BLOCKS*BLOCK_W-1:0] blocks,
+    input  int count,
+    output bit [GCM_MAX_BLOCKS*BLOCK_W-1:0] out
+  );
   import "DPI-C" function int rd2d_aes256_schedule(
     input bit [KEY_W-1:0] key,
     output bit [ROUND_KEYS*BLOCK_W-1:0] schedule
