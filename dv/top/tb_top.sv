@@ -3,6 +3,9 @@ module tb_top;
 
   import rd2d_pkg::*;
   import rd2d_tb_pkg::*;
+`ifdef RD2D_CRYPTO
+  import rd2d_crypt_tb_pkg::*;
+`endif
 
   // bonded build, and a bonded die A beside an x64 die B
 `ifdef RD2D_X128
@@ -15,6 +18,15 @@ module tb_top;
 `else
   localparam int MODULES = 1;
   localparam int DIE_MODULES[DIES] = '{1, 1};
+`endif
+
+  // crypto build on both dies, or on die A beside a die without it
+`ifdef RD2D_CRYPTO_MIXED
+  localparam int DIE_CRYPTO[DIES] = '{1, 0};
+`elsif RD2D_CRYPTO
+  localparam int DIE_CRYPTO[DIES] = '{1, 1};
+`else
+  localparam int DIE_CRYPTO[DIES] = '{0, 0};
 `endif
 
   localparam int FAB_PERIOD_PS[DIES] = '{1874, 1879};
@@ -46,6 +58,11 @@ module tb_top;
 
   string test_name = "linkup";
   rd2d_env env;
+`ifdef RD2D_CRYPTO
+  rd2d_crypt_monitor crypt;
+  // keys and settings are loaded before the first training
+  bit crypt_setup = 1'b0;
+`endif
   longint unsigned deadline = 200000;
   string expectation = "the test to start";
   int test_errors = 0;
@@ -123,6 +140,10 @@ module tb_top;
       always @(u_sb.frames) note_map(1 - d, u_sb.shift);
     end
 
+`ifdef RD2D_CRYPTO
+    always @(u_sb.frames) if (crypt != null) crypt.note_frame(1 - d, u_sb.shift);
+`endif
+
     // clocks, edges on a grid fixed in absolute time so the phase survives a rate change
     always begin : link_clock
       longint half;
@@ -167,7 +188,13 @@ module tb_top;
 
 `ifdef RD2D_X128
     rd2d_top #(
-        .MODULES(M)
+        .MODULES(M),
+        .CRYPTO (DIE_CRYPTO[d])
+    ) u_dut (
+`elsif RD2D_CRYPTO
+    rd2d_top #(
+        .MODULES(M),
+        .CRYPTO (DIE_CRYPTO[d])
     ) u_dut (
 `else
     rd2d_top u_dut (
@@ -517,7 +544,12 @@ module tb_top;
     longint unsigned cycles[DIES];
     logic [31:0] reported[DIES];
     env.start();
+`ifdef RD2D_CRYPTO
+    if (crypt_setup) crypt_release_resets();
+    else release_resets();
+`else
     release_resets();
+`endif
     expect_within("both dies in TS_ACTIVE after reset", 2 * LINKUP_LIMIT);
     env.progress_watch = 1'b1;
     env.wait_active();
@@ -1452,6 +1484,9 @@ module tb_top;
   `include "top_tests_close.svh"
   `include "top_tests_bond.svh"
   `include "top_tests_bond_targets.svh"
+`ifdef RD2D_CRYPTO
+  `include "top_tests_crypt.svh"
+`endif
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1466,6 +1501,9 @@ module tb_top;
         MODULES
     );
     env.sb.bonded = MODULES > 1;
+`ifdef RD2D_CRYPTO
+    crypt_attach();
+`endif
 
     case (test_name)
       "linkup": test_linkup();
@@ -1505,12 +1543,19 @@ module tb_top;
         if (!found) run_close_test(test_name, found);
         if (!found) run_bond_test(test_name, found);
         if (!found) run_bond_target_test(test_name, found);
+`ifdef RD2D_CRYPTO
+        if (!found) run_crypt_test(test_name, found);
+`endif
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
 
     summary();
     test_errors += env.errors();
+`ifdef RD2D_CRYPTO
+    crypt.report(test_name);
+    test_errors += crypt.errors;
+`endif
     if (test_errors != 0) $error("%s: %0d errors", test_name, test_errors);
     $display("%s: %s, %0d transfers and %0d flits checked, link cycle %0d", test_name,
              test_errors == 0 ? "PASS" : "FAIL", env.transfers(), env.flits_checked(0) + env.flits_checked(1),

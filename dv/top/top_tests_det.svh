@@ -8,6 +8,9 @@ localparam int DET_SLOT = 768;
 localparam int DET_ERROR_ROUNDS = 12;
 localparam int DET_ERROR_DRAIN_SLOTS = 40;
 
+// the crypto build raises it to cover the crypto pipelines and the epoch hold
+int det_offset = DET_OFFSET;
+
 // fields that the testbench register map does not name
 localparam int CFG_LINK_LAT_DET = 3;
 localparam int STATUS_OFFSET_SMALL = 9;
@@ -43,7 +46,7 @@ endtask
 // are shadowed settings, so a retrain takes them.
 task automatic det_mode(rate_e rate);
   logic [31:0] value;
-  det_settings(rate, DET_OFFSET, 1'b0);
+  det_settings(rate, det_offset, 1'b0);
   retrain_from(0, "deterministic mode");
   wait_link_up("both dies back in TS_ACTIVE in deterministic mode");
   for (int d = 0; d < DIES; d++) begin
@@ -53,7 +56,7 @@ task automatic det_mode(rate_e rate);
                      value[rd2d_reg_map::field[RF_STATUS_RATE]+:2]));
     if (value[STATUS_OFFSET_SMALL] !== 1'b0)
       fail($sformatf("%s: die %s REG_STATUS.OFFSET_SMALL expected clear at OFFSET %0d, seen %08h", test_name, dies[d],
-                     DET_OFFSET, value));
+                     det_offset, value));
   end
 endtask
 
@@ -203,11 +206,11 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
 
   det_setup();
   for (int d = 0; d < DIES; d++) begin
-    env.sb.det_offset[d] = DET_OFFSET;
+    env.sb.det_offset[d] = det_offset;
     release_low[d]  = 1.0e9;
     release_high[d] = -1.0e9;
   end
-  det_settings(rate, DET_OFFSET, x32);
+  det_settings(rate, det_offset, x32);
   for (int d = 0; d < DIES; d++) begin
     env.phy[d].launch_log = 1'b1;
     read_reg(d, RI_CNT_LATE, start_late[d]);
@@ -249,7 +252,7 @@ task automatic test_det_latency(rate_e rate, bit x32, bit errors);
   env.sb.det_on = 1'b0;
 
   $display("%s: D from %0d to %0d link clocks over %0d retrains, OFFSET %0d", test_name, d_low, d_high,
-           DET_RETRAINS, DET_OFFSET);
+           DET_RETRAINS, det_offset);
   for (int d = 0; d < DIES; d++) begin
     $display(
         "%s: %s fabric-to-fabric latency %s fabric clocks (stream, requests, responses in delivery order), %0d of %0d rounds identical, requirement all (make test)",
