@@ -14,8 +14,10 @@ Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
 of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
 protocol is model-checked by ``model/crypt.m`` at the sizes given there.
-Its RTL, its tests, synthesis and timing closure are not built, so no figure
-of the crypto build has been measured. The other items of the later work are
+Its RTL in ``rd2d_top``, synthesis and timing closure are not built, so no
+figure of the crypto build has been measured. Its two-die tests are written
+and fail until the crypto units are part of ``rd2d_top`` (see Failing
+tests). The other items of the later work are
 not built.
 
 The cipher units of the crypto build (the AES-256 pipeline, the key
@@ -209,6 +211,75 @@ Failing tests
   (``top_bond_det_latency_12g8``, ``top_bond_det_latency_17g07``) but not at
   4.27 GT/s, where the fabric side runs four times as fast as the link and
   the two stacks' send queues take entries in different link clocks.
+
+The crypto tests below fail because the crypto units are not yet part of
+``rd2d_top``, which with ``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of
+0. Each was run once on its listed seed (``make test``). In most of them the
+first check to fail is the write of ``REG_CRYPT_CFG`` (0x600) on die A,
+which answers PSLVERR, and the bench then stops at link-up because no
+``SBM_CRYPT`` came from die A in the training. Such an item says so and gives
+the link cycle of the stop.
+
+- ``top_crypt_linkup``: PSLVERR at 0x600, then the stop at link cycle 63,365.
+- ``top_crypt_traffic``: PSLVERR at 0x600, then the stop at link cycle 63,105.
+- ``top_crypt_bypass``: PSLVERR at 0x600, then the stop at link cycle 63,107.
+- ``top_crypt_regs``: PSLVERR at 0x600, then the stop at link cycle 63,105.
+- ``top_crypt_flit_errors``: PSLVERR at 0x600, then the stop at link cycle
+  63,362.
+- ``top_crypt_retrain``: PSLVERR at 0x600, then the stop at link cycle 63,105.
+- ``top_crypt_latency``: PSLVERR at 0x600, then the stop at link cycle 63,102.
+- ``top_crypt_latency_bypass``: PSLVERR at 0x600, then the stop at link cycle
+  63,313.
+- ``top_crypt_det_latency``: ``REG_CRYPT_CFG`` (0x600) on die A answers
+  PSLVERR, ``REG_CRYPT_KEYVALID`` of both dies stays 0 after set 0 of every
+  stream is loaded, and the crypto scoreboard sees DATA flits from both dies
+  before any ``SBM_CRYPT``. The deterministic rounds run to the end.
+- ``top_crypt_efficiency``: PSLVERR at 0x600, then the stop at link cycle
+  63,362.
+- ``top_crypt_efficiency_det``: PSLVERR at 0x600, then the stop at link cycle
+  63,362.
+- ``top_crypt_efficiency_err``: PSLVERR at 0x600, then the stop at link cycle
+  63,102.
+- ``top_crypt_efficiency_err_det``: PSLVERR at 0x600, then the stop at link
+  cycle 63,105.
+- ``top_crypt_efficiency_256b``: PSLVERR at 0x600, then the stop at link cycle
+  63,358.
+- ``top_crypt_mac_replay``: PSLVERR at 0x600, then the stop at link cycle
+  63,106.
+- ``top_crypt_switch``: PSLVERR at 0x600, then the stop at link cycle 63,105.
+- ``top_crypt_switch_det``: PSLVERR at 0x600, then the stop at link cycle
+  63,366.
+- ``top_crypt_switch_replay``: PSLVERR at 0x600, then the stop at link cycle
+  63,362.
+- ``top_crypt_epoch_early``: PSLVERR at 0x600, then the stop at link cycle
+  63,359.
+- ``top_crypt_cipher_flip``: PSLVERR at 0x600, then the stop at link cycle
+  63,362.
+- ``top_crypt_retrain_saturated``: PSLVERR at 0x600, then the stop at link
+  cycle 63,102.
+- ``top_crypt_secure_change``: PSLVERR at 0x600, then the stop at link cycle
+  63,105.
+- ``top_crypt_set_held``: PSLVERR at 0x600, then the stop at link cycle
+  63,105.
+- ``top_crypt_link_domain_reset``: PSLVERR at 0x600, then the stop at link
+  cycle 63,105.
+- ``top_crypt_partner_reset``: PSLVERR at 0x600, then the stop at link cycle
+  63,619.
+- ``top_crypt_settings_differ``: ``REG_CRYPT_CFG`` (0x600) on die A answers
+  PSLVERR, and the link comes up although die A was set to every stream secure
+  and die B to none, so no ``SBM_FAIL`` with reason 7 and crypto reason 1 is
+  sent.
+- ``top_crypt_other_build``: ``REG_CRYPT_CFG`` (0x600) on die A answers
+  PSLVERR, and the link comes up between the crypto die A and die B of the
+  other build, so no ``SBM_FAIL`` with reason 7 and crypto reason 3 is sent.
+- ``top_crypt_every_epoch``: PSLVERR at 0x600, then the stop at link cycle
+  63,878.
+- ``top_crypt_bond_linkup``: PSLVERR at 0x600, then the stop at link cycle
+  67,966.
+- ``top_crypt_bond_traffic``: PSLVERR at 0x600, then the stop at link cycle
+  67,961.
+- ``top_crypt_bond_flit_errors``: PSLVERR at 0x600, then the stop at link
+  cycle 67,966.
 
 Failing in the coverage build
 =============================

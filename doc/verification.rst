@@ -518,6 +518,141 @@ write is dropped, and are proved equivalent with the multipliers read as
 black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
 are not yet in a two-die test or a proof.
 
+Crypto build
+============
+
+The crypto build runs on the two-die testbench from three file lists, each
+of which sets ``CRYPTO`` to 1 and adds the crypto units and the crypto
+scoreboard: ``dv/top/tb_top_crypt.f`` (x64), ``dv/top/tb_top_crypt_x128.f``
+(bonded) and ``dv/top/tb_top_crypt_mixed.f``, in which die B is built with
+``CRYPTO`` of 0. The other file lists build the bench exactly as before, with
+no crypto code in it.
+
+Software sequences
+------------------
+
+The bench writes ``REG_CRYPT_CFG`` and ``REG_CRYPT_MATCH`` while the link
+domain is still in reset, so that the first training captures them, and loads
+set 0 of every stream on both dies as soon as the link domain is up. Each set
+takes a fresh random key and fixed field, is written as words 0 to 8, and
+must read valid in ``REG_CRYPT_KEYVALID`` within 2,000 link clocks. A key
+switch follows the procedure of the specification (the partner's free
+receive set, then the idle transmit set, then ``REG_CRYPT_CTRL``) and waits
+for ``SWITCH_PENDING`` to clear. After a reset or an integrity failure the
+bench loads a fresh key wherever a transmit set in use has lost its flag, and
+gives a receive set that lost its flag the key of the transmit set that kept
+it. The matchers spread the four TDEST values of the random workload over
+streams 1 to 3.
+
+Crypto scoreboard
+-----------------
+
+The scoreboard (``dv/tb/rd2d_crypt_monitor.svh``) takes every DATA and REPLAY
+flit from the PHY model's transmit monitor, before any injected fault, and
+follows the settings, counters and key sets of each sending die and link
+stack from the flits themselves and from ``SBM_CRYPT`` and ``SBM_CTR`` on the
+sideband. It checks:
+
+* the epoch rules: ``eend`` in the ``EPOCH``-th flit, an early end only on a
+  flit without a message, bits 94:90 zero outside an epoch and in the
+  bypass, ``sstream``, ``kset0`` and ``ksetn`` against the setting in use,
+  and no key-set change inside an epoch;
+* the plaintext of every secure slot, decrypted with AES-256 in counter mode
+  under the key that software loaded, against the transfers that the
+  reference model holds for the sender;
+* the MAC slots of flit ``s + 12``, their order and position, stream,
+  counter bits and MAC, against a GHASH computed with the model of the Crypto
+  units section, and no MAC slot in any other flit;
+* every REPLAY flit against its DATA flit (sequence number, tags, bits 94:90
+  and slots);
+* that no counter block is used twice under one key and fixed field, over
+  the whole test, across retrains, link resets and resets of either die,
+  and that a counter exchange never goes below a counter already used.
+
+Before its first flit it checks its counter blocks and GHASH against
+AES-256-GCM on a one-flit epoch. Once a ciphertext bit has been flipped on
+the wire, the data of every beat of that epoch and of later epochs until the
+link resets is handed to the reference scoreboard, which fails the test if
+such a beat reaches a fabric port. In deterministic mode the launch log of
+the PHY model holds the plaintext, so the existing release checks apply.
+
+Crypto tests
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it runs
+   * - ``top_crypt_linkup``, ``top_crypt_traffic``, ``top_crypt_bypass``
+     - link-up with every stream secure, with light traffic and with
+       traffic under backpressure, and with no stream secure (bypass)
+   * - ``top_crypt_regs``
+     - every set of both sides, keys and ``REG_CRYPT_CTRL`` read as zero, a
+       refused commit, settings read back
+   * - ``top_crypt_flit_errors``, ``top_crypt_retrain``
+     - flit errors at 5e-3, and a retrain under secure traffic
+   * - ``top_crypt_latency``, ``top_crypt_latency_bypass``
+     - adapter latency at ``EPOCH`` 1, zero skew, against 56 link clocks
+       with every stream secure and 16 with none
+   * - ``top_crypt_det_latency``
+     - identical latency over 20 retrains in deterministic mode with every
+       stream secure, at ``OFFSET`` 128
+   * - ``top_crypt_efficiency``, ``_det``, ``_err``, ``_err_det``
+     - raw-byte efficiency with every stream secure on transfers of 2 to 32
+       beats (256 B to 4 KiB), against 85% and, at a flit error rate of
+       1e-3, 78%, in both latency modes
+   * - ``top_crypt_efficiency_256b``
+     - DR19: the same at ``EPOCH`` 32 on 256-byte transfers, against 85%
+   * - ``top_crypt_mac_replay``
+     - DR16: four flits with MAC slots dropped and replayed at a flit error
+       rate of 1e-3, no integrity failure, efficiency against 78%
+   * - ``top_crypt_switch``, ``_det``, ``_replay``
+     - two key switches of every stream on both dies under saturated
+       traffic, in low-latency and deterministic mode and with replays in
+       flight
+   * - ``top_crypt_epoch_early``
+     - ``EPOCH`` 32 with single transfers, so that epochs end early, then
+       full queues
+   * - ``top_crypt_cipher_flip``
+     - a ciphertext bit flipped with the CRC made good: nothing of the epoch
+       reaches a fabric port, ``REG_CNT_INTEGRITY``, ``INTEGRITY`` and its
+       cause, the link reset with every outstanding transaction completed
+       once, the link down with crypto reason 2 until fresh keys
+   * - ``top_crypt_retrain_saturated``
+     - DR17: three retrains at saturation, each right after a key switch
+       request, with no transfer lost
+   * - ``top_crypt_secure_change``
+     - DR17: ``SECURE`` changed at retrains under traffic from 0001 to 0011,
+       to 0000 and to 0100
+   * - ``top_crypt_set_held``
+     - a retrain that would end the bypass keeps the settings, ``SET_HELD``
+   * - ``top_crypt_link_domain_reset``, ``top_crypt_partner_reset``
+     - DR18: a link-domain reset of die A, and a reset of die B's link and
+       sideband domains, under secure traffic, the link down with crypto
+       reason 2 until fresh keys
+   * - ``top_crypt_settings_differ``, ``top_crypt_other_build``
+     - ``SECURE`` that differs at link-layer init (crypto reason 1), and a
+       partner without the crypto build (crypto reason 3)
+   * - ``top_crypt_every_epoch``
+     - DR20: saturated secure traffic at every ``EPOCH`` from 1 to 32, under
+       the Gray-step assertions of every crossing
+   * - ``top_crypt_bond_linkup``, ``top_crypt_bond_traffic``,
+       ``top_crypt_bond_flit_errors``
+     - the first three checks above on the bonded crypto build
+
+The crypto units are not yet instantiated in ``rd2d_top``, which with
+``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of 0, so every crypto test
+fails. Each was run once on its listed seed, and the check that fails first
+is listed under Failing tests in the Known issues document. The scoreboard's decryption, MAC and
+counter checks have therefore not yet met a design. With the crypto
+scoreboard forced to treat both dies as bypassed (a local change, not in the
+tree), ``top_crypt_traffic``, ``top_crypt_flit_errors`` and the bonded
+``top_crypt_flit_errors`` ran with no error from its plaintext and replay
+checks over 16,438, 12,420 and 13,255 transfers and 0, 1,171 and 1,629
+REPLAY flits.
+
 Coverage
 ========
 
@@ -783,6 +918,16 @@ coverage build.
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
   ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
   (22 tests).
+- Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
+  ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
+  ``top_crypt_det_latency``, ``top_crypt_efficiency``,
+  ``top_crypt_efficiency_det``, ``top_crypt_efficiency_err``,
+  ``top_crypt_efficiency_err_det``, ``top_crypt_switch``,
+  ``top_crypt_switch_det``, ``top_crypt_switch_replay``,
+  ``top_crypt_epoch_early``, ``top_crypt_secure_change``,
+  ``top_crypt_set_held``, ``top_crypt_partner_reset``,
+  ``top_crypt_settings_differ``, ``top_crypt_other_build``,
+  ``top_crypt_bond_traffic`` and ``top_crypt_bond_flit_errors`` (21 tests).
 
 Continuous integration also leaves these to ``make regress``:
 
@@ -795,8 +940,9 @@ Continuous integration also leaves these to ``make regress``:
   ``top_fail_ports``, ``top_fail_settings``, ``top_det_link_reset``,
   ``top_retrain_sb_waiting``, ``top_traffic_macros``, ``top_bond_linkup``,
   ``top_bond_flit_errors``, ``top_bond_skew``, ``top_bond_regs``,
-  ``top_bond_regs_x64`` and ``top_bond_efficiency_12g8``), of which
-  ``top_traffic_macros`` is left out of every coverage run;
+  ``top_bond_regs_x64``, ``top_bond_efficiency_12g8`` and the ten marked
+  crypto tests), of which ``top_traffic_macros`` is left out of every
+  coverage run;
 - in the simulator, the coverage-subset tests without a ``ci`` mark
   (``top_force_x32``, ``top_fail_lane_map``, ``top_fail_echo``,
   ``top_det_latency_17g07``, ``top_reset_first_access``,
