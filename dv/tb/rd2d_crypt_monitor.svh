@@ -276,9 +276,6 @@ class rd2d_crypt_monitor;
     announced_bypass[sender] = payload.bypass;
     announced_seq[sender][0] = int'(payload.seq0);
     announced_seq[sender][1] = int'(payload.seq1);
-    if (payload.bypass !== (payload.secure == '0) && !bypass[sender] && payload.bypass)
-      fail($sformatf(
-           "die %s SBM_CRYPT bypass bit %0d with SECURE %04b", die_name(sender), payload.bypass, payload.secure));
     for (int m = 0; m < stacks; m++) begin
       st[sender][m].change_due = 1'b1;
       st[sender][m].change_seq = announced_seq[sender][m];
@@ -295,6 +292,15 @@ class rd2d_crypt_monitor;
     if (!fresh[sender]) begin
       fresh[sender]  = 1'b1;
       bypass[sender] = announced_bypass[sender];
+      if (announced_bypass[sender] != (announced[sender] == '0))
+        fail($sformatf(
+             "die %s SBM_CRYPT of a link-layer init with bypass %0d and SECURE %04b",
+             die_name(
+                 sender
+             ),
+             announced_bypass[sender],
+             announced[sender]
+             ));
       for (int k = 0; k < stacks; k++) begin
         rd2d_crypt_stack other = st[sender][k];
         if (other.open)
