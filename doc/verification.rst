@@ -644,14 +644,14 @@ Crypto tests
 
 The crypto units are not yet instantiated in ``rd2d_top``, which with
 ``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of 0, so every crypto test
-fails. Each was run once on its listed seed, and the check that fails first
-is listed under Failing tests in the Known issues document. The scoreboard's decryption, MAC and
-counter checks have therefore not yet met a design. With the crypto
-scoreboard forced to treat both dies as bypassed (a local change, not in the
-tree), ``top_crypt_traffic``, ``top_crypt_flit_errors`` and the bonded
-``top_crypt_flit_errors`` ran with no error from its plaintext and replay
-checks over 16,438, 12,420 and 13,255 transfers and 0, 1,171 and 1,629
-REPLAY flits.
+fails. Each was run once on its listed seed, and the check that fails first is
+listed under Failing tests in the Known issues document. The scoreboard's
+decryption, MAC and counter checks have therefore not yet met a design. With
+the crypto scoreboard forced to treat both dies as bypassed (a local change,
+not in the tree), ``top_crypt_traffic`` and ``top_crypt_flit_errors`` on their
+seeds 302 and 305, and ``top_crypt_bond_flit_errors`` on seed 330, ran with no
+error from its plaintext and replay checks over 16,438, 12,420 and 13,255
+transfers and 0, 1,171 and 1,629 REPLAY flits.
 
 Coverage
 ========
