@@ -612,6 +612,7 @@ task automatic test_crypt_cipher_flip();
   crypt_stop_traffic();
   expect_within("die B to leave TS_ACTIVE at the integrity failure", 2000);
   env.wait_not_active(1);
+  die_edges("sb", 1, 64);
   crypt_check_integrity(1, 1);
   crypt_status(1, value);
   if (value[CS_INTEGRITY+:4] == '0)
