@@ -640,7 +640,8 @@ Crypto tests
        the Gray-step assertions of every crossing
    * - ``top_crypt_bond_linkup``, ``top_crypt_bond_traffic``,
        ``top_crypt_bond_flit_errors``
-     - the first three checks above on the bonded crypto build
+     - the link-up, traffic and flit-error tests above on the bonded crypto
+       build
 
 The crypto units are not yet instantiated in ``rd2d_top``, which with
 ``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of 0, so every crypto test
@@ -652,6 +653,13 @@ not in the tree), ``top_crypt_traffic`` and ``top_crypt_flit_errors`` on their
 seeds 302 and 305, and ``top_crypt_bond_flit_errors`` on seed 330, ran with no
 error from its plaintext and replay checks over 16,438, 12,420 and 13,255
 transfers and 0, 1,171 and 1,629 REPLAY flits.
+
+The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
+job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and
+``top_crypt_linkup`` failed there for the same reason as in the simulator.
+With two build jobs the compiler was stopped for lack of memory on the
+testbench's 55.6 MB C++ file while the machine was shared. The bonded and
+mixed crypto benches were not built for coverage.
 
 Coverage
 ========
