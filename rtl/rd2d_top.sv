@@ -457,7 +457,9 @@ module rd2d_top
       .o_key_wr_fixed    (key_wr_fixed)
   );
 
-  rd2d_sideband u_sideband (
+  rd2d_sideband #(
+      .CRYPTO(CRYPTO)
+  ) u_sideband (
       .i_sb_clk       (i_sb_clk),
       .i_sb_rst_n     (i_sb_rst_n),
       .i_link_clk     (i_link_clk),

@@ -1,6 +1,5 @@
 +define+RD2D_CRYPTO
 -f rtl/rd2d.f
--f rtl/rd2d_crypt.f
 +incdir+dv/tb
 +incdir+dv/top
 dv/tb/rd2d_tb_if.sv

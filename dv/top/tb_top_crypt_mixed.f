@@ -1,7 +1,6 @@
 +define+RD2D_CRYPTO
 +define+RD2D_CRYPTO_MIXED
 -f rtl/rd2d.f
--f rtl/rd2d_crypt.f
 +incdir+dv/tb
 +incdir+dv/top
 dv/tb/rd2d_tb_if.sv
