@@ -3871,7 +3871,7 @@ current epoch, and a second copy within one attempt is ignored.
    * - ``SBM_CRYPT``
      - 0x18
      - [3:0] the sender's ``SECURE`` field, [4] the sender's pipelines are
-       bypassed, [12:5] sequence number of the first flit the sender packs
+       bypassed after this training, [12:5] sequence number of the first flit the sender packs
        after this training (stack 0), [20:13] the same for stack 1 (zero in
        the x64 build), [47:45] sender's epoch
    * - ``SBM_CTR``

@@ -206,7 +206,8 @@ module rd2d_train_seq_crypt
     crypt        = '0;
     crypt.epoch  = i_epoch;
     crypt.secure = pend_cfg_r.secure;
-    crypt.bypass = bypass_r;
+    // a fresh link layer takes the bypass that its settings choose
+    crypt.bypass = i_fresh ? pend_cfg_r.secure == '0 : bypass_r;
 
     // the first flit after a fresh link layer is number 0
     if (!i_fresh) begin
