@@ -195,8 +195,36 @@ module rd2d_flit_rx
   logic state_load;
   logic state_reload;
 
-  assign unpack_tags  = crypt_path ? i_plain_hdr.tags : i_rx_flit.hdr.tags;
-  assign unpack_slots = crypt_path ? i_plain_slots : i_rx_flit.slots;
+  // The MAC slots lead a flit of the crypto build, ahead of the remainder of a straddling beat.
+  // They are taken out before the unpack, so the remainder joins the tail of the flit before.
+  // The tail of this flit is taken from its own positions, where a straddling beat ends.
+  localparam int unsigned MAC_LEAD_MAX = CRYPT_STREAMS;
+
+  logic [SLOTS-1:0][TAG_W-1:0] plain_tags;
+  flit_body_t plain_slots;
+
+  always_comb begin
+    int unsigned lead;
+    lead = 0;
+    for (int k = 0; k < MAC_LEAD_MAX; k++) begin
+      if (lead == k && i_plain_hdr.tags[k] == TAG_MAC) begin
+        lead = k + 1;
+      end
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      plain_tags[j]  = TAG_EMPTY;
+      plain_slots[j] = '0;
+      for (int n = 0; n <= MAC_LEAD_MAX; n++) begin
+        if (lead == n && j + n < SLOTS) begin
+          plain_tags[j]  = i_plain_hdr.tags[j+n];
+          plain_slots[j] = i_plain_slots[j+n];
+        end
+      end
+    end
+  end
+
+  assign unpack_tags  = crypt_path ? plain_tags : i_rx_flit.hdr.tags;
+  assign unpack_slots = crypt_path ? plain_slots : i_rx_flit.slots;
   assign state_load   = crypt_path ? plain_arrive : unpack;
 
   // speculative unpack
@@ -242,7 +270,8 @@ module rd2d_flit_rx
 
   always_comb begin
     for (int i = 0; i < TAIL_SLOTS; i++) begin
-      next_state.tail_tags[i] = unpack_tags[SLOTS-TAIL_SLOTS+i];
+      next_state.tail_tags[i] = crypt_path ? i_plain_hdr.tags[SLOTS-TAIL_SLOTS+i] :
+          unpack_tags[SLOTS-TAIL_SLOTS+i];
     end
   end
 
@@ -469,7 +498,8 @@ module rd2d_flit_rx
       spec_tail_slots_r <= com_tail_slots_r;
     end else if (state_load) begin
       for (int i = 0; i < TAIL_SLOTS; i++) begin
-        spec_tail_slots_r[i] <= unpack_slots[SLOTS-TAIL_SLOTS+i];
+        spec_tail_slots_r[i] <= crypt_path ? i_plain_slots[SLOTS-TAIL_SLOTS+i] :
+            unpack_slots[SLOTS-TAIL_SLOTS+i];
       end
     end
   end
