@@ -76,7 +76,7 @@ synth-bonded:
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt
 
-# The receive unit holds seventeen AES pipelines and eight GHASH units, millions of cells
+# The receive unit holds seventeen AES pipelines and seven GHASH units, millions of cells
 # whole, so it is left out of the per-unit crypto synthesis.
 CRYPT_SYNTH_UNITS := $(filter-out rd2d_crypt_rx,$(CRYPT_UNITS))
 

@@ -185,14 +185,14 @@ Missed targets and weaknesses
   build, where none of them runs in continuous integration.
 - The crypto receive unit has not been synthesized in full, so its timing at
   533 MHz and its area are not known. It holds 17 AES-256 pipelines and
-  eight GHASH units, and ``make synth-crypt`` measured one GHASH unit at
+  seven GHASH units, and ``make synth-crypt`` measured one GHASH unit at
   69,043 um2.
 - A flit names the key set of streams 1 to 3 only when it holds their slots,
   but a stream's GHASH also takes the header blocks of the epoch's earlier
   flits, whose key set is learned only at the stream's first slot. The
-  receive unit therefore runs a GHASH unit for each key set of every stream
-  and keeps the result of the set that the stream names. Stream 0, whose set
-  every secure flit names, has two units as well, and one would do.
+  receive unit therefore runs a GHASH unit for each key set of each of these
+  streams and keeps the result of the set that the stream names, while
+  stream 0, whose set every secure flit names, has one.
 - A key-set bit that would switch a stream while the receive unit still keeps
   the old set for earlier epochs is taken as an integrity failure, because
   the key engine cannot follow a second switch before the retirement. The

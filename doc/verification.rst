@@ -433,19 +433,20 @@ The receive unit (``rd2d_crypt_rx``, with its check stage in
 per slot, and two more for the J0 blocks of stream 0 and of the named stream
 when their first secure slot of the epoch is in the flit. Each pipeline stage
 takes its round key from the flit it holds, so flits under different streams
-and key sets follow each other on every clock. The plaintext leaves 16
-clocks after the edge that takes the flit. One clock after that edge the
-flit reaches the check stage, which opens, fills and closes a record per
-epoch (32 records), feeds the GHASH units and compares the MAC slots of the
-flit with the record of the epoch that ended 12 flits before. A header names
-the key set of streams 1 to 3 only in flits that hold their slots, while the
-stream's GHASH also takes the header blocks of the epoch's earlier flits, so
-every stream has a GHASH unit per key set and the check takes the one named
-at the stream's first secure slot. The tag, the encrypted J0 and the received
-MAC of each stream are summed into one 96-bit word of the record as they
-arrive, and the epoch matches when the word is zero. Records leave in order,
-one per clock, and ``o_checked_seq`` is registered from the first flit of the
-oldest record still held, so it follows a check by one clock.
+and key sets follow each other on every clock. The plaintext leaves 16 clocks
+after the edge that takes the flit. One clock after that edge the flit reaches
+the check stage, which opens, fills and closes a record per epoch (32
+records), feeds the GHASH units and compares the MAC slots of the flit with
+the record of the epoch that ended 12 flits before. A header names the key set
+of streams 1 to 3 only in flits that hold their slots, while the stream's
+GHASH also takes the header blocks of the epoch's earlier flits, so each of
+these streams has a GHASH unit per key set and the check takes the one named
+at the stream's first secure slot. Stream 0 has one unit, which takes the
+powers of the set named in each flit. The tag, the encrypted J0 and the
+received MAC of each stream are summed into one 96-bit word of the record as
+they arrive, and the epoch matches when the word is zero. Records leave in
+order, one per clock, and ``o_checked_seq`` is registered from the first flit
+of the oldest record still held, so it follows a check by one clock.
 
 .. list-table::
    :header-rows: 1
@@ -529,7 +530,8 @@ oldest record still held, so it follows a check by one clock.
        early and one late, MAC slots out of stream order, wrong counter
        bits, a MAC slot where no epoch ended, a key-set bit naming an
        invalid set, an epoch of 33 flits and a key-set bit changing inside
-       an epoch), a clean session, eight link resets in the middle of
+       an epoch, each followed by 40 to 100 one-flit epochs before the link
+       reset), a clean session, eight link resets in the middle of
        traffic, a bypassed session and a last clean one. Every session
        starts with a link reset and the counter exchange of all four
        streams, and streams 1 to 3 start one below a carry out of counter
@@ -548,45 +550,45 @@ oldest record still held, so it follows a check by one clock.
 All nine tests pass on this tree (``make test TESTS='crypt_.*'``), each in
 under fifteen seconds on a loaded machine, ``crypt_ghash`` also passes with
 seeds 2 to 7 and ``crypt_rx`` with seeds 3 to 8. With seed 1 ``crypt_rx``
-checks 4,384 flits holding 38,445 secure slots and 886 epochs, with 34 key
-switches (13 of them on streams 1 to 3 after the epoch's first flit), 34
+checks 4,823 flits holding 45,035 secure slots and 882 epochs, with 34 key
+switches (15 of them on streams 1 to 3 after the epoch's first flit), 34
 retirements, 17 setting changes (7 at once), three counter carries past bit
-15, 112 exchanges and 6 link resets while an epoch was open and flits were
-in the pipelines, and at most 12 epochs waited for their MAC slots at once.
-The two latency figures of the receive unit's row are those of seeds 1 and
-2. With its seed ``crypt_key`` publishes 626 sets, refuses 360 commits and cancels 156 expansions by an invalidation, and
-``crypt_key_single`` publishes 610, refuses 290 and cancels 175. Rebuilt
-with Verilator (``make coverage TESTS='crypt_key crypt_key_single'``), both
-pass and reach all 145 lines and 48 branches of the RTL they build.
-``crypt_ghash`` passes in the same build (``make coverage
-TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL.
-The receive unit's tests are left out of that build
+15, 112 exchanges and 7 link resets while an epoch was open and flits were in
+the pipelines, and at most 12 epochs waited for their MAC slots at once. The
+two latency figures of the receive unit's row are those of seeds 1 and 2. With
+its seed ``crypt_key`` publishes 626 sets, refuses 360 commits and cancels 156
+expansions by an invalidation, and ``crypt_key_single`` publishes 610, refuses
+290 and cancels 175. Rebuilt with Verilator (``make coverage TESTS='crypt_key
+crypt_key_single'``), both pass and reach all 145 lines and 48 branches of the
+RTL they build. ``crypt_ghash`` passes in the same build (``make coverage
+TESTS=crypt_ghash``) and reaches all 82 lines and 36 branches of its RTL. The
+receive unit's tests are left out of that build
 (``dv/coverage/skipped_tests.txt``), so its line and branch coverage has not
-been measured. In
-the GHASH unit, a second chain that is not cleared at an epoch's second
-flit, a one-flit epoch that keeps the other chain's term and a last step
-that ignores the epoch's end, each planted by hand, failed ``crypt_ghash``. A wrong first round constant, a wrong reduction
-polynomial, a stage reading the key select of another stage, a multiplier
-valid that skips a stage and a powers unit that squares, each planted by
-hand, failed the unit's test or assertions. Eight mutant rows were drawn
-from the crypto units' lines (``M54`` to ``M61``). Six are caught by their
-unit's test and two are proved equivalent. Six more (``M62`` to ``M67``)
-were drawn from the key unit's lines and are all caught by ``crypt_key``. Six
-(``M68`` to ``M73``) were drawn from the GHASH unit's lines. Four are caught
-by ``crypt_ghash``, and two run a loop one step past its array, whose extra
-write is dropped, and are proved equivalent with the multipliers read as
-black boxes (``make mutants MUTANTS='M68 M69 M70 M71 M72 M73'``). The units
-are not yet in a two-die test or a proof. In the receive unit, a checked
-pointer that ignores the epochs, a MAC compare that always matches, MAC slots
-whose counter bits are not compared, a retirement that does not wait for the
-old set's epochs, a check that takes the GHASH of key set 0 for every
-stream, a counter step without carries between its 16-bit chunks and a
-flit pipeline that a link reset does not empty, each planted by hand in a
-copy, failed ``crypt_rx``. Eight mutant rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
+been measured. In the GHASH unit, a second chain that is not cleared at an
+epoch's second flit, a one-flit epoch that keeps the other chain's term and a
+last step that ignores the epoch's end, each planted by hand, failed
+``crypt_ghash``. A wrong first round constant, a wrong reduction polynomial, a
+stage reading the key select of another stage, a multiplier valid that skips a
+stage and a powers unit that squares, each planted by hand, failed the unit's
+test or assertions. Eight mutant rows were drawn from the crypto units' lines
+(``M54`` to ``M61``). Six are caught by their unit's test and two are proved
+equivalent. Six more (``M62`` to ``M67``) were drawn from the key unit's lines
+and are all caught by ``crypt_key``. Six (``M68`` to ``M73``) were drawn from
+the GHASH unit's lines. Four are caught by ``crypt_ghash``, and two run a loop
+one step past its array, whose extra write is dropped, and are proved
+equivalent with the multipliers read as black boxes (``make mutants
+MUTANTS='M68 M69 M70 M71 M72 M73'``). The units are not yet in a two-die test
+or a proof. In the receive unit, a checked pointer that ignores the epochs, a
+MAC compare that always matches, MAC slots whose counter bits are not
+compared, a retirement that does not wait for the old set's epochs, a check
+that takes the GHASH of key set 0 for every stream, a counter step without
+carries between its 16-bit chunks and a flit pipeline that a link reset does
+not empty, each planted by hand in a copy, failed ``crypt_rx``. Eight mutant
+rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
 caught by ``crypt_rx``, ``M78`` is proved equivalent and ``M74`` is waived as
-equivalent (``make mutants MUTANTS='--all M74 M75 M76 M77 M78 M79 M80
-M81'``). The unit is not in ``dv/mutants/enabled.txt``, so continuous
-integration does not run these rows.
+equivalent (``make mutants MUTANTS='--all M74 M75 M76 M77 M78 M79 M80 M81'``).
+The unit is not in ``dv/mutants/enabled.txt``, so continuous integration does
+not run these rows.
 
 Coverage
 ========
