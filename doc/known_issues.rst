@@ -271,12 +271,12 @@ routing that it changes, and two are waived.
   ``dv/mutants/M73.eqy``, which ``make mutants`` runs. Each runs a loop of
   the GHASH unit one step past its array, whose extra write is dropped. The
   proofs read the multipliers as black boxes.
-- ``M78``: proved equivalent by ``dv/mutants/M78.eqy``, which ``make
+- ``M99``: proved equivalent by ``dv/mutants/M99.eqy``, which ``make
   mutants`` runs. The fault runs the loop that marks the named stream's
   slots in the crypto receive unit over a sixteenth slot, whose write is
   dropped. The proof reads the cipher pipelines and the check stage as black
   boxes and took about ten minutes on two slots.
-- ``M74``: waived as equivalent. The fault writes the last sequence number of
+- ``M95``: waived as equivalent. The fault writes the last sequence number of
   the epoch record that the receive check stage is filling at every valid
   flit and at every clock whose stale end flag is set, not only at the
   epoch's last flit. That record is read only once its epoch has ended, and

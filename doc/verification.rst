@@ -584,9 +584,9 @@ compared, a retirement that does not wait for the old set's epochs, a check
 that takes the GHASH of key set 0 for every stream, a counter step without
 carries between its 16-bit chunks and a flit pipeline that a link reset does
 not empty, each planted by hand in a copy, failed ``crypt_rx``. Eight mutant
-rows (``M74`` to ``M81``) were drawn from the receive unit's lines. Six are
-caught by ``crypt_rx``, ``M78`` is proved equivalent and ``M74`` is waived as
-equivalent (``make mutants MUTANTS='--all M74 M75 M76 M77 M78 M79 M80 M81'``).
+rows (``M95`` to ``M102``) were drawn from the receive unit's lines. Six are
+caught by ``crypt_rx``, ``M99`` is proved equivalent and ``M95`` is waived as
+equivalent (``make mutants MUTANTS='--all M95 M96 M97 M98 M99 M100 M101 M102'``).
 The unit is not in ``dv/mutants/enabled.txt``, so continuous integration does
 not run these rows.
 
