@@ -242,14 +242,14 @@ Missed targets and weaknesses
   build, where none of them runs in continuous integration.
 - The crypto receive unit has not been synthesized in full, so its timing at
   533 MHz and its area are not known. It holds 17 AES-256 pipelines and
-  eight GHASH units, and ``make synth-crypt`` measured one GHASH unit at
+  seven GHASH units, and ``make synth-crypt`` measured one GHASH unit at
   69,043 um2.
 - A flit names the key set of streams 1 to 3 only when it holds their slots,
   but a stream's GHASH also takes the header blocks of the epoch's earlier
   flits, whose key set is learned only at the stream's first slot. The
-  receive unit therefore runs a GHASH unit for each key set of every stream
-  and keeps the result of the set that the stream names. Stream 0, whose set
-  every secure flit names, has two units as well, and one would do.
+  receive unit therefore runs a GHASH unit for each key set of each of these
+  streams and keeps the result of the set that the stream names, while
+  stream 0, whose set every secure flit names, has one.
 - A key-set bit that would switch a stream while the receive unit still keeps
   the old set for earlier epochs is taken as an integrity failure, because
   the key engine cannot follow a second switch before the retirement. The
@@ -517,12 +517,12 @@ routing that it changes, and two are waived.
   ``dv/mutants/M73.eqy``, which ``make mutants`` runs. Each runs a loop of
   the GHASH unit one step past its array, whose extra write is dropped. The
   proofs read the multipliers as black boxes.
-- ``M78``: proved equivalent by ``dv/mutants/M78.eqy``, which ``make
+- ``M99``: proved equivalent by ``dv/mutants/M99.eqy``, which ``make
   mutants`` runs. The fault runs the loop that marks the named stream's
   slots in the crypto receive unit over a sixteenth slot, whose write is
   dropped. The proof reads the cipher pipelines and the check stage as black
   boxes and took about ten minutes on two slots.
-- ``M74``: waived as equivalent. The fault writes the last sequence number of
+- ``M95``: waived as equivalent. The fault writes the last sequence number of
   the epoch record that the receive check stage is filling at every valid
   flit and at every clock whose stale end flag is set, not only at the
   epoch's last flit. That record is read only once its epoch has ended, and
