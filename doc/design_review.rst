@@ -10,7 +10,8 @@ A to D from a second reading of the fixed plan, rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
 deterministic release and the split sequencer), row H from a failing
 two-die test, rows DR11 to DR15 from a reading of the bonded build's
-plan, and row I from a measured case of the bonded unit test. Every
+plan, row I from a measured case of the bonded unit test, and rows DR16
+to DR20 from a reading of the crypto build's plan. Every
 covering test named below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -183,6 +184,55 @@ under ``make model``.
      - ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_dead_m0``,
        ``top_bond_dead_m1`` and ``train_seq_bond_dead_m0``,
        ``train_seq_bond_dead_m1``
+   * - DR16
+     - Flit s (DATA) fails its CRC and is replayed, going out as REPLAY.
+       With the kind authenticated, the receiver's MAC never matches, and
+       every CRC error forces a link reset, about every 1,000 flits at a
+       flit error rate of 1e-3.
+     - loss of every outstanding transaction, missed requirement
+     - Kind, ack, NAK and the credit report are not authenticated. The
+       sequence number, the slot tags and the crypto fields are.
+     - ``top_crypt_mac_replay``, ``top_crypt_efficiency_err``
+   * - DR17
+     - A retrain at saturation leaves 35 to 55 unacknowledged flits over 4
+       to 7 epochs, so the dies' counters and key sets differ and an
+       agreement check fails every attempt. A stream made secure at a
+       retrain decrypts replayed clear flits, and the last stream made clear
+       lets replayed ciphertext through as plaintext.
+     - loss, silent corruption
+     - A state-keeping retrain compares no counters or key sets. A changed
+       setting applies from the first newly packed flit, whose sequence
+       number SBM_CRYPT carries, and a mismatch keeps the last agreed
+       settings. The bypass is chosen at link-layer init only.
+     - ``top_crypt_retrain_saturated``, ``top_crypt_secure_change``,
+       ``top_crypt_set_held``
+   * - DR18
+     - The sending die's link domain resets under secure traffic. Its
+       counters restart at 0 while its keys stay loaded, so counter blocks
+       repeat under one key.
+     - security
+     - Transmit counters and key-valid flags share the link-domain reset,
+       and only a new commit validates a set. A secure stream without a
+       valid key fails link-layer init with crypto reason 2.
+     - ``top_crypt_link_domain_reset``, ``top_crypt_partner_reset`` (the
+       crypto scoreboard fails any counter block used twice under one key)
+   * - DR19
+     - Every stream secure on 256-byte packets: a floor of 86.4% less two to
+       four MAC slots per 120 gives 84.2% to 85.0% at ``EPOCH`` 8.
+     - missed requirement on that mix
+     - ``EPOCH`` goes up to 32. The target's own mix of 256 B to 4 KiB
+       keeps about 89% at the default.
+     - ``top_crypt_efficiency``, ``top_crypt_efficiency_256b``
+   * - DR20
+     - Low-latency mode, ``EPOCH`` 8, saturated W: when an epoch's MACs
+       check, the whole epoch commits at once, and a W bank's Gray write
+       pointer moves by 7 or 8, so the fabric side can read entries that
+       are stale or not checked.
+     - corruption
+     - A checked epoch is released through the release queue one flit per
+       link clock, so each bank's pointer moves by at most one.
+     - ``top_crypt_every_epoch`` (Gray-step assertion on every crossing at
+       every ``EPOCH``), ``flit_rx_crypto``
    * - A
      - A flit that was never unpacked (duplicate, IDLE, MARKER, unexpected
        sequence) is dropped and the speculative contexts are reloaded,

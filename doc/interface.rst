@@ -3535,6 +3535,12 @@ For each secure stream that sends a MAC for the epoch, GHASH with
    * - 10 to 15
      - zero
 
+A stream keeps one key set for every flit of an epoch, because a key switch
+is made only between epochs. The header blocks of the flits that come before
+the first flit naming the stream's key set are hashed under that set too.
+The receiver learns the set only from that flit, so it hashes those header
+blocks under both of its sets and keeps the sum of the set named.
+
 The tag is ``T = GHASH ^ AES-256(key, J0)``, and the MAC is bytes 0 to 11 of
 ``T``. GHASH and its multiplication in GF(2^128) are those of GCM. The
 header fields ``kind``, ``ack``, ``nak``, ``credit_ch`` and
@@ -4125,7 +4131,8 @@ In low-latency mode an epoch is released as soon as it checks. At x64, zero
 skew, ``EPOCH`` of 1 and a 533 MHz fabric clock, the adapter latency from a
 sending fabric port to the receiving fabric port is at most 56 link clocks
 each way, the PHY excluded: the 16 of `Low-latency mode`_, 16 on the send
-side and 20 on the receive side, within which the MAC slots arrive. With no stream secure
+side and 20 on the receive side, within which the MAC slots arrive, 52 in
+all. With no stream secure
 at link-layer init the pipelines are bypassed and the bound is 16.
 
 In deterministic mode each entry still commits at ``OFFSET`` after its
