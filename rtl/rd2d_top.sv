@@ -374,6 +374,13 @@ module rd2d_top
   logic         [        STACKS-1:0]                            integrity;
   stream_mask_t [        STACKS-1:0]                            integrity_stream;
   logic         [        STACKS-1:0]                            epoch_checked;
+  stream_mask_t                                                 integrity_any;
+  stream_mask_t                                                 invalidate;
+  logic         [        STACKS-1:0][STREAMS-1:0]               rx_exchange;
+  logic         [        STACKS-1:0][STREAMS-1:0]               rx_exchange_set;
+  logic         [        STACKS-1:0][STREAMS-1:0]               rx_exchange_valid;
+  stream_mask_t                                                 integrity_seen_r;
+  logic                                                         link_active_r;
 
   always_comb begin
     for (int module_index = 0; module_index < MODULES; module_index++) begin
@@ -569,14 +576,6 @@ module rd2d_top
   );
 
   // key sets of both sides, shared by the stacks
-  stream_mask_t                                    integrity_any;
-  stream_mask_t                                    invalidate;
-  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange;
-  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange_set;
-  logic         [STACKS-1:0][STREAMS-1:0]          rx_exchange_valid;
-  stream_mask_t                                    integrity_seen_r;
-  logic                                            link_active_r;
-
   always_comb begin
     integrity_any = '0;
     invalidate = '0;
