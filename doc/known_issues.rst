@@ -12,68 +12,38 @@ Features not yet built
 
 Every feature of the requirements is built. Of the later work, the bonded
 build (``MODULES`` of 2) is built and tested. The crypto build (``CRYPTO``
-of 1) is specified in "Crypto build" of the Raritan-D2D interface, and its
-protocol is model-checked by ``model/crypt.m`` at the sizes given there.
-Its top level is not built, so no figure of the whole crypto build has been
-measured. The other items of the later work are not built.
-Its RTL in ``rd2d_top``, synthesis and timing closure are not built, so no
-figure of the crypto build has been measured. Its two-die tests are written
-and fail until the crypto units are part of ``rd2d_top`` (see Failing
-tests). The other items of the later work are
-not built.
+of 1) is specified in "Crypto build" of the Raritan-D2D interface, its
+protocol is model-checked by ``model/crypt.m``, and its units are built and
+wired into ``rd2d_top`` for both ``MODULES`` values: the key engine, the
+send unit ``rd2d_crypt_tx`` between the packer and the replay buffer, the
+receive unit ``rd2d_crypt_rx`` between the receive check and the unpack,
+the packer's epochs, counters, key switch and MAC slots, the receive path's
+release of checked epochs, the stream classes of the protocol unit, the
+agreement and counter exchange of the sequencer and the crypto registers.
+Each unit has its own unit test, and the two-die tests of the crypto build
+run on the whole top (see Failing tests for those that fail). Parts of the
+crypto build that are not built or not run:
 
-The cipher units of the crypto build (the AES-256 pipeline, the key
-expansion, the GHASH multiplier and the powers of the hash key) are built and
-unit-tested on their own, from the file list ``rtl/rd2d_crypt.f``. They are
-not yet instantiated in ``rd2d_top``, so the counter blocks and the GHASH
-input order of the crypto build are not built.
+- The receive buffers keep the depths of ``CRYPTO`` of 0 (32 and 64
+  entries), not the 64 and 192 of "Receive buffers and credits", so the
+  credit loop does not cover the epoch hold at full rate in deterministic
+  mode. The deterministic efficiency tests fail on it (see Failing tests).
+- ``make synth`` of the crypto top at full size was not run for either
+  ``MODULES`` value, and no layout of a crypto unit was made. The send and
+  receive units are each several million cells whole (17 AES-256 pipelines
+  and 4 and 7 GHASH units per link stack), and only their own logic, with
+  the cipher and GHASH units as black boxes or registers, has been
+  synthesized (see Verification). The area and timing of the crypto build
+  are therefore not known.
+- The coverage of the new and changed RTL in the two-die crypto benches, the
+  formal proof that no entry of an epoch is committed before its MACs check,
+  and its concurrent form in the simulator are not done. The crypto benches
+  take about 40 minutes each to build for coverage.
+- The GHASH units are not shared between streams. A flit carries the slots
+  of at most two streams, so the slot multipliers of streams 1 to 3 could be
+  shared, about a quarter of the send unit's area by estimate.
 
-The send side of the packer is built with ``CRYPTO`` of 1 in
-``rd2d_flit_tx`` (epochs, transmit counters, key switch, counter hold,
-drain, MAC schedule and the crypt header bits) and in ``rd2d_retry`` (the
-crypt bits stored with each flit), and tested on its own (see "Crypto send
-side" in Verification). ``rd2d_top`` still instantiates both units with
-``CRYPTO`` of 0 and ties their new ports off, and no send or receive unit of
-the crypto build sits between them yet.
-
-The register file of the crypto build (``rd2d_regs`` with ``CRYPTO`` of 1)
-is built and unit-tested (``regs_crypto*``). In ``rd2d_top`` its crypto
-ports are tied off, so the crypto registers show no status, commits are
-never taken and settings reach no unit.
-
-The training and sideband parts of the crypto build are built under the
-``CRYPTO`` parameter of ``rd2d_train_seq`` and ``rd2d_sideband``: bit 35 of
-``SBM_MAP``, ``SBM_CRYPT``, ``SBM_CTR``, reason 7, the settings agreement
-with the bypass and ``SET_HELD``, the change announcement and drain, the
-counter exchange and the fresh training after an integrity failure. They
-are tested in the sequencer and sideband unit tests only. ``rd2d_top``
-passes its ``CRYPTO`` parameter to both units but ties their new inputs to
-no secure stream and no valid key, and leaves their new outputs open, until
-the send and receive units of the crypto build are placed in it.
-
-The receive pipeline of the crypto build is built in ``rd2d_flit_rx`` and
-tested in its unit bench, which stands in for the receive crypto unit with a
-pad in place of the cipher (the Verification document, section Crypto
-receive path). The top ties its new ports off, because no receive crypto
-unit is wired there yet, and the receive buffers keep the depths of
-``CRYPTO`` of 0. The crypto path has not run with the lockstep drop of the
-bonded build, in a two-die test or in a proof, and the synthesis of
-``rd2d_flit_rx`` with ``CRYPTO`` of 1 is in no make target.
-expansion, the GHASH multiplier and the powers of the hash key) and the send
-unit ``rd2d_crypt_tx`` are built and unit-tested on their own, from the file
-list ``rtl/rd2d_crypt.f``. They are not yet instantiated in ``rd2d_top``, so
-the packer's epochs, the receive side and the key switch under traffic are
-not built, and the send unit has not met a packer or a retry buffer.
-Its RTL is built only in part, as the next paragraph says, and it has no
-two-die test, synthesis or timing closure, so no figure of the crypto build
-has been measured. The other items of the later work are not built.
-
-The cipher units of the crypto build (the AES-256 pipeline, the key
-expansion, the GHASH multiplier and the powers of the hash key) and its
-receive unit (``rd2d_crypt_rx``) are built and unit-tested on their own, from
-the file list ``rtl/rd2d_crypt.f``. They are not yet instantiated in
-``rd2d_top``, and the send unit and the packer's epochs are not built, so no
-flit of the crypto build has crossed a link.
+The other items of the later work are not built.
 
 Missed targets and weaknesses
 =============================
