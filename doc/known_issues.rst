@@ -367,74 +367,42 @@ Failing tests
   4.27 GT/s, where the fabric side runs four times as fast as the link and
   the two stacks' send queues take entries in different link clocks.
 
-The crypto tests below fail because the crypto units are not yet part of
-``rd2d_top``, which with ``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of
-0. Each was run once on its listed seed (``make test``). In most of them the
-first check to fail is the write of ``REG_CRYPT_CFG`` (0x600) on die A,
-which answers PSLVERR, and the bench then stops at link-up because no
-``SBM_CRYPT`` came from die A in the training. Such an item says so and gives
-the link cycle of the stop.
+The crypto tests below fail on the tree that wires the crypto units into
+``rd2d_top``, each run once on its listed seed (``make test``).
 
-- ``top_crypt_linkup``: PSLVERR at 0x600, then the stop at link cycle 63,365.
-- ``top_crypt_traffic``: PSLVERR at 0x600, then the stop at link cycle 63,105.
-- ``top_crypt_bypass``: PSLVERR at 0x600, then the stop at link cycle 63,107.
-- ``top_crypt_regs``: PSLVERR at 0x600, then the stop at link cycle 63,105.
-- ``top_crypt_flit_errors``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
-- ``top_crypt_retrain``: PSLVERR at 0x600, then the stop at link cycle 63,105.
-- ``top_crypt_latency``: PSLVERR at 0x600, then the stop at link cycle 63,102.
-- ``top_crypt_latency_bypass``: PSLVERR at 0x600, then the stop at link cycle
-  63,313.
-- ``top_crypt_det_latency``: ``REG_CRYPT_CFG`` (0x600) on die A answers
-  PSLVERR, ``REG_CRYPT_KEYVALID`` of both dies stays 0 after set 0 of every
-  stream is loaded, and the crypto scoreboard sees DATA flits from both dies
-  before any ``SBM_CRYPT``. The deterministic rounds run to the end.
-- ``top_crypt_efficiency``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
-- ``top_crypt_efficiency_det``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
-- ``top_crypt_efficiency_err``: PSLVERR at 0x600, then the stop at link cycle
-  63,102.
-- ``top_crypt_efficiency_err_det``: PSLVERR at 0x600, then the stop at link
-  cycle 63,105.
-- ``top_crypt_efficiency_256b``: PSLVERR at 0x600, then the stop at link cycle
-  63,358.
-- ``top_crypt_mac_replay``: PSLVERR at 0x600, then the stop at link cycle
-  63,106.
-- ``top_crypt_switch``: PSLVERR at 0x600, then the stop at link cycle 63,105.
-- ``top_crypt_switch_det``: PSLVERR at 0x600, then the stop at link cycle
-  63,366.
-- ``top_crypt_switch_replay``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
-- ``top_crypt_epoch_early``: PSLVERR at 0x600, then the stop at link cycle
-  63,359.
-- ``top_crypt_cipher_flip``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
-- ``top_crypt_retrain_saturated``: PSLVERR at 0x600, then the stop at link
-  cycle 63,102.
-- ``top_crypt_secure_change``: PSLVERR at 0x600, then the stop at link cycle
-  63,105.
-- ``top_crypt_set_held``: PSLVERR at 0x600, then the stop at link cycle
-  63,105.
-- ``top_crypt_link_domain_reset``: PSLVERR at 0x600, then the stop at link
-  cycle 63,105.
-- ``top_crypt_partner_reset``: PSLVERR at 0x600, then the stop at link cycle
-  63,619.
-- ``top_crypt_settings_differ``: ``REG_CRYPT_CFG`` (0x600) on die A answers
-  PSLVERR, and the link comes up although die A was set to every stream secure
-  and die B to none, so no ``SBM_FAIL`` with reason 7 and crypto reason 1 is
-  sent.
-- ``top_crypt_other_build``: ``REG_CRYPT_CFG`` (0x600) on die A answers
-  PSLVERR, and the link comes up between the crypto die A and die B of the
-  other build, so no ``SBM_FAIL`` with reason 7 and crypto reason 3 is sent.
-- ``top_crypt_every_epoch``: PSLVERR at 0x600, then the stop at link cycle
-  63,878.
-- ``top_crypt_bond_linkup``: PSLVERR at 0x600, then the stop at link cycle
-  67,966.
-- ``top_crypt_bond_traffic``: PSLVERR at 0x600, then the stop at link cycle
-  67,961.
-- ``top_crypt_bond_flit_errors``: PSLVERR at 0x600, then the stop at link
-  cycle 67,966.
+- ``top_crypt_efficiency_det``: 53.3% of raw link bytes carry fabric
+  payload in each direction with every stream secure at ``EPOCH`` 8 in
+  deterministic mode (``OFFSET`` 128), against the requirement of 85%. The
+  receive buffers keep the depths of the other builds (see Features not yet
+  built), so the credits run out during the epoch hold and the commit
+  offset. In low-latency mode the same mix gives 90.7%
+  (``top_crypt_efficiency``).
+- ``top_crypt_efficiency_err_det``: 51.8% and 52.2% at a flit error rate of
+  1e-3 in deterministic mode, against 78%, for the same reason. Low-latency
+  mode gives 88.3% and 88.1% (``top_crypt_efficiency_err``).
+- ``top_crypt_efficiency_256b``: 80.0% in each direction with every stream
+  secure at ``EPOCH`` 32 on 256-byte transfers spread over all four streams,
+  against 85%. A flit names one stream of 1 to 3, so packing in a flit stops
+  at each change of stream, which the design review's figure of 85.7% did
+  not count.
+- ``top_crypt_bond_linkup``, ``top_crypt_bond_traffic`` and
+  ``top_crypt_bond_flit_errors``: link-up takes 106,831 to 107,102 link
+  cycles in the bonded crypto build, against the 90,000 of the link-up
+  requirement. The counter exchange adds 17 sideband messages per die in
+  ``TS_AGREE``. Every other check of the three tests passes (the x64 crypto
+  build links up in 83,800).
+- ``top_crypt_secure_change``: after a retrain that changes ``SECURE`` under
+  traffic, die A delivers a W beat with every byte, strobe and LAST zero
+  (B->A entry 1918 at about 274 us), then a stream beat with zero data and a
+  B response with SLVERR. The setting change by sequence number
+  corrupts data. Not yet analysed.
+- ``top_crypt_cipher_flip``, ``top_crypt_link_domain_reset`` and
+  ``top_crypt_partner_reset``: after the link reset that follows the
+  integrity failure or the reset, the crypto scoreboard decrypts R beats
+  that the reference model does not hold (for example A->B stack 0 sequence
+  198 slot 9 at 163.61 us in ``top_crypt_cipher_flip``). Whether the design
+  sends R data that it must not or the scoreboard's model of the traffic
+  after a link reset is short is not yet known.
 
 Failing in the coverage build
 =============================
