@@ -1385,6 +1385,16 @@ feature or a new row of the design review gets one marked test. Further
 tests of a feature that is already marked (other rates, widths, seeds,
 workloads and figures) run only under ``make regress``.
 
+The crypto build's two-die tests in the simulator subset are
+``top_crypt_linkup`` (the crypto build), ``top_crypt_bond_linkup`` (its
+bonded form), ``top_crypt_mac_replay`` (DR16), ``top_crypt_retrain_saturated``
+(DR17), ``top_crypt_link_domain_reset`` (DR18) and ``top_crypt_efficiency``
+(DR19). The two-die test of DR20 (``top_crypt_every_epoch``, 32 retrains)
+runs past the processor-time limit of a test, so DR20 is represented in
+continuous integration by the unit tests of the receive path
+(``flit_rx_crypto``, ``flit_rx_crypto_det``), and the other crypto tests run
+under ``make regress``. No crypto bench is in the coverage subset.
+
 The coverage subset holds the two-die tests marked ``# cov:``, each chosen
 for the cover points that it reaches, and a test marked ``# ci cov:`` is in
 both subsets. On its own the coverage subset must reach the targets of the
