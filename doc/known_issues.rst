@@ -444,10 +444,10 @@ No test is listed as failing in the coverage build.
 Mutants that cannot be caught
 =============================
 
-Fifteen rows of the mutant table change no behaviour at the ports of the
-top or of their unit, so no test can catch them. Twelve were proved
+Seventeen rows of the mutant table change no behaviour at the ports of the
+top or of their unit, so no test can catch them. Fifteen were proved
 equivalent, one is caught by a unit test since the specification defines the
-routing that it changes, and two are waived.
+routing that it changes, and one is waived.
 
 - ``M80``: proved equivalent by ``dv/mutants/M80.eqy``, which ``make
   mutants`` runs. The fault replaces the decrement ``1'b1`` of the due count
@@ -455,16 +455,18 @@ routing that it changes, and two are waived.
 - ``M88``: proved equivalent by ``dv/mutants/M88.eqy``, which ``make
   mutants`` runs. The fault changes the due flag of the release queue in the
   build with ``CRYPTO`` of 0, where only the crypto path reads it.
-- ``M82``: waived as equivalent. The fault changes the reset value of the
-  empty-window flag of the crypto release. In the first clock after a reset
-  the window, the due count and the committed count are all zero as well, so
-  both values of the flag give a due count of zero and no fresh flit. No
-  proof was attempted.
-Fourteen rows of the mutant table change no behaviour at the ports of the
-top or of their unit, so no test can catch them. Eleven were proved
-equivalent, one is caught by a unit test since the specification defines the
-routing that it changes, and two are waived.
-
+- ``M82``: proved equivalent by ``dv/mutants/M82.sby``, which ``make
+  mutants`` runs. The fault changes the reset value of the empty-window flag
+  of the crypto release, which is read in the first clock after a reset or a
+  link reset. Both values give a due count of zero there, and the tap that
+  the flag loads differs only if a flit is accepted in that clock with a
+  delay above 3. The release queue alone shows this difference, but the
+  receiver accepts no flit in that clock, because both resets empty its check
+  stage. The proof is made on the whole receiver with the crypto path built.
+  It compares every register of the two copies but the flag in the first
+  clock after either reset and the tap in the second. The queue memory is cut
+  out and both copies read the same data from it, and the data registers that
+  no reset sets start from the same value in both copies.
 - ``M14``: proved equivalent by ``dv/mutants/M14.eqy``, which ``make
   mutants`` runs. The fault lets the sideband engine reload its
   received-message register while it holds no message, and the proof
@@ -492,13 +494,18 @@ routing that it changes, and two are waived.
   slots in the crypto receive unit over a sixteenth slot, whose write is
   dropped. The proof reads the cipher pipelines and the check stage as black
   boxes and took about ten minutes on two slots.
-- ``M95``: waived as equivalent. The fault writes the last sequence number of
-  the epoch record that the receive check stage is filling at every valid
-  flit and at every clock whose stale end flag is set, not only at the
-  epoch's last flit. That record is read only once its epoch has ended, and
-  the write at the last flit is the final one, so the value read is
-  unchanged. No proof was tried, because the GHASH units would have to be
-  black boxes tied equal in both copies of a miter.
+- ``M95``: proved equivalent by ``dv/mutants/M95.sby``, which ``make
+  mutants`` runs. The fault writes the last sequence number of the epoch
+  record that the receive check stage is filling at every valid flit and at
+  every clock whose stale end flag is set, not only at the epoch's last flit.
+  Record ends are read only from the MAC pointer up to the write pointer, and
+  the write pointer leaves a record only at its last flit, whose write is the
+  same in both copies. The proof compares every register of the check stage
+  and the record ends in that range. The GHASH units are cut out and both
+  copies read the same hashes, which holds because the inputs of the units
+  follow from the failed flag and the inputs of the stage. The records and
+  the other data registers that no reset sets start from the same value in
+  both copies.
 - ``M46``: proved equivalent by ``dv/mutants/M46.eqy``, which ``make
   mutants`` runs. The fault sets ``BEATS`` of the B channel's deal turn,
   whose LAST input is tied high, so the turn still changes stack after every

@@ -614,8 +614,8 @@ that takes the GHASH of key set 0 for every stream, a counter step without
 carries between its 16-bit chunks and a flit pipeline that a link reset does
 not empty, each planted by hand in a copy, failed ``crypt_rx``. Eight mutant
 rows (``M95`` to ``M102``) were drawn from the receive unit's lines. Six are
-caught by ``crypt_rx``, ``M99`` is proved equivalent and ``M95`` is waived as
-equivalent (``make mutants MUTANTS='--all M95 M96 M97 M98 M99 M100 M101 M102'``).
+caught by ``crypt_rx``, and ``M95`` and ``M99`` are proved equivalent (``make
+mutants MUTANTS='--all M95 M96 M97 M98 M99 M100 M101 M102'``).
 The unit is not in ``dv/mutants/enabled.txt``, so continuous integration does
 not run these rows.
 
@@ -929,8 +929,8 @@ were corrected. The existing ``flit_rx``, ``flit_rx_release`` and
 Eleven rows (``M80``, ``M81`` and ``M82`` to ``M90``) were drawn from the
 lines that the crypto path added or changed, with
 ``dv/mutants/units_crypt_rx.txt``. Eight are caught by
-``flit_rx_crypto_det``, two are proved equivalent and one is waived (``make
-mutants MUTANTS='--all M80 M81 M82 M83 M84 M85 M86 M87 M88 M89 M90'``). A
+``flit_rx_crypto_det`` and three are proved equivalent (``make mutants
+MUTANTS='--all M80 M81 M82 M83 M84 M85 M86 M87 M88 M89 M90'``). A
 twelfth row did not build and left the table.
 
 With ``CRYPTO`` of 0, and with ``CRYPTO`` of 1 and ``i_crypt_on`` low,
@@ -1329,16 +1329,17 @@ now, and ``dv/coverage/skipped_tests.txt`` is kept for a test that must be.
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 47 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` holds 96 deliberate test bugs, one-line faults
 drawn across the units, half in control logic. Rows whose lines were
 rewritten or removed left the table, and later rows were drawn for the
 release queue, the split sequencer and the lines that the bonded build added
 or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
 ``rtl/`` and runs its test, a unit test except where the unit's bench cannot
-reach the line. Four rows are proved equivalent by the eqy scripts beside the
-table and two by SymbiYosys miters of the whole sequencer, all of which
-``make mutants`` runs, and one is waived with its reason in the known
-issues.
+reach the line. Eleven rows are proved equivalent by the eqy scripts beside
+the table and four by SymbiYosys miters, two of the whole sequencer, one of
+the receiver and one of the check stage of the crypto receive unit. ``make
+mutants`` runs all of them, and one row is waived with its reason in the
+known issues.
 
 The rows of the crypto units (``M54`` to ``M73``, drawn with
 ``dv/mutants/units_crypt.txt``) are in ``enabled.txt``, so continuous
