@@ -243,6 +243,7 @@ Missed targets and weaknesses
   software that commits one set twice before the key engine has taken the
   first commit meets this. The unit test does not commit a set that is
   still queued.
+
 - The MAC slots of a flit and the remainder of a straddling beat take up to
   12 slots. When they take 10 or more, the packer packs at most one AW
   request, at 11 or more also at most one AR request, and at 12 no early B
@@ -264,6 +265,7 @@ Missed targets and weaknesses
   (``i_send_empty``) are all empty. The send unit's empty flag must therefore
   fall in the clock after it takes a flit. This was tested only with the
   bench's own model of the send unit.
+
 - Crypto build, integrity failure: the failed stream's ``SBM_CTR``
   messages carry the failure bit in one counter exchange only, and the bit
   is cleared once the last of them has been handed to the sideband. A later
@@ -280,6 +282,7 @@ Missed targets and weaknesses
 - Crypto build: the sequencer reads the next sequence number of each stack
   when it sends ``SBM_CRYPT`` in ``TS_AGREE``. It relies on the packer
   packing nothing between that point and ``TS_ACTIVE``.
+
 - The crypto path of ``rd2d_flit_rx`` keeps the late flags of at most 32
   accepted flits whose plaintext writes are not yet done, so the receive
   crypto unit must return each flit within 30 link clocks of its accept.
@@ -292,6 +295,7 @@ Missed targets and weaknesses
   side keeps the specification's 20 link clocks and ``OFFSET`` and D change
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
+
 - Stream classes of the crypto build: the stream input classifies a packet
   by the matchers that ``i_crypt_match`` carries when its first beat is
   taken, and it takes packets while the link is not active. If the source of
@@ -305,6 +309,7 @@ Missed targets and weaknesses
   is not exercised by any test, because the link reset that follows a
   fabric reset keeps the stream input closed for longer than one crossing
   in the protocol testbench.
+
 - Send unit of the crypto build (``rd2d_crypt_tx``): the header names the
   key set of stream 0 and of the stream whose slots the flit holds, but not
   that of another secure stream. The GHASH of stream 1 to 3 needs the hash

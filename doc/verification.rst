@@ -645,7 +645,9 @@ kept after a commit, causes 16 to 19 cleared without their strobe, switch
 toggles taken as new after a reset and crypto settings passed on before the
 second mirror, each planted by hand, failed ``regs_crypto`` or its
 assertions. The new lines are not yet in a coverage run or a mutant row.
+
 Crypto send side
+================
 
 The crypto build of the send unit (``rd2d_flit_tx`` with ``CRYPTO`` of 1)
 and the crypt bits of the replay buffer (``rd2d_retry`` with ``CRYPTO`` of
@@ -723,7 +725,9 @@ and the reference's unknown values as don't-cares.
 Synthesized with ``CRYPTO`` of 1 at the slow corner (``make
 synth-crypt-build``), the send unit has 74,900 cells and 10,317 registers and
 meets the link clock with 98 ps, and the replay buffer meets it with 182 ps.
+
 Crypto training and sideband
+============================
 
 The sequencer tests of the crypto build run two dies of ``rd2d_train_seq``
 and ``rd2d_sideband`` back to back, as the other sequencer tests do, with
@@ -737,80 +741,6 @@ is checked against the inputs of its die when the sequencer offers it, every
 high half must follow its low half, and every delivered exchange must equal
 what the partner sent last for that stream and stack. Neither message may go
 to a partner without the crypto build.
-Crypto receive path
-===================
-
-``rd2d_flit_rx`` with ``CRYPTO`` of 1 is tested by the flit receiver bench in
-a crypto mode (``dv/unit/flit_rx/tb_flit_rx_crypto.f``), in which the bench
-stands in for the receive crypto unit. The sender encrypts the slots of
-every DATA and REPLAY flit with a pad drawn from its sequence number, so the
-CRC covers the ciphertext and an entry unpacked from the arriving flit
-rather than from the plaintext is read as wrong. The bench decrypts each
-flit offered on ``o_acc_*`` and returns it on ``i_plain_*`` a fixed number
-of link clocks later, 4 to 20, drawn from the seed. It divides the accepted
-flits into epochs of 1 to 8 flits, ends an epoch that has had no accept for
-24 link clocks, and advances ``i_checked_seq`` to the end of each epoch
-after a random wait, in order and never past an accepted flit. One wait in
-ten is 30 to 90 link clocks, and one epoch per run is held for 700 link
-clocks, longer than the 512 link clocks that a 9-bit stamp tells apart. Flit errors,
-replays, forced drops, full buffers, x32 pacing, a link reset and a reset of
-the unit follow the plain test. In deterministic mode (``OFFSET`` of 64) the
-MARKER is sent on a quiet link with D below 8, because D changes only in a
-training.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Rule
-   * - accepted flit
-     - offered on ``o_acc_*`` in the clock of its accept, header and slots
-       equal to the flit received, and nothing offered otherwise
-   * - commit
-     - every clock, each channel's commit pointer equals the end position of
-       the flits committed so far, and a flit commits in the clock after
-       the last of its commit cycle (deterministic mode only), its check,
-       its writes becoming visible (3 clocks after its plaintext) and the
-       commit of the flit before it
-   * - late flits
-     - in deterministic mode ``o_ev_late`` pulses with the commit of every
-       REPLAY flit and of every flit that commits after its commit cycle,
-       and never otherwise. Low-latency mode counts none
-   * - entries
-     - each read in order, once, and equal to the message sent, and no
-       write lands on an unread entry
-   * - free-space gate
-     - never met, because every plaintext flit holds credit
-=======
-Stream classes
-==============
-
-In the crypto build the protocol unit classifies each outbound stream packet
-by the TDEST of its first beat, and every beat of the packet carries that
-stream in ``s_beat_t.stream`` to the send queues of every stack. The
-matchers cross from the link clock through a bundle. After a fabric reset
-the stream input takes no beat until the first word has crossed, so that no
-packet is classified by a reset value that the link domain has already
-replaced.
-
-The protocol testbench checks the stream of every S entry that a stack's
-link pops from its send queue against its own model of the two matchers.
-The model reads the matchers as the link domain drives them. A first beat
-taken within 12 link clocks plus 16 fabric clocks of a change may also take
-any value replaced in that time, which covers one crossing of the bundle,
-and a reset of the link domain holds that time open until it ends. Every
-later beat of the packet must carry the stream of its first beat. In the
-crypto build the bench draws the TDEST of each first beat from a short list
-or at random and changes the TDEST inside half of the packets. Each matcher
-is drawn as the reset value, as one that takes every TDEST, as an exact
-value, as a low-nibble value, as a sparse mask, or with a value bit outside
-its mask. The matchers change at random while the link is not active and
-return to the reset value while the link domain is in reset. The first
-6,000 fabric clocks run on the reset value, in which every beat must be in
-stream 1. The run fails unless every stack sends all three streams, at
-least four changes are made, and some beat inside a packet has a TDEST that
-would classify elsewhere. Without the crypto build every beat must carry
-stream 0, which the existing ``proto`` tests now check.
 
 .. list-table::
    :header-rows: 1
@@ -884,6 +814,56 @@ meets the link clock with +996 ps and the sideband clock with +3,770 ps
 +159 ps against +295 ps on the link clock (the sequencer step of ``make
 synth``). Its worst path then runs from the deskew done input to the step
 timer.
+
+Crypto receive path
+===================
+
+``rd2d_flit_rx`` with ``CRYPTO`` of 1 is tested by the flit receiver bench in
+a crypto mode (``dv/unit/flit_rx/tb_flit_rx_crypto.f``), in which the bench
+stands in for the receive crypto unit. The sender encrypts the slots of
+every DATA and REPLAY flit with a pad drawn from its sequence number, so the
+CRC covers the ciphertext and an entry unpacked from the arriving flit
+rather than from the plaintext is read as wrong. The bench decrypts each
+flit offered on ``o_acc_*`` and returns it on ``i_plain_*`` a fixed number
+of link clocks later, 4 to 20, drawn from the seed. It divides the accepted
+flits into epochs of 1 to 8 flits, ends an epoch that has had no accept for
+24 link clocks, and advances ``i_checked_seq`` to the end of each epoch
+after a random wait, in order and never past an accepted flit. One wait in
+ten is 30 to 90 link clocks, and one epoch per run is held for 700 link
+clocks, longer than the 512 link clocks that a 9-bit stamp tells apart. Flit errors,
+replays, forced drops, full buffers, x32 pacing, a link reset and a reset of
+the unit follow the plain test. In deterministic mode (``OFFSET`` of 64) the
+MARKER is sent on a quiet link with D below 8, because D changes only in a
+training.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - accepted flit
+     - offered on ``o_acc_*`` in the clock of its accept, header and slots
+       equal to the flit received, and nothing offered otherwise
+   * - commit
+     - every clock, each channel's commit pointer equals the end position of
+       the flits committed so far, and a flit commits in the clock after
+       the last of its commit cycle (deterministic mode only), its check,
+       its writes becoming visible (3 clocks after its plaintext) and the
+       commit of the flit before it
+   * - late flits
+     - in deterministic mode ``o_ev_late`` pulses with the commit of every
+       REPLAY flit and of every flit that commits after its commit cycle,
+       and never otherwise. Low-latency mode counts none
+   * - entries
+     - each read in order, once, and equal to the message sent, and no
+       write lands on an unread entry
+   * - free-space gate
+     - never met, because every plaintext flit holds credit
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
      - Mode
    * - ``flit_rx_crypto``
      - crypto path, low-latency mode
@@ -938,6 +918,41 @@ With ``CRYPTO`` of 0, and with ``CRYPTO`` of 1 and ``i_crypt_on`` low,
 equivalent to the unit of before the change by the equivalence checker,
 with registers free. These two checks were run by hand, and no make target
 repeats them.
+
+Stream classes
+==============
+
+In the crypto build the protocol unit classifies each outbound stream packet
+by the TDEST of its first beat, and every beat of the packet carries that
+stream in ``s_beat_t.stream`` to the send queues of every stack. The
+matchers cross from the link clock through a bundle. After a fabric reset
+the stream input takes no beat until the first word has crossed, so that no
+packet is classified by a reset value that the link domain has already
+replaced.
+
+The protocol testbench checks the stream of every S entry that a stack's
+link pops from its send queue against its own model of the two matchers.
+The model reads the matchers as the link domain drives them. A first beat
+taken within 12 link clocks plus 16 fabric clocks of a change may also take
+any value replaced in that time, which covers one crossing of the bundle,
+and a reset of the link domain holds that time open until it ends. Every
+later beat of the packet must carry the stream of its first beat. In the
+crypto build the bench draws the TDEST of each first beat from a short list
+or at random and changes the TDEST inside half of the packets. Each matcher
+is drawn as the reset value, as one that takes every TDEST, as an exact
+value, as a low-nibble value, as a sparse mask, or with a value bit outside
+its mask. The matchers change at random while the link is not active and
+return to the reset value while the link domain is in reset. The first
+6,000 fabric clocks run on the reset value, in which every beat must be in
+stream 1. The run fails unless every stack sends all three streams, at
+least four changes are made, and some beat inside a packet has a TDEST that
+would classify elsewhere. Without the crypto build every beat must carry
+stream 0, which the existing ``proto`` tests now check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
      - Stacks and link clock
      - Beats in streams 1, 2 and 3
      - Matcher changes
@@ -1003,7 +1018,7 @@ of the tree before the change, with one stack and with two, in the setting
 that the layout uses for its routed netlists. The proof lets an x of the
 reference take any value, does not look for glitches, and compares the RAM
 macros at their pins.
-=======
+
 ``crypt_tx`` and ``crypt_tx_stack0`` pass on this tree (``make test
 TESTS='crypt_tx.*'``), and ``crypt_tx`` also passes with seeds 2 to 5
 (``python3 dv/run_tests.py --seeds 2,3,4,5 crypt_tx``). With its seed
