@@ -60,8 +60,6 @@ Missed targets and weaknesses
   short, on the per-id counters of the subordinate port, which are reached
   from the merged receive buffers and from the fabric reset port through the
   buffers' open gating. Neither margin is proven against the next change.
-  The bonded top's worst link path (+40 ps) ends in the training
-  sequencer's step timer.
   The top steps of ``make synth`` and ``make synth-bonded``, run on the
   tree before the crypto build's sequencer and sideband, gave the link
   clock +10 ps (x64) and -7 ps (bonded, in the held-entry counter of the
