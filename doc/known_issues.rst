@@ -35,6 +35,11 @@ crypto build that are not built or not run:
   the cipher and GHASH units as black boxes or registers, has been
   synthesized (see Verification). The area and timing of the crypto build
   are therefore not known.
+- The units that the crypto build changed with ``CRYPTO`` of 0 as well
+  (packer, receiver, replay buffer, protocol unit, registers, sequencer and
+  sideband) were not laid out again, and ``make gate`` and ``make xstart``
+  were not run on this tree's netlist. ``make synth`` and ``make
+  synth-bonded`` were (README, Measured results).
 - The coverage of the new and changed RTL in the two-die crypto benches, the
   formal proof that no entry of an epoch is committed before its MACs check,
   and its concurrent form in the simulator are not done. The crypto benches
