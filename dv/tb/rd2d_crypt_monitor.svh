@@ -134,6 +134,7 @@ class rd2d_crypt_monitor;
   longint unsigned macs = 0;
   longint unsigned replays = 0;
   longint unsigned beats = 0;
+  longint unsigned orphans = 0;
   longint unsigned keys_used = 0;
 
   function new(rd2d_scoreboard sb, int stacks);
@@ -292,6 +293,7 @@ class rd2d_crypt_monitor;
     if (!fresh[sender]) begin
       fresh[sender]  = 1'b1;
       bypass[sender] = announced_bypass[sender];
+      sb.close_orphans(sender);
       if (announced_bypass[sender] != (announced[sender] == '0))
         fail($sformatf(
              "die %s SBM_CRYPT of a link-layer init with bypass %0d and SECURE %04b",
@@ -656,7 +658,8 @@ class rd2d_crypt_monitor;
     state.close();
   endfunction
 
-  // plaintext against the transfers the reference model holds for the sender
+  // plaintext against the transfers the reference model holds for the sender, and the orphan
+  // answers it may still send before its link layer resets
 
   function bit held(model_chan_e chan, int sender, logic [MODEL_W-1:0] payload, logic [MODEL_W-1:0] mask);
     for (int i = 0; i < sb.model.q[chan][sender].size(); i++)
@@ -667,7 +670,9 @@ class rd2d_crypt_monitor;
   function void expect_held(rd2d_crypt_stack state, model_chan_e chan, logic [MODEL_W-1:0] payload,
                             logic [MODEL_W-1:0] mask, int seq, int slot);
     beats++;
-    if (!held(chan, state.sender, payload, mask))
+    if (held(chan, state.sender, payload, mask)) return;
+    if (sb.take_orphan(chan, state.sender, payload, mask)) orphans++;
+    else
       fail($sformatf(
            "%s stack %0d seq %0d slot %0d plaintext %s entry %h is none of the %0d that the model holds",
            route(
@@ -759,8 +764,8 @@ class rd2d_crypt_monitor;
 
   function void report(string test);
     $display(
-        "%s: crypt monitor flits %0d (bypassed %0d), secure slots decrypted %0d, epochs %0d, MAC slots checked %0d, replays compared %0d, plaintext entries matched %0d, counter values taken %0d, errors %0d",
-        test, flits, clear_flits, secure_slots, epochs, macs, replays, beats, keys_used, errors);
+        "%s: crypt monitor flits %0d (bypassed %0d), secure slots decrypted %0d, epochs %0d, MAC slots checked %0d, replays compared %0d, plaintext entries matched %0d (orphan answers %0d), counter values taken %0d, errors %0d",
+        test, flits, clear_flits, secure_slots, epochs, macs, replays, beats, orphans, keys_used, errors);
   endfunction
 endclass
 

@@ -55,6 +55,12 @@ class rd2d_scoreboard;
   realtime w_owed_at[DIES][$];
   bit w_zero[DIES] = '{1'b0, 1'b0};
 
+  // Answers to requests from before a link reset that the model no longer holds, either given
+  // after the reset was noted or dropped when the requester started its completions. A die
+  // keeps sending them until its own link layer resets, and the partner must discard them.
+  bit orphans_open[DIES] = '{1'b0, 1'b0};
+  logic [MODEL_W-1:0] orphans[MC_COUNT][DIES][$];
+
   // stream input and output of each die
   int packet_serial[DIES] = '{0, 0};
   int dest_seq[DIES][int];
@@ -151,8 +157,25 @@ class rd2d_scoreboard;
       loss[d] = d != fabric_die;
       packet_drop[d] = packet_open[d];
       input_cut[d] = packet_open[d];
+      orphans_open[d] = 1'b1;
     end
     if (fabric_die >= 0) forget(fabric_die);
+  endfunction
+
+  // die reset its link layer: nothing it took before can cross any more
+  function void close_orphans(int die);
+    orphans_open[die] = 1'b0;
+    orphans[MC_B][die].delete();
+    orphans[MC_R][die].delete();
+  endfunction
+
+  function bit take_orphan(model_chan_e chan, int source, logic [MODEL_W-1:0] payload, logic [MODEL_W-1:0] mask);
+    for (int i = 0; i < orphans[chan][source].size(); i++)
+    if ((orphans[chan][source][i] & mask) === (payload & mask)) begin
+      orphans[chan][source].delete(i);
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Responses still queued towards die from before the link reset were
@@ -160,12 +183,21 @@ class rd2d_scoreboard;
   // code cannot be paired with one of them.
   function void drop_responses(int die);
     int source = model.partner(die);
-    lost[MC_B][source] += model.drop_before_reset(MC_B, source);
-    lost[MC_R][source] += model.drop_before_reset(MC_R, source);
+    lost[MC_B][source] += drop_answers(MC_B, source);
+    lost[MC_R][source] += drop_answers(MC_R, source);
+  endfunction
+
+  function int drop_answers(model_chan_e chan, int source);
+    if (orphans_open[source])
+      foreach (model.q[chan][source][i])
+      if (model.q[chan][source][i].at < model.reset_at)
+        orphans[chan][source].push_back(model.q[chan][source][i].payload);
+    return model.drop_before_reset(chan, source);
   endfunction
 
   function void forget(int die);
     drop_responses(die);
+    close_orphans(die);
     writes[die].delete();
     reads[die].delete();
     loss[die] = 1'b0;
@@ -194,6 +226,7 @@ class rd2d_scoreboard;
     model.link_up();
     for (int d = 0; d < DIES; d++) begin
       drop_responses(d);
+      close_orphans(d);
       if (!loss[d]) continue;
       loss[d] = 1'b0;
       for (int i = 0; i < writes[d].size(); i++)
@@ -258,8 +291,10 @@ class rd2d_scoreboard;
       return;
     end
     request = aw_issued[die][rsp.id].pop_front();
-    if (model.epoch(request.at) != model.resets) lost[MC_B][die]++;
-    else void'(model.push(MC_B, die, MODEL_W'(rsp), 1'b0, request.tag));
+    if (model.epoch(request.at) != model.resets) begin
+      lost[MC_B][die]++;
+      if (orphans_open[die]) orphans[MC_B][die].push_back(MODEL_W'(rsp));
+    end else void'(model.push(MC_B, die, MODEL_W'(rsp), 1'b0, request.tag));
   endfunction
 
   function void r_in(int die, r_beat_t beat);
@@ -272,8 +307,10 @@ class rd2d_scoreboard;
       read_open[die] = 1'b1;
       read_beat[die] = 0;
     end
-    if (model.epoch(read_serving[die].at) != model.resets) lost[MC_R][die]++;
-    else void'(model.push(MC_R, die, MODEL_W'(beat), 1'b0, read_serving[die].tag, read_beat[die]));
+    if (model.epoch(read_serving[die].at) != model.resets) begin
+      lost[MC_R][die]++;
+      if (orphans_open[die]) orphans[MC_R][die].push_back(MODEL_W'(beat));
+    end else void'(model.push(MC_R, die, MODEL_W'(beat), 1'b0, read_serving[die].tag, read_beat[die]));
     read_beat[die]++;
     if (beat.last) read_open[die] = 1'b0;
   endfunction
@@ -823,7 +860,7 @@ class rd2d_scoreboard;
     if (b_left[die] == 0) begin
       b_left[die] = writes[die].size();
       b_started[die] = 1'b1;
-      lost[MC_B][model.partner(die)] += model.drop_before_reset(MC_B, model.partner(die));
+      lost[MC_B][model.partner(die)] += drop_answers(MC_B, model.partner(die));
     end
     if (rsp.id != writes[die][0].id)
       fail($sformatf("die %s: link-reset completion B id %0h, expected id %0h of the oldest outstanding write",
@@ -857,7 +894,7 @@ class rd2d_scoreboard;
     if (r_left[die] == 0) begin
       r_left[die] = reads[die].size();
       r_started[die] = 1'b1;
-      lost[MC_R][model.partner(die)] += model.drop_before_reset(MC_R, model.partner(die));
+      lost[MC_R][model.partner(die)] += drop_answers(MC_R, model.partner(die));
     end
     if (beat.id != reads[die][0].id || beat.last != (reads[die][0].delivered == reads[die][0].len))
       fail($sformatf(
