@@ -189,7 +189,7 @@ class rd2d_scoreboard;
 
   function int drop_answers(model_chan_e chan, int source);
     if (orphans_open[source])
-      foreach (model.q[chan][source][i])
+      for (int i = 0; i < model.q[chan][source].size(); i++)
       if (model.q[chan][source][i].at < model.reset_at)
         orphans[chan][source].push_back(model.q[chan][source][i].payload);
     return model.drop_before_reset(chan, source);
