@@ -375,7 +375,6 @@ which answers PSLVERR, and the bench then stops at link-up because no
 ``SBM_CRYPT`` came from die A in the training. Such an item says so and gives
 the link cycle of the stop.
 
-- ``top_crypt_linkup``: PSLVERR at 0x600, then the stop at link cycle 63,365.
 - ``top_crypt_traffic``: PSLVERR at 0x600, then the stop at link cycle 63,105.
 - ``top_crypt_bypass``: PSLVERR at 0x600, then the stop at link cycle 63,107.
 - ``top_crypt_regs``: PSLVERR at 0x600, then the stop at link cycle 63,105.
@@ -408,18 +407,23 @@ the link cycle of the stop.
   63,362.
 - ``top_crypt_epoch_early``: PSLVERR at 0x600, then the stop at link cycle
   63,359.
-- ``top_crypt_cipher_flip``: PSLVERR at 0x600, then the stop at link cycle
-  63,362.
 - ``top_crypt_retrain_saturated``: PSLVERR at 0x600, then the stop at link
   cycle 63,102.
 - ``top_crypt_secure_change``: PSLVERR at 0x600, then the stop at link cycle
   63,105.
 - ``top_crypt_set_held``: PSLVERR at 0x600, then the stop at link cycle
   63,105.
-- ``top_crypt_link_domain_reset``: PSLVERR at 0x600, then the stop at link
-  cycle 63,105.
-- ``top_crypt_partner_reset``: PSLVERR at 0x600, then the stop at link cycle
-  63,619.
+- ``top_crypt_partner_reset``: after the reset of die B, the test loads
+  fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
+  ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
+  key-valid flag clear, so die A invalidates its receive set 0 of stream 2
+  that software had just loaded (``REG_CRYPT_KEYVALID`` of die A goes from
+  5555 to 4555 when that attempt fails at link cycle 246,895). The retrain request of the test falls
+  in the same training and is ignored, the remaining attempts fail with
+  crypto reason 2, and both dies stay in ``TS_FAILED`` until the watchdog
+  stops the test at link cycle 370,814. The specification does not say
+  whether a flag-clear ``SBM_CTR`` built before a key load may invalidate
+  that key.
 - ``top_crypt_settings_differ``: ``REG_CRYPT_CFG`` (0x600) on die A answers
   PSLVERR, and the link comes up although die A was set to every stream secure
   and die B to none, so no ``SBM_FAIL`` with reason 7 and crypto reason 1 is

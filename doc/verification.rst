@@ -1061,7 +1061,11 @@ sideband. It checks:
   and no key-set change inside an epoch;
 * the plaintext of every secure slot, decrypted with AES-256 in counter mode
   under the key that software loaded, against the transfers that the
-  reference model holds for the sender;
+  reference model holds for the sender. After a link reset the model no
+  longer holds the B and R answers to requests from before it, although the
+  sender can still send them until its own link layer resets. Each of these
+  is accepted once in that window, and the reference scoreboard fails the
+  test if one reaches a fabric port;
 * the MAC slots of flit ``s + 12``, their order and position, stream,
   counter bits and MAC, against a GHASH computed with the model of the Crypto
   units section, and no MAC slot in any other flit;
