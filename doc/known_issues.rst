@@ -404,13 +404,20 @@ The crypto tests below fail on the tree that wires the crypto units into
   (B->A entry 1918 at about 274 us), then a stream beat with zero data and a
   B response with SLVERR. The setting change by sequence number
   corrupts data. Not yet analysed.
-- ``top_crypt_cipher_flip``, ``top_crypt_link_domain_reset`` and
-  ``top_crypt_partner_reset``: after the link reset that follows the
-  integrity failure or the reset, the crypto scoreboard decrypts R beats
-  that the reference model does not hold (for example A->B stack 0 sequence
-  198 slot 9 at 163.61 us in ``top_crypt_cipher_flip``). Whether the design
-  sends R data that it must not or the scoreboard's model of the traffic
-  after a link reset is short is not yet known.
+- ``top_crypt_partner_reset``: after the reset of die B, the test loads
+  fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
+  ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
+  key-valid flag clear, so die A invalidates its receive set 0 of stream 2
+  that software had just loaded (``REG_CRYPT_KEYVALID`` of die A goes from
+  5555 to 4555 when that attempt fails at link cycle 246,895). The retrain
+  request of the test falls in the same training and is ignored, the
+  remaining attempts fail with crypto reason 2, and both dies stay in
+  ``TS_FAILED`` until the watchdog stops the test at link cycle 370,814. The
+  specification does not say whether a flag-clear ``SBM_CTR`` built before a
+  key load may invalidate that key.
+- ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
+  per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
+  so the run ends as a time-out with no verdict of its checks.
 
 Failing in the coverage build
 =============================
