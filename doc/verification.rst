@@ -1164,16 +1164,13 @@ Crypto tests
      - the link-up, traffic and flit-error tests above on the bonded crypto
        build
 
-The crypto units are not yet instantiated in ``rd2d_top``, which with
-``CRYPTO`` of 1 still behaves as with ``CRYPTO`` of 0, so every crypto test
-fails. Each was run once on its listed seed, and the check that fails first is
-listed under Failing tests in the Known issues document. The scoreboard's
-decryption, MAC and counter checks have therefore not yet met a design. With
-the crypto scoreboard forced to treat both dies as bypassed (a local change,
-not in the tree), ``top_crypt_traffic`` and ``top_crypt_flit_errors`` on their
-seeds 302 and 305, and ``top_crypt_bond_flit_errors`` on seed 330, ran with no
-error from its plaintext and replay checks over 16,438, 12,420 and 13,255
-transfers and 0, 1,171 and 1,629 REPLAY flits.
+Each crypto test was run once on its listed seed on the tree that wires the
+crypto units into ``rd2d_top`` (``make test``). 22 of the 31 pass, with the
+crypto scoreboard's decryption, MAC, replay and counter-block checks on every
+flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
+checked 123 MAC slots in 70 epochs with no error. The figures are in the
+README, and the tests that fail are listed with their cases under Failing
+tests in the Known issues document.
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and
@@ -1362,8 +1359,7 @@ known issues.
 
 The rows of the crypto units (``M54`` to ``M73``, drawn with
 ``dv/mutants/units_crypt.txt``) are in ``enabled.txt``, so continuous
-integration runs them, although the units are not yet instantiated in the
-top. The proof of ``M59`` takes about 12 minutes of one core and that of
+integration runs them. The proof of ``M59`` takes about 12 minutes of one core and that of
 ``M58`` a minute and a half. On this tree sixteen were caught by the crypto
 unit tests and four proved equivalent.
 
