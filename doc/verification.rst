@@ -1174,7 +1174,8 @@ tests in the Known issues document.
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and
-``top_crypt_linkup`` failed there for the same reason as in the simulator.
+``top_crypt_linkup`` failed there, because the crypto units were not yet
+wired into ``rd2d_top``. No crypto bench has run in the coverage build since.
 With two build jobs the compiler was stopped for lack of memory on the
 testbench's 55.6 MB C++ file while the machine was shared. The bonded and
 mixed crypto benches were not built for coverage.
