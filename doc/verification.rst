@@ -572,9 +572,10 @@ of the oldest record still held, so it follows a check by one clock.
        session ends, every counter after its exchange, and exactly one
        integrity pulse naming the affected stream per error session. A
        setting change is announced either once the unit has taken every
-       flit before its number or while flits before it are still to come,
-       and the bypassed unit must pass every input through in the same
-       clock
+       flit before its number or while flits before it are still to come.
+       The agreed setting input moves to the new value with the
+       announcement, as it does in the block, and the bypassed unit must
+       pass every input through in the same clock
 
 All nine tests pass on this tree (``make test TESTS='crypt_.*'``), each in
 under fifteen seconds on a loaded machine, ``crypt_ghash`` also passes with

@@ -110,7 +110,6 @@ module rd2d_crypt_rx
   count_t       [        SLOTS-1:0]                slot_count;
   crypt_ctr_t   [      STREAMS-1:0]                ctr_after;
   stream_mask_t                                    flit_secure;
-  stream_mask_t                                    secure_now;
   logic                                            apply_change;
   stream_mask_t                                    carries;
   stream_mask_t                                    keyed;
@@ -235,9 +234,8 @@ module rd2d_crypt_rx
   end
 
   // A change applies from the flit that carries the announced number.
-  assign secure_now   = changed_r ? secure_r : i_secure;
   assign apply_change = change_pending_r && i_hdr.seq == change_seq_r;
-  assign flit_secure  = apply_change ? change_secure_r : secure_now;
+  assign flit_secure  = apply_change ? change_secure_r : secure_r;
 
   // streams of the flit and their key sets
   always_comb begin
@@ -297,15 +295,20 @@ module rd2d_crypt_rx
       change_secure_r  <= '0;
       change_seq_r     <= '0;
     end else begin
+      // i_secure moves to the new setting with the announcement, ahead of the flits that the
+      // change applies to, so it is followed only until the first announcement.
+      if (!changed_r && !i_change_valid) begin
+        secure_r <= i_secure;
+      end
       if (take && apply_change) begin
         secure_r         <= change_secure_r;
         changed_r        <= 1'b1;
         change_pending_r <= 1'b0;
       end
       if (i_change_valid) begin
+        changed_r <= 1'b1;
         if (change_distance < HALF_SEQ) begin
           secure_r         <= i_change_secure;
-          changed_r        <= 1'b1;
           change_pending_r <= 1'b0;
         end else begin
           change_pending_r <= 1'b1;

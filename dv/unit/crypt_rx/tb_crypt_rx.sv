@@ -741,7 +741,9 @@ module tb_crypt_rx;
     switch_req[n] = 1'b1;
   endtask
 
+  // the agreed setting moves with the announcement, as the training drives it
   task automatic announce(input stream_mask_t secure);
+    i_secure = secure;
     i_change_valid = 1'b1;
     i_change_secure = secure;
     i_change_seq = SEQ_W'(seq);
