@@ -375,13 +375,11 @@ which answers PSLVERR, and the bench then stops at link-up because no
 ``SBM_CRYPT`` came from die A in the training. Such an item says so and gives
 the link cycle of the stop.
 
-- ``top_crypt_linkup``: PSLVERR at 0x600, then the stop at link cycle 63,365.
 - ``top_crypt_traffic``: PSLVERR at 0x600, then the stop at link cycle 63,105.
 - ``top_crypt_bypass``: PSLVERR at 0x600, then the stop at link cycle 63,107.
 - ``top_crypt_regs``: PSLVERR at 0x600, then the stop at link cycle 63,105.
 - ``top_crypt_flit_errors``: PSLVERR at 0x600, then the stop at link cycle
   63,362.
-- ``top_crypt_retrain``: PSLVERR at 0x600, then the stop at link cycle 63,105.
 - ``top_crypt_latency``: PSLVERR at 0x600, then the stop at link cycle 63,102.
 - ``top_crypt_latency_bypass``: PSLVERR at 0x600, then the stop at link cycle
   63,313.
@@ -412,8 +410,6 @@ the link cycle of the stop.
   63,362.
 - ``top_crypt_retrain_saturated``: PSLVERR at 0x600, then the stop at link
   cycle 63,102.
-- ``top_crypt_secure_change``: PSLVERR at 0x600, then the stop at link cycle
-  63,105.
 - ``top_crypt_set_held``: PSLVERR at 0x600, then the stop at link cycle
   63,105.
 - ``top_crypt_link_domain_reset``: PSLVERR at 0x600, then the stop at link
