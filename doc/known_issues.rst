@@ -408,10 +408,6 @@ the link cycle of the stop.
   63,359.
 - ``top_crypt_cipher_flip``: PSLVERR at 0x600, then the stop at link cycle
   63,362.
-- ``top_crypt_retrain_saturated``: PSLVERR at 0x600, then the stop at link
-  cycle 63,102.
-- ``top_crypt_set_held``: PSLVERR at 0x600, then the stop at link cycle
-  63,105.
 - ``top_crypt_link_domain_reset``: PSLVERR at 0x600, then the stop at link
   cycle 63,105.
 - ``top_crypt_partner_reset``: PSLVERR at 0x600, then the stop at link cycle
