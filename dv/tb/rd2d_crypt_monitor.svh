@@ -392,12 +392,15 @@ class rd2d_crypt_monitor;
     owner.launches[last].content[HDR_W+:BODY_W] = plain[HDR_W+:BODY_W];
   endfunction
 
-  // a changed setting applies when both dies announced the same one, and never ends the bypass
+  // A changed setting applies when both dies announced the same one, and never ends the bypass.
+  // EPOCH is part of the same register, so a retrain that keeps the settings keeps it too.
   function void apply_change(rd2d_crypt_stack state);
     int s = state.sender;
     state.change_due = 1'b0;
-    if (announced[0] == announced[1] && !(bypass[s] && announced[s] != '0)) state.secure = announced[s];
-    state.epoch_len = epoch_setting[s];
+    if (announced[0] == announced[1] && !(bypass[s] && announced[s] != '0)) begin
+      state.secure = announced[s];
+      state.epoch_len = epoch_setting[s];
+    end
   endfunction
 
   function bit [FLIT_W-1:0] bypass_flit(rd2d_crypt_stack state, bit [FLIT_W-1:0] content);
