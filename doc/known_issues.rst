@@ -399,11 +399,6 @@ The crypto tests below fail on the tree that wires the crypto units into
   requirement. The counter exchange adds 17 sideband messages per die in
   ``TS_AGREE``. Every other check of the three tests passes (the x64 crypto
   build links up in 83,800).
-- ``top_crypt_secure_change``: after a retrain that changes ``SECURE`` under
-  traffic, die A delivers a W beat with every byte, strobe and LAST zero
-  (B->A entry 1918 at about 274 us), then a stream beat with zero data and a
-  B response with SLVERR. The setting change by sequence number
-  corrupts data. Not yet analysed.
 - ``top_crypt_partner_reset``: after the reset of die B, the test loads
   fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
   ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
