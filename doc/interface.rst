@@ -4221,7 +4221,8 @@ otherwise, and the model found the case beside it.
 With every rule as specified the model finds no error in 7,342,194 states
 and 45,097,342 rules fired. It leaves out the second data direction,
 several streams and the MAC slots of several streams in one flit, stream
-classification, cycle timing and the 4-enable distance (a MAC slot may go
-in any flit up to the last allowed one), the bypass, settings that differ
+classification, cycle timing and the distance of 12 flits (a MAC slot may
+go in any flit up to the last allowed one, of which the fixed distance is
+one case), the bypass, settings that differ
 between the dies, integrity failures and an attacker, the bonded build, and
 the credit loop, whose credit the sender reads directly from the receiver.
