@@ -393,12 +393,15 @@ The crypto tests below fail on the tree that wires the crypto units into
   against 85%. A flit names one stream of 1 to 3, so packing in a flit stops
   at each change of stream, which the design review's figure of 85.7% did
   not count.
-- ``top_crypt_bond_linkup``, ``top_crypt_bond_traffic`` and
-  ``top_crypt_bond_flit_errors``: link-up takes 106,831 to 107,102 link
-  cycles in the bonded crypto build, against the 90,000 of the link-up
-  requirement. The counter exchange adds 17 sideband messages per die in
-  ``TS_AGREE``. Every other check of the three tests passes (the x64 crypto
-  build links up in 83,800).
+- ``top_crypt_bond_linkup``: link-up takes 106,831 and 106,842 link cycles
+  in the bonded crypto build, against the 90,000 of the link-up requirement.
+  The counter exchange adds 17 sideband messages per die in ``TS_AGREE``.
+  Every other check of the test passes (the x64 crypto build links up in
+  83,800).
+- ``top_crypt_bond_traffic``: link-up in 107,091 and 107,102 link cycles
+  against 90,000, as above. Every other check passes.
+- ``top_crypt_bond_flit_errors``: link-up in 107,091 and 107,102 link cycles
+  against 90,000, as above. Every other check passes.
 - ``top_crypt_partner_reset``: after the reset of die B, the test loads
   fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
   ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
