@@ -133,45 +133,25 @@ Missed targets and weaknesses
   start with both turns at stack 0 and must not span a link reset. It runs
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
-- Continuous integration on a machine of two cores was not measured on this
-  tree, so the 100-minute target is not shown. The final ``.ci/run`` on all
-  eight cores of an otherwise idle machine took 1,778 s and used 1,564 s of
-  processor time in the simulator subset and 6,435 s in the coverage subset
-  (3,742 s of it the three bench builds). With the proofs (about 600 s of
-  wall-clock time on one core each), lint and elaboration, and the mutants,
-  whose processor time was not recorded but is estimated at about 2,000 s
-  from the rows' tests and proofs, that comes to about 10,800 s, or about 90
-  minutes of two cores kept busy, with little margin. Earlier estimates of
-  146 to 190 minutes were taken from processor times measured on a machine
-  loaded several times over, which inflates them. A run of ``.ci/run``
-  pinned to two cores was started on a tree of this release while the full
-  regression used the other six, and was stopped after 80 minutes, when its
-  coverage step had failed on the bonded bench's build fault that is fixed
-  in this tree, so it gives no figure. The simulator subset now keeps one
-  two-die test per feature and design-review row and runs the simulator on
-  one thread, and the mixed coverage bench builds at -O0. Dropping the
-  testbench from the coverage instrumentation was estimated from the
-  generated code to save about 300 s and was not adopted unmeasured. The
-  full regression keeps each test's coverage data, from which a cheaper
-  coverage subset can be chosen.
-- ``make regress`` ran as one run (``.ci/run regress`` on six pinned cores)
-  on a tree of this release before its last testbench and runner changes.
-  In the simulator 216 of 220 tests passed. ``top_det_latency_17g07`` and
-  ``top_drift`` were stopped by the wall-clock limit of that runner after
-  196 s and 258 s of processor time on the loaded machine, and both passed
-  on this tree (``make test``), whose runner limits processor time instead.
-  The other two are the failing tests listed below. In the coverage build
-  175 tests passed. The bonded two-die bench, the mixed bench and the
-  protocol unit bench with one and two stacks did not build under Verilator,
-  because of a reference into a sibling generate block in a simulation-only
-  report of the register file and a cast under a member select in the
-  protocol unit test, both fixed in this tree, so their 42 tests did not run
-  there. ``top_reset_first_access`` and ``top_reset_first_access_b`` failed
-  there with the test of before its APB fix, which passes in the coverage
-  build on seeds 94, 2 and 3. Over the tests that ran, the coverage reached
-  1,990 of 1,993 lines (99.8%, 138 excluded) and 1,209 of 1,224 branches
-  (98.8%, 24 excluded), and 63 of the 83 cover points, the 20 missed ones
-  being those of the bonded build.
+- Continuous integration on two cores: ``.ci/run`` pinned to two cores
+  (``nproc`` gives 2) took 5,484 s (91 minutes), within the 100-minute
+  target but with little margin, on a tree of this release before its last
+  fixes (a receive-unit fix, testbench fixes of the crypto scoreboard, two
+  mutant proofs and relocated mutant rows). That run failed three checks that
+  the final tree passes: a crypto test fixed later, a known-issue item that
+  the runner did not recognize, and mutant rows left on moved lines. The
+  proofs of ``M82`` and ``M95`` that the final tree adds take about 3
+  minutes of one core, so the final tree is estimated at about 95 minutes.
+  The other cores of the machine ran simulations and synthesis meanwhile.
+- ``make regress`` was not run as one run on the final tree. Its simulator
+  part ran on a tree of this release in two parts: every test but the crypto
+  two-die tests (245 passed, and the two listed failures
+  ``top_bond_det_latency_4g27`` and ``top_bond_drift``), and the 31 crypto
+  two-die tests with the receive unit's tests after the last RTL fix (22
+  passed and the listed failures, ``top_crypt_every_epoch`` stopped by the
+  processor-time limit). Its coverage part was not run, so the coverage of
+  the crypto benches is not measured.
+
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
   every test. The new files with line or branch points

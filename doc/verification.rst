@@ -1500,62 +1500,13 @@ job slots and a thread per core oversubscribed the machine. On two two-die
 tests this cut the processor time by a third and left the logs unchanged
 (the figures are given with the tool settings).
 
-The run on two cores was not measured on this tree. One run of ``.ci/run``
-pinned to two cores, on a tree of this release while the full regression
-used the other six cores, was stopped after 80 minutes, when its coverage
-step had failed on a build fault of the bonded bench that this tree fixes;
-its proofs had passed. The table gives the
-processor time of each step, from ``dv/run_tests.py`` on this tree where the
-step changed and from the last eight-core run of ``.ci/run`` (below) where it
-did not. The simulator runs were made one test at a time in each of two
-runners, on the shared eight-core machine under a load of 20 to 60, which
-inflates processor time (``top_bond_linkup`` took 42.8 s under a lighter load
-and 57.7 s here). All 137 tests passed. With one thread, mutant ``M35``,
-whose row names ``top_drift_headroom``, was still killed and took 106 s
-(``make mutants MUTANTS=M35``).
-
-.. list-table:: Processor time of a continuous-integration run
-   :header-rows: 1
-   :widths: 44 18 38
-
-   * - Step
-     - Processor time
-     - Source
-   * - ``ci-test``, 95 unit tests
-     - 200 s
-     - ``dv/run_tests.py``, measured
-   * - ``ci-test``, 42 two-die tests
-     - 2,455 s
-     - ``dv/run_tests.py``, measured
-   * - ``ci-coverage``, builds of the x64, bonded and mixed benches
-     - 7,528 s
-     - eight-core ``.ci/run``
-   * - ``ci-coverage`` tests and report, lint and elaboration
-     - 4,323 s
-     - eight-core ``.ci/run``, the rest of its 380 minutes
-   * - ``mutants`` (47 rows, simulator on every core)
-     - 1,882 s
-     - eight-core ``.ci/run``
-   * - proofs
-     - 1,878 s
-     - eight-core ``.ci/run``
-   * - whole run
-     - 18,266 s
-     -
-
-The longest single jobs, the lane-map proof (937 s, two tasks in turn) and
-the single-threaded front end of each bench build (about 225 s for the
-mixed bench), are far shorter than the run, so two cores kept busy take
-about half the processor time, 9,133 s or about 152 minutes. This is over the
-100-minute target and over the 120-minute limit. The coverage subset takes about
-two thirds of it, and its three bench builds alone 63 minutes of two cores.
-Each of its tests is marked for the cover points that it was chosen for. No
-coverage data of single tests was recorded, so no cheaper set could be shown
-to meet the targets, and the subset was left as it was. The mixed bench is
-now built at ``-O0`` (see Coverage, Run time), which takes 1,388 s with its
-test against at least 2,086 s for the build alone at ``-O1``, so the run
-above is an upper bound by some 700 s or more. The x64 and bonded benches
-were not measured at other optimisation levels.
+A run of ``.ci/run`` pinned to two cores (``nproc`` gives 2), on a tree of
+this release before its last fixes, took 5,484 s: ``ci-coverage`` 4,629 s,
+``ci-test`` 2,208 s, ``mutants`` 1,019 s, ``lint-verilator`` 676 s and the
+proofs 15 s to 178 s, side by side on the two job slots. The final tree adds
+the proofs of ``M82`` and ``M95`` (about 3 minutes of one core) and is
+estimated at about 95 minutes. The run's three failed checks are fixed on
+the final tree (see Known issues).
 
 The figures below were measured by ``.ci/run`` on clean clones of earlier
 trees, as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
@@ -1600,9 +1551,17 @@ known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
 
-The final ``.ci/run`` of this release ran on a clean clone with eight job
-slots on an otherwise idle machine, as root with an empty ``HOME`` and
-``CI`` set. It passed every step and closed with 155 passed and 0 failed in
+The final ``.ci/run`` of this release ran on a clean clone with six job
+slots (the machine's other two cores ran the two-core run), as root with an
+empty ``HOME`` and ``CI`` set. It passed every step and closed with 187
+passed and 0 failed in 2,305 s. The coverage subset ran 25 tests and reached
+1,864 of 1,976 lines (94.3%, 133 excluded), 1,184 of 1,278 branches (92.6%,
+26 excluded) and all 83 cover points. The mutants took 1,400 s, lint
+777 s and the simulator subset 1,301 s.
+
+The final ``.ci/run`` of the release before the crypto build ran on a clean
+clone with eight job slots on an otherwise idle machine, as root with an
+empty ``HOME`` and ``CI`` set. It passed every step and closed with 155 passed and 0 failed in
 1,778 s. The simulator subset (144 tests) used 1,564 s of processor time and
 the coverage subset 6,435 s, of which 3,742 s went to the three bench builds.
 The coverage subset ran 25 tests and reached 1,757 of 1,842 lines (95.4%,
