@@ -147,8 +147,8 @@ Missed targets and weaknesses
   part ran on a tree of this release in two parts: every test but the crypto
   two-die tests (245 passed, and the two listed failures
   ``top_bond_det_latency_4g27`` and ``top_bond_drift``), and the 31 crypto
-  two-die tests with the receive unit's tests after the last RTL fix (22
-  passed and the listed failures, ``top_crypt_every_epoch`` stopped by the
+  two-die tests with the receive unit's tests after the last RTL fix (23
+  of the 31 passed, and the listed failures, ``top_crypt_every_epoch`` stopped by the
   processor-time limit). Its coverage part was not run, so the coverage of
   the crypto benches is not measured.
 

@@ -1166,7 +1166,7 @@ Crypto tests
        build
 
 Each crypto test was run once on its listed seed on the tree that wires the
-crypto units into ``rd2d_top`` (``make test``). 22 of the 31 pass, with the
+crypto units into ``rd2d_top`` (``make test``). 23 of the 31 pass, with the
 crypto scoreboard's decryption, MAC, replay and counter-block checks on every
 flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
 checked 123 MAC slots in 70 epochs with no error. The figures are in the
