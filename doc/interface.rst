@@ -48,7 +48,8 @@ except that ``i_ref_pulse`` is synchronous to the link clock.
        interrupt.
 
 Every reset is synchronous and active low, and must be held low for at least
-16 cycles of its own clock and at least 16 sideband clocks. The three resets
+16 cycles of its own clock and at least 16 sideband clocks. Its releasing
+edge is the first edge of its clock at which it is sampled high. The three resets
 may be asserted and released in any order and at any time. The two dies' link
 clocks are frequency-locked with an unknown phase.
 
@@ -244,8 +245,8 @@ Sideband serial
    * - ``o_sb_tx_data``
      - out
      - 1
-     - sideband data, registered in the sideband domain, low when idle and in
-       reset
+     - sideband data, registered in the sideband domain, low in reset.
+       Between frames it keeps the last bit of the frame.
    * - ``i_sb_rx_clk``
      - in
      - 1
@@ -527,9 +528,9 @@ lane carries one of three sources, chosen per lane by the training state:
    * - ``TXM_PRBS``
      - free-running PRBS-23 of the lane, ``b[n] = b[n-18] ^ b[n-23]``, started
        from ``LANE_SEED[l]`` at reset (bit ``i`` of the seed is ``b[i]``, the
-       ``i``-th transmitted bit). The first word after reset,
-       ``LANE_HEAD[l]``, is driven twice, and the sequence then runs on from
-       its second word.
+       ``i``-th transmitted bit). ``LANE_HEAD[l]`` is driven during the reset
+       and in the link clock after its releasing edge, and the sequence then
+       runs on from its second word.
    * - ``TXM_DESKEW``
      - the first 1024 bits of the lane's sequence, restarting every 32 words.
        The transmit word counter counts words modulo 32 from the start of this
@@ -781,18 +782,19 @@ arrive, whatever the state, and consumed by the state that waits for them.
      -
    * - ``TS_AGREE`` (8)
      - On the partner's ``SBM_STEP`` 4 the transmitter returns to PRBS. On
-       the partner's ``SBM_MAP`` the transmit map is applied and echoed.
+       the partner's ``SBM_MAP`` a fresh link layer is held in link reset
+       for 16 link clocks. Then the transmit map is applied, the credits are
+       loaded, the transmitter switches to flits (IDLE) and the echo is
+       sent.
      - ``SBM_MAP_ECHO``
      - partner ``SBM_STEP`` 4 and ``SBM_MAP``, and an echo equal to the own
        map
    * - ``TS_LL_INIT`` (10)
-     - With a fresh link layer, link reset is held for 16 link clocks and
-       the credits are loaded. Otherwise the state is kept.
+     - The receiver is enabled.
      -
      -
    * - ``TS_MARKER`` (9)
-     - The transmitter switches to flits (IDLE) and the receiver is enabled.
-       After the barrier a MARKER flit is launched and D is measured.
+     - After the barrier a MARKER flit is launched and D is measured.
      - ``SBM_STEP`` 5
      - partner ``SBM_STEP`` 5, MARKER sent and MARKER received
    * - ``TS_ACTIVE`` (11)
@@ -805,8 +807,9 @@ arrive, whatever the state, and consumed by the state that waits for them.
      -
      -
 
-Link-layer init comes before the MARKER barrier, so the partner's link layer
-is reset and its receiver enabled before any flit can follow the MARKER.
+A die starts its flits before it sends its echo and enables its receiver
+only on the partner's echo, so no receiver checks PRBS or takes a flit of a
+link layer that is still to be reset.
 
 Attempts and failure
 --------------------
@@ -816,7 +819,10 @@ Every wait has a timeout of ``STEP_TIMEOUT`` x 64 link clocks, and a
 state and phase from ``TS_PHY_RATE`` on. ``TS_SB_UP`` and ``TS_CAPS`` count as
 one wait, whose timer starts with the attempt and keeps running when the die
 goes back from ``TS_CAPS`` to ``TS_SB_UP``, so an attempt spends at most
-64 x ``STEP_TIMEOUT`` + 1 link clocks in the two states together.
+64 x ``STEP_TIMEOUT`` + 1 link clocks in the two states together. A training
+succeeds only when 64 x ``STEP_TIMEOUT`` link clocks cover the longest wait
+of a step, such as the eye sweep of 64 x (``SETTLE`` + ``DWELL``) words or a
+sideband exchange at the link's rate. Smaller values make attempts fail.
 
 An attempt fails on a timeout, when clock calibration finds no edge, when no
 clean half is left for the map, on an echo that differs from the map, on a
@@ -830,7 +836,9 @@ and the ``FAILED`` interrupt cause is recorded. Entering ``TS_FAILED``
 performs the link-reset completions at the fabric ports and discards the
 link-layer state. Only a software retrain request or a ``SBM_CAPS`` from the
 partner starts training again, with a fresh link layer. A final ``SBM_FAIL``
-that arrives in ``TS_RESET`` is ignored, and the die trains as usual once its
+sends a die in any state but ``TS_RESET`` and ``TS_FAILED`` to
+``TS_FAILED`` at once, without an ``SBM_FAIL`` of its own. One that arrives
+in ``TS_RESET`` is ignored, and the die trains as usual once its
 settings have arrived.
 
 While a die waits for the partner's capabilities it discards any
@@ -910,8 +918,10 @@ transfers into their queues, with backpressure when the queues fill, so no
 transaction is lost.
 
 A die's link layer is fresh when its state was discarded since it was last in
-``TS_ACTIVE`` (by a link reset or by ``TS_FAILED``). When either die's
-``SBM_CAPS`` says fresh, both dies perform a link reset in ``TS_LL_INIT``.
+``TS_ACTIVE`` (by a link reset or by ``TS_FAILED``). A die that has taken
+fresh capabilities from the partner announces fresh in every later attempt
+until it reaches ``TS_ACTIVE``. When either die's ``SBM_CAPS`` says fresh,
+both dies perform a link reset in ``TS_AGREE``.
 
 Lane mapping
 ============
@@ -941,7 +951,9 @@ from the start of the deskew pattern) is even, so the receiver knows the word
 parity from deskew. The receiver takes the word of even deskew phase as the
 first half. Failed lanes and lanes outside the map keep sending PRBS. A new
 map takes effect on the transmit lanes three link clocks after it is
-applied.
+applied. The switch to flits is immediate, so for two link clocks the lanes
+of the previous map, and in the bonded build a module left without a stack,
+can carry flit words.
 
 Flits
 =====
@@ -1283,9 +1295,11 @@ expiry the sender replays from the oldest unacknowledged flit. A
 a row without ack progress the link layer requests a retrain, and a
 ``TIMER_RETRAIN`` of 0 disables that request. The count clears on ack
 progress, on resume and at a link reset. Because a NAK is sent only once, the
-timer is needed for progress when a replayed flit is lost, and it should be
-longer than a full-buffer replay plus the round trip (2 x 64 link clocks plus
-the round trip at x32).
+timer is needed for progress when a replayed flit is lost. It must be longer
+than a full-buffer replay plus the round trip (2 x 64 link clocks plus the
+round trip at x32), because with a shorter timer and ``TIMER_RETRAIN`` on,
+every resume meets ``TIMER_RETRAIN`` expiries before its first ack and the
+link retrains without end.
 
 ``REG_CNT_REPLAY`` counts every replay started with at least one flit to
 send, whether by NAK, timer or resume. ``REG_CNT_TIMER`` counts every
@@ -1327,10 +1341,12 @@ for W, R and stream, and one response for B.
      - stream beats
 
 The initial credits are the partner's receive buffer depths, announced in the
-capabilities and loaded in ``TS_LL_INIT`` after a link reset. The sender's
+capabilities and loaded when the transmitter switches to flits after a link
+reset. The sender's
 available credit on a channel is initial minus consumed plus returned. A
 credit is consumed once when a message is packed and never again on replay.
-An entry is freed when the fabric side reads it. Each flit reports one
+An entry is freed when the port's output stage takes it from the buffer, at
+most two entries ahead of the handshakes at the port. Each flit reports one
 channel's cumulative freed count modulo 256, and the returned credit is the
 increase since the last report for that channel, taken from every flit with a
 good CRC whatever its kind, dropped or not. A report naming channel 6 or 7 is
@@ -1359,7 +1375,7 @@ contexts and of every straddle position, including a partial beat's data.
   an unexpected sequence number) leaves the speculative copies unchanged.
 * Dropping a flit that was unpacked reloads the speculative copies from the
   committed copy, and every flit behind it in the pipeline is dropped too,
-  silently, whatever its kind and whether or not it was unpacked. A flit
+  with no NAK (a bad CRC still counts in ``REG_CNT_CRC``), whatever its kind and whether or not it was unpacked. A flit
   that was not unpacked must go as well, because its prediction counted the
   dropped flit: a REPLAY of E arriving just as a corrupted flit read as E is
   dropped would otherwise be accepted with nothing written. A flit dropped
@@ -1467,10 +1483,11 @@ receiving fabric port is at most 16 link clocks, excluding the PHY.
 
    * - Stage
      - Latency
-   * - fabric handshake to the first link clock at which the packer can pop
-       the entry
-     - 2.05 to 2.91 link clocks (both clocks at 533 MHz)
-   * - pop to the first word on ``o_phy_tx_data``
+   * - fabric handshake to the link edge that ends the first cycle in which
+       the packer can pop the entry
+     - above 2 and at most 3 link clocks over every phase of the two clocks
+   * - from that edge to the edge that ends the cycle in which the first
+       word is driven on ``o_phy_tx_data``
      - 5 link clocks
    * - arrival of a flit at the receive check pipeline to its commit
      - 3 link clocks
@@ -1820,8 +1837,9 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
      - bits [44:0] of the ``SBM_MAP`` it answers, [47:45] sender's epoch
    * - ``SBM_RETRAIN``
      - 0x14
-     - cause: [0] software, [1] software with a new ``RATE``, [2] replay
-       timer, [3] drift headroom
+     - cause, one bit per cause, several may be set: [0] software, [1]
+       software with a new ``RATE`` (set with [0]), [2] replay timer, [3]
+       drift headroom
    * - ``SBM_FAIL``
      - 0x15
      - [2:0] reason: 1 timeout, 2 clock calibration, 3 lane map, 4 echo
@@ -2777,9 +2795,10 @@ stack.
 
 The stacks reach the modules through a crossbar that registers the placement
 of each direction, so a new placement takes effect one link clock after the
-sequencer gives it. While the link domain is in reset, and in the first link
-clock after its reset is released, the crossbar routes as under
-``PLACE_SPLIT`` in both directions whatever placement it is given. Module 0
+sequencer gives it. Up to the releasing edge of the link-domain reset the
+crossbar routes as under ``PLACE_SPLIT`` in both directions whatever
+placement it is given, and after that edge it routes the placement it is
+given. Module 0
 then carries stack 0 and module 1 carries stack 1, and each stack takes the
 flit enable and the received flits of its own module.
 
@@ -2874,7 +2893,7 @@ chooses the placement of its direction by the table of `Placement of the
 stacks`_.
 
 Cross-module deskew. The partner launches the deskew pattern on both modules
-from the same multiframe boundary. Lane ``l`` of either module carries the
+in the same link clock. Lane ``l`` of either module carries the
 sequence of ``LANE_SEED[l]``, so both modules send the same patterns, and
 each lane is correlated with ``LANE_HEAD[l]`` of its own lane number. Each
 lane's arrival is found as on one link. The latest lane and the guard word
@@ -2923,8 +2942,8 @@ stack 1 in its own first slot after that, at count 1 at x64 and 2 at x32.
 The receiver of stack 1 subtracts that count from its counter value at
 arrival, so both stacks report the D of the module. These counts follow from
 the slot rule of `Placement of the stacks`_ because the deskew pattern starts
-at a multiframe boundary, where the transmit word count and the multiframe
-counter agree.
+at a multiframe count that is a multiple of 4, so the transmit word count and
+the multiframe counter agree modulo 4.
 
 In deterministic mode the two stacks drop flits in lockstep. A stack falls
 behind when its receiver drops a flit, whether by its own rules (a bad CRC,
@@ -3746,7 +3765,8 @@ The counter value 2^64 - 1 is never used. A stream whose transmit counter
 reaches it is held: the packer packs none of its slots, and
 ``REG_CRYPT_STATUS.CTR_MAX`` and the ``CTR_MAX`` cause are set, until a key
 switch restarts the counter. The counters cannot be written. A transmit set
-that is not valid holds its stream in the same way.
+that is not valid holds its stream in the same way, but sets neither
+``CTR_MAX`` nor its cause (``REG_CRYPT_KEYVALID`` shows the set).
 
 Setting changes
 ---------------
@@ -3764,7 +3784,8 @@ At a retrain that keeps the link-layer state, no counter or key set is
 compared, because unacknowledged flits are replayed under the counters they
 were packed with. When the two ``SECURE`` fields differ, or when the
 pipelines are bypassed and the new field makes a stream secure, both dies
-keep the last agreed settings, and ``REG_CRYPT_STATUS.SET_HELD`` and the
+keep the last agreed settings (all of ``REG_CRYPT_CFG``, ``EPOCH``
+included, and ``REG_CRYPT_MATCH``), and ``REG_CRYPT_STATUS.SET_HELD`` and the
 ``SET_HELD`` cause are set. Otherwise a changed setting applies to the flits
 packed after the retrain. Each die sends in ``SBM_CRYPT`` the sequence
 number of the first flit it will pack after the retrain, and flits replayed
@@ -3804,6 +3825,26 @@ Otherwise the attempt fails with reason 7 and crypto reason 2. Keys must
 then be loaded on both dies before the link trains again, so after a reset
 of the link domain of either die a secure stream stays down until software
 loads fresh keys. A state-keeping retrain sends no ``SBM_CTR``.
+
+After an integrity failure, a link-domain reset or the partner's key loss,
+software loads the keys of each secure stream in this order:
+
+#. It commits the active transmit set (``REG_CRYPT_STATUS.TX_SET``) on
+   both dies. ``REG_CRYPT_KEYVALID`` shows
+   each flag rise within 256 link clocks of the commit, and until both sides
+   are loaded the attempts fail with crypto reason 2.
+#. Once the partner's ``REG_CRYPT_KEYVALID``, read through the remote-access
+   window, shows the partner's transmit set valid, it waits until its own
+   ``REG_STATUS.STATE`` reads ``TS_SB_UP``, ``TS_CAPS`` or ``TS_FAILED``.
+#. It commits the receive set whose number is that of the partner's active
+   transmit set.
+
+An ``SBM_CTR`` is taken only within the partner's attempt that sent it, and
+the partner's next ``SBM_CTR`` is sent after this die has left its
+capabilities exchange, so every ``SBM_CTR`` taken after the third step
+reports the partner's set valid. A receive set committed while the
+partner's transmit set is not valid is invalidated by the next exchange,
+which ``REG_CRYPT_KEYVALID`` shows, and must be committed again.
 
 Errors
 ------
@@ -3847,7 +3888,7 @@ epoch are never committed. The receiver sets the stream's bit of
 the ``INTEGRITY`` cause and invalidates every key set of the stream on both
 sides. It then forces a link reset: it discards its link-layer state and
 starts training again, and its ``SBM_CAPS`` says fresh, so both dies reset
-their link layers in ``TS_LL_INIT``. Every outstanding transaction is completed once as after any
+their link layers in ``TS_AGREE``. Every outstanding transaction is completed once as after any
 link loss (see `Link-reset completions`_). In the counter exchange that
 follows, the failed stream's ``SBM_CTR`` messages have the failure bit set,
 and the partner invalidates every key set of that stream on both sides too.
@@ -3897,7 +3938,7 @@ ignores it and does not answer the two new codes, so a crypto die sends them
 only to a partner whose ``SBM_MAP`` has the bit set. In ``TS_AGREE``, once
 the partner's ``SBM_MAP`` (and ``SBM_MAP1`` in the bonded build) has
 arrived, a crypto die sends ``SBM_CRYPT`` and, when the link layer will be
-reset in ``TS_LL_INIT``, the ``SBM_CTR`` messages of every stream and
+reset, the ``SBM_CTR`` messages of every stream and
 stack, low half first. Before it applies the map it waits, within the wait
 for the map, for the partner's ``SBM_CRYPT`` and, with a fresh link layer,
 for all of the partner's ``SBM_CTR`` messages, and checks the settings and
@@ -4130,9 +4171,9 @@ where its epoch may be released. The epoch hold comes on top of that.
 In low-latency mode an epoch is released as soon as it checks. At x64, zero
 skew, ``EPOCH`` of 1 and a 533 MHz fabric clock, the adapter latency from a
 sending fabric port to the receiving fabric port is at most 56 link clocks
-each way, the PHY excluded: the 16 of `Low-latency mode`_, 16 on the send
-side and 20 on the receive side, within which the MAC slots arrive, 52 in
-all. With no stream secure
+each way, the PHY excluded, against a budget of 52: the 16 of `Low-latency
+mode`_, 16 on the send side and 20 on the receive side, within which the MAC
+slots arrive. With no stream secure
 at link-layer init the pipelines are bypassed and the bound is 16.
 
 In deterministic mode each entry still commits at ``OFFSET`` after its
