@@ -217,7 +217,7 @@ def load_exclusions():
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        match = re.match(r"^(\S+)\s+(assertions|function \w+|lines \d+-\d+)\s+(\S.*)$", line)
+        match = re.match(r'^(\S+)\s+(assertions|function \w+|first "[^"]+" after "[^"]+")\s+(\S.*)$', line)
         if not match:
             sys.exit(f"dv/coverage/exclusions.txt:{number}: expected 'file selector reason'")
         rules.append((match.group(1), match.group(2)))
@@ -230,9 +230,16 @@ def load_exclusions():
         for path in files:
             lines = path.read_text().splitlines()
             name = str(path.relative_to(ROOT))
-            if selector.startswith("lines "):
-                first, last = map(int, selector[6:].split("-"))
-                excluded[name].update(range(first, last + 1))
+            if selector.startswith("first "):
+                # the first line holding the text after the one line that holds the anchor
+                text, anchor = re.findall(r'"([^"]+)"', selector)
+                anchors = [index for index, line in enumerate(lines) if anchor in line]
+                found = [index for index in range(anchors[0] + 1, len(lines))
+                         if text in lines[index]] if len(anchors) == 1 else []
+                if not found:
+                    sys.exit(f"dv/coverage/exclusions.txt: {name} has {len(anchors)} lines holding "
+                             f"{anchor!r}, and no line holding {text!r} after the one")
+                excluded[name].add(found[0] + 1)
                 continue
             if selector == "assertions":
                 start, stop = r"^\s*`ifndef SYNTHESIS\b", r"^\s*`endif\b"
@@ -384,17 +391,20 @@ def main():
             name, code, seconds, cpu, log = job.result()
             if not str(code).startswith("timeout"):
                 measured[name] = cpu
+            other = None if code == 0 else run_tests.excused(issues, name, code, log)
             if code == 0:
                 passed += 1
                 verdict = "PASS"
-            elif name in issues:
+            elif other is None:
                 known += 1
                 verdict = "FAIL (known issue)"
             else:
                 failed += 1
                 verdict = "FAIL"
             print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
-                  + ("" if code == 0 else f"  ({code})"), flush=True)
+                  + ("" if code == 0 else f"  ({code})")
+                  + (f"  listed, but failed on: {other[:200]}" if other and name in issues else ""),
+                  flush=True)
     for name, filelist, *_ in tests:
         if filelist in broken:
             failed += 1
