@@ -4,8 +4,11 @@ Known issues
 
 Each item below is a feature not yet built, a missed target, a weakness or a
 failing test, with its reason. An item for a failing test starts with the
-test's name as a literal, and the test runner reports that test without
-failing the run.
+test's name as a literal and names each check that fails by a part of the
+message that the check prints, as a literal after the word message (or the
+message ``timeout`` for a run stopped by its time limit). The test runner
+reports that test without failing the run only when every error that the run
+prints holds one of these parts.
 
 Features not yet built
 ======================
@@ -364,24 +367,29 @@ The crypto tests below fail on the tree that wires the crypto units into
   receive buffers keep the depths of the other builds (see Features not yet
   built), so the credits run out during the epoch hold and the commit
   offset. In low-latency mode the same mix gives 90.7%
-  (``top_crypt_efficiency``).
+  (``top_crypt_efficiency``). It fails with the message ``expected at least
+  85%``.
 - ``top_crypt_efficiency_err_det``: 51.8% and 52.2% at a flit error rate of
   1e-3 in deterministic mode, against 78%, for the same reason. Low-latency
-  mode gives 88.3% and 88.1% (``top_crypt_efficiency_err``).
+  mode gives 88.3% and 88.1% (``top_crypt_efficiency_err``). It fails with
+  the message ``expected at least 78%``.
 - ``top_crypt_efficiency_256b``: 80.0% in each direction with every stream
   secure at ``EPOCH`` 32 on 256-byte transfers spread over all four streams,
   against 85%. A flit names one stream of 1 to 3, so packing in a flit stops
   at each change of stream, which the design review's figure of 85.7% did
-  not count.
+  not count. It fails with the message ``expected at least 85%``.
 - ``top_crypt_bond_linkup``: link-up takes 106,831 and 106,842 link cycles
   in the bonded crypto build, against the 90,000 of the link-up requirement.
   The counter exchange adds 17 sideband messages per die in ``TS_AGREE``.
   Every other check of the test passes (the x64 crypto build links up in
-  83,800).
+  83,800). It fails with the message ``link-up expected within 90000 link
+  cycles``.
 - ``top_crypt_bond_traffic``: link-up in 107,091 and 107,102 link cycles
-  against 90,000, as above. Every other check passes.
+  against 90,000, as above, with the message ``link-up expected within 90000
+  link cycles``. Every other check passes.
 - ``top_crypt_bond_flit_errors``: link-up in 107,091 and 107,102 link cycles
-  against 90,000, as above. Every other check passes.
+  against 90,000, as above, with the message ``link-up expected within 90000
+  link cycles``. Every other check passes.
 - ``top_crypt_partner_reset``: after the reset of die B, the test loads
   fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
   ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
@@ -395,7 +403,7 @@ The crypto tests below fail on the tree that wires the crypto units into
   key load may invalidate that key.
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
-  so the run ends as a time-out with no verdict of its checks.
+  so the run ends with the message ``timeout`` and no verdict of its checks.
 
 Failing in the coverage build
 =============================

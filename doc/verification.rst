@@ -1212,15 +1212,20 @@ branch figure counts the arms of every ``if``, ``case`` and ``?:``. Both
 count the files of ``rtl/`` only, and each must reach 90%. The target fails
 when a figure is short, a cover point is missed, a testbench does not build
 or a test fails under Verilator. A test fails when it exits with an error,
-prints an error message or writes no database. A missed cover point or a
-failing test that the known issues list by name is reported and does not
-fail the target. The merged database and annotated sources are left in
+prints an error message or writes no database. A missed cover point that
+the known issues list by name is reported and does not fail the target, and
+so is a failing test whose every error holds a message that its known-issue
+item names. The merged database and annotated sources are left in
 ``build/coverage``.
 
 ``dv/coverage/exclusions.txt`` takes lines out of the figures, each rule with
 its reason. It excludes the assertion sections (``ifndef SYNTHESIS``), whose
-failure actions no passing test reaches, and the two constant functions of
-the CRC unit, which are evaluated at elaboration.
+failure actions no passing test reaches, the constant functions of the CRC
+unit and the GHASH multiplier, which are evaluated at elaboration, and the
+empty default of the bonded address decode of the register file. That line
+is found by its text after an anchor line, and the run stops with an error
+when the anchor or the line is not there, so the rule cannot move onto
+another line.
 
 The last complete run is the coverage half of ``make regress``, whose
 figures are given under Continuous integration below. The fourteen tests

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Run the tests listed in dv/tests.txt and print one line per test and a total.
 
-A test listed in doc/known_issues.rst as ``name`` runs and is reported, but
-its failure does not fail the run. With --ci only the tests of continuous
-integration run.
+A test listed in doc/known_issues.rst as ``name`` runs and is reported. Its
+failure does not fail the run only when every error that it prints, or its
+time-out, holds one of the messages that its item names. With --ci only the
+tests of continuous integration run.
 """
 import argparse
 import concurrent.futures
@@ -28,23 +29,51 @@ COVERAGE_SECTION = "Failing in the coverage build"
 
 
 def known_issues(coverage=False):
-    """Listed tests and cover points by name. The items of the coverage-build section
-    apply to the coverage run alone, so they never excuse a failure in the simulator."""
+    """Listed tests and cover points by name, each with the messages that its item names as
+    literals after the word "message". The items of the coverage-build section apply to the
+    coverage run alone, so they never excuse a failure in the simulator."""
     path = ROOT / "doc" / "known_issues.rst"
     if not path.exists():
         return {}
     issues = {}
     section = ""
+    name = None
     lines = path.read_text().splitlines()
     for index, line in enumerate(lines):
         if index + 1 < len(lines) and re.match(r"^=+$", lines[index + 1]) and line.strip():
             section = line.strip()
-        if section == COVERAGE_SECTION and not coverage:
-            continue
         match = re.match(r"^\s*[-*]\s+``([\w.\-]+)``:\s*(.*)$", line)
         if match:
-            issues[match.group(1)] = match.group(2)
-    return issues
+            name = None
+            if section == COVERAGE_SECTION and not coverage:
+                continue
+            name = match.group(1)
+            issues[name] = match.group(2)
+        elif name and line.startswith(" "):
+            issues[name] += " " + line.strip()
+        else:
+            name = None
+    return {name: re.findall(r"message\s+``([^`]+)``", text) for name, text in issues.items()}
+
+
+ERROR_LINE = re.compile(r"^\s*(?:\[\d+\]\s*)?(?:%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b:?\s*(.*)$", re.M)
+
+
+def excused(issues, name, code, log):
+    """None when the failure is the one that the known issue names, else the first error that
+    the item does not name. The closing count of a bench's errors is not an error of its own."""
+    if name not in issues:
+        return "not listed"
+    messages = [text for text in ERROR_LINE.findall(log.read_text(errors="replace"))
+                if not re.search(r":\s*\d+ errors?\s*$", text)]
+    if str(code).startswith("timeout"):
+        messages.append(str(code))
+    if not messages:
+        return f"no error message ({code})"
+    for text in messages:
+        if not any(fragment in text for fragment in issues[name]):
+            return text.strip()
+    return None
 
 
 def in_ci(filelist, comment, step):
@@ -250,17 +279,20 @@ def main():
         jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout, args.wall_timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
             name, code, seconds, cpu, log = job.result()
+            other = None if code == 0 else excused(issues, name, code, log)
             if code == 0:
                 passed += 1
                 verdict = "PASS"
-            elif name in issues:
+            elif other is None:
                 known += 1
                 verdict = "FAIL (known issue)"
             else:
                 failed += 1
                 verdict = "FAIL"
             print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
-                  + ("" if code == 0 else f"  ({code})"), flush=True)
+                  + ("" if code == 0 else f"  ({code})")
+                  + (f"  listed, but failed on: {other[:200]}" if other and name in issues else ""),
+                  flush=True)
 
     print(f"known issues: {known} listed tests failed, reported above and not counted below")
     print(f"{passed} passed, {failed} failed")
