@@ -398,9 +398,8 @@ The crypto tests below fail on the tree that wires the crypto units into
   5555 to 4555 when that attempt fails at link cycle 246,895). The retrain
   request of the test falls in the same training and is ignored, the
   remaining attempts fail with crypto reason 2, and both dies stay in
-  ``TS_FAILED`` until the watchdog stops the test at link cycle 370,814. The
-  specification does not say whether a flag-clear ``SBM_CTR`` built before a
-  key load may invalidate that key.
+  ``TS_FAILED`` until the watchdog stops the test at link cycle 370,814 with
+  the message ``expected die A to leave TS_FAILED``.
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
