@@ -331,19 +331,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_bond_drift``: with its listed seed 117 the transmit monitor of the
-  PHY model on module 0 (die A to B) saw stack 0's DATA flit with sequence
-  70 where 69 was due, at 181.24 us, shortly after link-up. Die B counted no
-  CRC error and no replay, no NAK was sent and every transfer was checked by
-  the scoreboard, so the flit was either sent in a form that the monitor
-  does not follow or the monitor missed it. The test passed with seed 117
-  before the training sequencer was split into ``rd2d_train_seq`` and
-  ``rd2d_train_seq_fsm`` and passes with that split on seeds 2 and 3 (``make
-  test``). On the tree that made the split, putting back the sequencer of
-  before the split makes it pass on seed 117 again. No statement of the sequencer changed in
-  the split, but the registers now lie in another module, so the random
-  start state that the simulator draws from the seed differs. The cause was
-  not analysed.
 - ``top_bond_det_latency_4g27``: at 4.27 GT/s the clean retrain rounds
   count 20 entries of stack 1 held by the merge on each die, where the test
   expects none without dropped flits. The scoreboard's own count is also 20

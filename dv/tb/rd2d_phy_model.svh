@@ -384,7 +384,7 @@ class rd2d_phy_model;
     int heads = 0;
     int lanes_now[LANES];
     bit pattern_now[LANES];
-    bit clean_next = 1'b1;
+    bit clean_next = 1'b0;
 
     for (int l = 0; l < LANES; l++) begin
       logic [PRBS_W+WORD_W-1:0] window = {tx[l], prbs_state[l]};
@@ -408,9 +408,10 @@ class rd2d_phy_model;
     pattern_lanes = LANES - count;
     if (bonded && heads >= LANES / 2) head_cycle = cycle;
 
-    // the word after a flit must not be the first of a pattern
+    // a flit before a pattern is dropped only when every lane of it starts the pattern. The sender
+    // leaves flit mode on all lanes in one cycle, while a flit word follows the PRBS by chance.
     if (last_flit_valid) begin
-      for (int i = 0; i < last_lane_count; i++) if (pattern_now[flit_lanes[i]]) clean_next = 1'b0;
+      for (int i = 0; i < last_lane_count; i++) if (!pattern_now[flit_lanes[i]]) clean_next = 1'b1;
       if (!clean_next) set_credit_ch(last_flit_stack, -1);
       else if (check_flit(last_flit, last_half && !x32_locked, last_flit_stack) && last_half && !x32_locked) begin
         x32_locked = 1'b1;
