@@ -328,6 +328,17 @@ Missed targets and weaknesses
   each keeping its own chains and a multiplier for its header block. This
   was not built.
 
+- The two-die testbench reads each die's ``o_phy_rate`` while the link
+  reset is still low, before the sequencer's rate register has taken its
+  reset value. The link clock takes its first period from it, and a PHY
+  model that sees the rate change draws a new ready delay from the test's
+  random stream. The start state that ``make test`` draws for ``rd2d_top``
+  therefore moves the reset release and the order of these draws, and with
+  them the link-up cycle and the traffic on the wire, even where no
+  register of the design relies on its start value. A result that
+  changes with the start state, or with a change that only moves registers
+  between modules, does not by itself show a fault of the design.
+
 Failing tests
 =============
 
