@@ -3047,9 +3047,14 @@ dropped, both stacks commit every flit ``OFFSET`` link clocks after its
 launch, so an entry is held only when the sending die launched the entry
 before it in merge order later than the entry itself. The count then stays
 at zero, unless a send-side wait that differs between the two stacks
-(credits of one stack, slot arbitration or the B accumulator) launches an
-entry of one stack after the entry that follows it on the other stack. Such
-a wait is counted like any other. When
+(credits of one stack, slot arbitration, a full flit or the B accumulator)
+launches an entry of one stack after the entry that follows it on the other
+stack. Such a wait is counted like any other. With a fabric clock several
+times the link clock, as at 4.27 GT/s, both beats of a W, R or S group can
+reach stack 0's send queue in one link clock, and the second beat then ends
+in the stack's next flit, while the first beat of the group that follows on
+stack 1 fits the flit that stack 1 launches in that link clock. That beat is
+held, and counted, for a link clock. When
 both stacks share a module, a stack's slot comes a link clock after the
 other's, so an entry dealt to stack 0 can be launched in the slot before the
 entry ahead of it on stack 1 and is then held and counted, for a link
