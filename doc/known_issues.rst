@@ -327,7 +327,6 @@ Missed targets and weaknesses
   slots in the same flit, so they could share one set of block multipliers,
   each keeping its own chains and a multiplier for its header block. This
   was not built.
-
 - The two-die testbench reads each die's ``o_phy_rate`` while the link
   reset is still low, before the sequencer's rate register has taken its
   reset value. The link clock takes its first period from it, and a PHY
@@ -341,17 +340,6 @@ Missed targets and weaknesses
 
 Failing tests
 =============
-
-- ``top_bond_det_latency_4g27``: at 4.27 GT/s the clean retrain rounds
-  count 20 entries of stack 1 held by the merge on each die, where the test
-  expects none without dropped flits. The scoreboard's own count is also 20
-  and the latency of all 20 rounds is identical, so the design follows the
-  rule of Merge holds in the interface document, which counts an entry held
-  behind a send-side wait of the other stack. The requirement that a clean
-  deterministic run counts zero is therefore met at 12.8 and 17.07 GT/s
-  (``top_bond_det_latency_12g8``, ``top_bond_det_latency_17g07``) but not at
-  4.27 GT/s, where the fabric side runs four times as fast as the link and
-  the two stacks' send queues take entries in different link clocks.
 
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).

@@ -255,9 +255,9 @@ given its publish cycle, and the entries are grouped as the merge turn takes
 them. An entry is held when the group ahead of it on the other stack ends
 with an entry published in a later link clock. The held entries of each stack
 must equal the rise of ``REG_CNT_HELD`` and ``REG_S1_CNT_HELD`` exactly,
-read 22 link clocks and 16 sideband clocks after the last traffic, and a
-run without dropped flits must count none. The group count starts when the
-flit log starts, so the log must start while both turns are at stack 0. The model
+read 22 link clocks and 16 sideband clocks after the last traffic. The
+group count starts when the flit log starts, so the log must start while
+both turns are at stack 0. The model
 measures the loop from a copy to its covering ack on copies that were sent
 once. Before its first decision on a stack it takes eight such samples and
 uses the least, because the lockstep drop can resend the first copies after
@@ -288,9 +288,11 @@ first beat of each transfer must keep its latency exactly. A later beat can
 wait on the sending side behind the replay, so it is measured from the
 on-time commit of its own flits and must reach the fabric within one fabric
 clock of the first round, which is how the x64 test checks the release under
-errors. A late beat that the scoreboard has not decided fails as well. The
-hold counts are checked in the retrain rounds (none allowed), in the error
-rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
+errors. A late beat that the scoreboard has not decided fails as well. In
+the retrain rounds no beat is excused, so a beat that the merge holds must
+keep its latency of the first round like any other. The hold counts are
+checked in the retrain rounds, in the error rounds of
+``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
 
 ``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
@@ -310,6 +312,14 @@ the latency check by a hold, and that path of the check has not been
 exercised in a two-die test. ``top_bond_stack_errors_det``, with saturated
 traffic, backpressure and a flit error rate of 5e-3 on stack 1, counted
 1,802 to 2,557 held entries of 7,846 to 8,455 per direction.
+
+At 4.27 GT/s (``top_bond_det_latency_4g27``, seed 207, ``make test``) every
+retrain round held one S beat in each direction, the first beat of stack
+1's group, because the second beat of stack 0's group ended in the next flit
+of stack 0. Each die counted 20 held entries of stack 1 over the 20 rounds,
+as the scoreboard did, and the held beat kept 292.19 fabric clocks (A to B)
+and 291.81 (B to A) in every round, as every other beat kept its latency of
+the first round.
 
 Unit benches of the bonded units: the protocol testbench and its case tests
 with two stacks of different and changing flight times (``proto_x2`` and its

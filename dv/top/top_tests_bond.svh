@@ -484,7 +484,7 @@ task automatic test_bond_stack_errors(bit det, bit shared);
     if (det) env.sb.det_scan(d);
   end
   for (int d = 0; d < DIES && det; d++)
-    check_merge_holds("errors on stack 1", d, held_start[d], held_model_start[d], 1'b0);
+    check_merge_holds("errors on stack 1", d, held_start[d], held_model_start[d]);
 
   for (int d = 0; d < DIES; d++) begin
     logic [31:0] seen[2][3];

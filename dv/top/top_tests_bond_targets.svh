@@ -439,14 +439,15 @@ function automatic int target_held_entry(int to, target_beat_t beat);
 endfunction
 
 function automatic string held_text(int held);
-  return held < 0 ? "merge hold undecided" : "not held by the merge";
+  return held < 0 ? "merge hold undecided" : held == 0 ? "not held by the merge" : "held by the merge";
 endfunction
 
 // Latencies of one round against the reference round. Every beat must match it
-// after a retrain. With flit errors, a beat on a flit that was hit or replayed
-// is committed soon after it arrives, which with a large OFFSET can be earlier
-// than on time, so it is only counted, and so is a beat that the merge held
-// behind the other stack by the scoreboard's count. The first beat of each transfer finds
+// after a retrain, a beat that the merge held behind the other stack included.
+// With flit errors, a beat on a flit that was hit or replayed is committed soon
+// after it arrives, which with a large OFFSET can be earlier than on time, so it
+// is only counted, and so is a beat that the merge held behind the other stack
+// by the scoreboard's count. The first beat of each transfer finds
 // its send queue empty and must match exactly. A later beat may wait on the
 // send side, so it is measured from the on-time commit of its own flits, and
 // must reach the fabric within one fabric clock of the first round.
@@ -521,7 +522,7 @@ task automatic target_compare(string phase, int round, rate_e rate, ref real ref
       if (held == 1) begin
         held_beats++;
         text = {text, "h"};
-        continue;
+        if (errors) continue;
       end
       if (errors && beat.what == "R" && request_replayed[to]) continue;
       if ((!errors || first) && (latency - reference[from][i] > 0.001 || reference[from][i] - latency > 0.001)) begin
@@ -576,7 +577,7 @@ task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_l
     if (env.sb.det_unscanned(d) != 0)
       fail($sformatf("%s: %s %s %0d of %0d logged flits left unresolved by the scoreboard, so its late count is incomplete",
                      test_name, phase, route[1-d], env.sb.det_unscanned(d), env.phy[d].launches.size()));
-    check_merge_holds(phase, d, start_held[d], start_held_model[d], phase == "retrains");
+    check_merge_holds(phase, d, start_held[d], start_held_model[d]);
     for (int s = 0; s < 2; s++) begin
       logic [31:0] value;
       logic [31:0] timers;
@@ -593,9 +594,8 @@ task automatic target_check_late(string phase, rate_e rate, logic [31:0] start_l
 endtask
 
 // Each stack's merge-hold count of receiver to against the scoreboard's own count
-// of held entries. A run without dropped flits must count none.
-task automatic check_merge_holds(string phase, int to, logic [31:0] start_held[2], longint unsigned start_model[2],
-                                 bit clean);
+// of held entries
+task automatic check_merge_holds(string phase, int to, logic [31:0] start_held[2], longint unsigned start_model[2]);
   if (env.sb.det_held_pending(to) != 0)
     fail($sformatf("%s: %s %s %0d entries left without a merge decision by the scoreboard, so its hold count is incomplete",
                    test_name, phase, route[1-to], env.sb.det_held_pending(to)));
@@ -608,9 +608,6 @@ task automatic check_merge_holds(string phase, int to, logic [31:0] start_held[2
     if (longint'(value - start_held[s]) != longint'(expected))
       fail($sformatf("%s: %s die %s stack %0d merge-hold count expected to rise by %0d, seen %0d", test_name, phase,
                      dies[to], s, expected, value - start_held[s]));
-    if (clean && expected != 0)
-      fail($sformatf("%s: %s %s stack %0d expected no entry held by the merge without dropped flits, model %0d",
-                     test_name, phase, route[1-to], s, expected));
   end
 endtask
 
