@@ -355,6 +355,16 @@ Failing tests
   4.27 GT/s, where the fabric side runs four times as fast as the link and
   the two stacks' send queues take entries in different link clocks.
 
+- ``top_efficiency_wr_det``: with write bursts and stream packets of 2 to
+  32 beats saturating both dies, no reads and every fabric output ready, in
+  deterministic mode at ``OFFSET`` 64 and 17.07 GT/s, 62.7% of raw link
+  bytes into each die carry fabric payload (seed 220, ``make test``),
+  against the requirement of 85%. The same mix with reads added gives 88.9%
+  and 89.3% at a flit error rate of 1e-3 (``top_efficiency_err_det``).
+- ``top_efficiency_wr_err_det``: the same load at a flit error rate of 1e-3
+  gives 61.5% (A to B) and 62.1% (B to A) on seed 221, against the
+  requirement of 78%.
+
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 

@@ -223,6 +223,11 @@ saturation, workload and retrain tests, the two-die suite covers:
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
   218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
   87.2% to 89.5% on seeds 2 and 3.
+* the same figure with write bursts and stream packets alone, no reads, in
+  deterministic mode at ``OFFSET`` 64, clean (``top_efficiency_wr_det``,
+  against 85%) and at a flit error rate of 1e-3
+  (``top_efficiency_wr_err_det``, against 78%). Both fail on this tree
+  (Known issues, Failing tests).
 
 The error rounds of ``top_det_latency_17g07`` may take 40 round slots to
 drain, because a lost replay is recovered only by the replay timer. With 4
@@ -1444,8 +1449,9 @@ coverage build.
   ``top_corr_repair_s2``, ``top_rate_replay_s4``, ``top_reset_fabric_a_s4``,
   ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
   ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
-  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop`` and
-  ``top_reset_first_access_b`` (46 tests).
+  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
+  ``top_reset_first_access_b``, ``top_efficiency_wr_det`` and
+  ``top_efficiency_wr_err_det`` (48 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,

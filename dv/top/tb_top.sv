@@ -584,6 +584,14 @@ module tb_top;
           ));
   endtask
 
+  // CRC counts taken again after a retrain, in which the receiver may count bad flits while its partner trains
+  task automatic take_crc_counts();
+    for (int d = 0; d < DIES; d++) begin
+      read_reg(d, RI_CNT_CRC, crc_at_linkup[d]);
+      if (DIE_MODULES[d] > 1) read_addr(d, REG_S1_CNT_CRC, crc1_at_linkup[d]);
+    end
+  endtask
+
   task automatic traffic(int unsigned writes, int unsigned reads, int unsigned packets);
     for (int d = 0; d < DIES; d++) begin
       env.mgr[d].writes_left += writes;
@@ -1057,7 +1065,7 @@ module tb_top;
     report_adapter_latency(x32 ? " at x32" : "", x32 ? LATENCY_LIMIT_HALF_RATE : LATENCY_LIMIT);
   endtask
 
-  task automatic test_efficiency(real flit_error_rate, real requirement, bit det = 1'b0);
+  task automatic test_efficiency(real flit_error_rate, real requirement, bit det = 1'b0, bit reads = 1'b1);
     longint unsigned start_cycle;
     longint unsigned start_beats[DIES];
     longint unsigned window = 20000;
@@ -1072,8 +1080,11 @@ module tb_top;
     end
     use_random_streams();
     bring_up();
-    if (det) det_mode(RATE_17G07);
-    traffic(100000, 100000, 100000);
+    if (det) begin
+      det_mode(RATE_17G07);
+      if (flit_error_rate == 0.0) take_crc_counts();
+    end
+    traffic(100000, reads ? 100000 : 0, 100000);
     expect_within("saturated traffic to run", 2 * window);
     repeat (3000) @(posedge link_clk[0]);
     start_cycle = env.link_cycle();
@@ -1085,9 +1096,9 @@ module tb_top;
     for (int d = 0; d < DIES; d++) begin
       real raw = real'(env.link_cycle() - start_cycle) * FLIT_BYTES;
       real payload = real'(env.sb.payload_beats(d) - start_beats[d]) * BEAT_BYTES;
-      $display("%s: raw-byte efficiency %s %.1f%% at flit error rate %g in %s mode, requirement at least %.0f%% (make test)",
+      $display("%s: raw-byte efficiency %s %.1f%% at flit error rate %g in %s mode%s, requirement at least %.0f%% (make test)",
                test_name, route[d], 100.0 * payload / raw, flit_error_rate, det ? "deterministic" : "low-latency",
-               requirement);
+               reads ? "" : " without reads", requirement);
       if (100.0 * payload / raw < requirement)
         fail($sformatf(
              "%s: efficiency %s expected at least %.0f%%, seen %.1f%%",
@@ -1099,7 +1110,7 @@ module tb_top;
     end
 
     // replayed flits are late only in deterministic mode
-    if (det)
+    if (det && flit_error_rate > 0.0)
       for (int d = 0; d < DIES; d++) begin
         read_reg(d, RI_CNT_LATE, late);
         $display("%s: %s late flits %0d in the window (REG_CNT_LATE)", test_name, route[1-d], late - start_late[d]);
@@ -1522,6 +1533,8 @@ module tb_top;
       "efficiency": test_efficiency(0.0, 85.0);
       "efficiency_err": test_efficiency(1.0e-3, 78.0);
       "efficiency_err_det": test_efficiency(1.0e-3, 78.0, 1'b1);
+      "efficiency_wr_det": test_efficiency(0.0, 85.0, 1'b1, 1'b0);
+      "efficiency_wr_err_det": test_efficiency(1.0e-3, 78.0, 1'b1, 1'b0);
       "sat_s_12g8": test_saturate_rate(RATE_12G8);
       "regs": test_regs();
       "remote": test_remote();
