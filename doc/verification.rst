@@ -297,6 +297,11 @@ errors. A late beat that the scoreboard has not decided fails as well. The
 hold counts are checked in the retrain rounds (none allowed), in the error
 rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
 
+``top_bond_port_rate_det`` checks the port rate of ``top_bond_port_rate``
+in deterministic mode at ``OFFSET`` 64, against 95% of one beat per fabric
+clock on each of the six ports. On seed 222 every port took 99.9% or 100.0%
+under ``make test``, and so did every port on seed 2.
+
 ``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
 64, where the lockstep drop makes both stacks replay together, against the
@@ -1460,8 +1465,8 @@ coverage build.
   ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
-  ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
-  (22 tests).
+  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup`` and
+  ``top_bond_port_rate_det`` (23 tests).
 - Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
   ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
   ``top_crypt_det_latency``, ``top_crypt_efficiency``,

@@ -163,6 +163,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
   bring_up();
   if (det) begin
     det_mode(rate);
+    if (flit_error_rate == 0.0) take_crc_counts();
   end else if (rate != RATE_17G07) begin
     set_rate(rate);
     retrain_from(0, "rate change");
@@ -215,7 +216,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
   end
 
   // replayed flits are late only in deterministic mode
-  if (det)
+  if (det && flit_error_rate > 0.0)
     for (int d = 0; d < DIES; d++) begin
       for (int s = 0; s < 2; s++) read_stack_counter(d, s, "late", late[d][s]);
       $display("%s: %s late flits in the window, stack 0 %0d and stack 1 %0d", test_name, route[1-d],
@@ -1028,6 +1029,7 @@ task automatic run_bond_target_test(string name, output bit found);
     "bond_efficiency_12g8_err_det": test_bond_throughput(RATE_12G8, 1.0e-3, 1'b1);
     "bond_port_rate": test_bond_throughput(RATE_17G07, 0.0);
     "bond_port_rate_err": test_bond_throughput(RATE_17G07, 1.0e-3);
+    "bond_port_rate_det": test_bond_throughput(RATE_17G07, 0.0, 1'b1);
     "bond_latency": test_bond_latency(1'b0);
     "bond_latency_shared": test_bond_latency(1'b1);
     "bond_det_latency_4g27": test_bond_det_latency(RATE_4G27);
