@@ -365,6 +365,24 @@ Failing tests
   gives 61.5% (A to B) and 62.1% (B to A) on seed 221, against the
   requirement of 78%.
 
+- ``top_stream_link_loss``: after a link-domain reset of die A, released at
+  124.60 us (link cycle 66,416 on seed 223), die A's stream input took the
+  first beats of 16 two-beat packets while it trained, from 124.62 us on, and
+  16 of the 36 beats it took between the reset and the new link-up reached
+  die B. Nothing taken between the reset and the new link-up may cross
+  (Raritan-D2D interface, Link-reset completions), and the test also holds
+  the stream input to taking no first beat of a packet from the link loss
+  until the link is up again, as the subordinate port does with AW and AR.
+- ``top_bond_stream_link_loss``: the same in the bonded build (seed 225).
+  Die A took the first beats of 32 packets after its reset, and 32 of the 68
+  beats taken between the reset and the new link-up reached die B.
+- ``top_stream_partner_restart``: after a link-domain reset of die B at
+  124.94 us (seed 224), die A's stream input went on taking packets while it
+  trained. Of the 3,056 beats that it took before its link-layer init, 67
+  were not delivered, while a beat taken at 221.77 us, in that training,
+  reached die B, so what crossed was not a prefix of what die A took before
+  its link loss.
+
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 

@@ -209,6 +209,20 @@ saturation, workload and retrain tests, the two-die suite covers:
   within 6,400 sideband clocks of a sideband-domain reset, and
   ``REG_CNT_DROP`` on both dies when a stream packet is held open across a
   link-domain reset of its sender;
+* the stream input of die A across a link loss, with two-beat packets
+  offered in every fabric clock: a link-domain reset of die A at a packet
+  boundary, in both builds (``top_stream_link_loss``,
+  ``top_bond_stream_link_loss``), and a link-domain reset of die B
+  (``top_stream_partner_restart``). No first beat of a packet may be taken
+  from die A's link loss until its link is up again, no beat taken in that
+  time may reach die B, the beats taken before the loss must arrive as a
+  prefix, and every beat taken after the link-up must arrive. The link-up is
+  known only from the status reads, so the window ends 48 sideband clocks
+  plus 20 link clocks before the first read that shows ``TS_ACTIVE``, and a
+  beat taken after that is checked only by the scoreboard. Die A's own reset
+  is taken as its link loss 4 fabric clocks after the reset is asserted.
+  After a reset of die B, the link loss of die A is taken from the first
+  status read that shows it in ``TS_LL_INIT`` or ``TS_MARKER``;
 * software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
   is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
@@ -1455,8 +1469,9 @@ coverage build.
   ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
   ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
   ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
-  ``top_reset_first_access_b``, ``top_efficiency_wr_det`` and
-  ``top_efficiency_wr_err_det`` (48 tests).
+  ``top_reset_first_access_b``, ``top_efficiency_wr_det``,
+  ``top_efficiency_wr_err_det``, ``top_stream_link_loss`` and
+  ``top_stream_partner_restart`` (50 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,
@@ -1465,8 +1480,8 @@ coverage build.
   ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
-  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup`` and
-  ``top_bond_port_rate_det`` (23 tests).
+  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup``,
+  ``top_bond_port_rate_det`` and ``top_bond_stream_link_loss`` (24 tests).
 - Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
   ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
   ``top_crypt_det_latency``, ``top_crypt_efficiency``,

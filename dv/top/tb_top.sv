@@ -1495,6 +1495,7 @@ module tb_top;
   `include "top_tests_close.svh"
   `include "top_tests_bond.svh"
   `include "top_tests_bond_targets.svh"
+  `include "top_tests_link_loss.svh"
 `ifdef RD2D_CRYPTO
   `include "top_tests_crypt.svh"
 `endif
@@ -1556,6 +1557,7 @@ module tb_top;
         if (!found) run_close_test(test_name, found);
         if (!found) run_bond_test(test_name, found);
         if (!found) run_bond_target_test(test_name, found);
+        if (!found) run_link_loss_test(test_name, found);
 `ifdef RD2D_CRYPTO
         if (!found) run_crypt_test(test_name, found);
 `endif
