@@ -383,6 +383,28 @@ Failing tests
   reached die B, so what crossed was not a prefix of what die A took before
   its link loss.
 
+- ``top_train_reset_phy_rate``: a link-domain reset of die A, held for 20
+  sideband clocks while die B is in ``TS_PHY_RATE`` of the first training
+  (link cycle 12,182 on seed 226), is followed by link-up 187,748 and 187,705
+  link cycles after the reset's release, against the 90,000 of the link-up
+  requirement. Die B stays in its step until the step timeout runs out
+  instead of taking die A's fresh capabilities as a restart, and die A,
+  waiting in ``TS_CAPS`` meanwhile, fails its attempt by timeout and sends
+  ``SBM_FAIL`` with reason 1 at link cycle 144,499.
+- ``top_train_reset_eye``: the same with die B in ``TS_EYE`` (seed 227).
+  Link-up takes 187,696 and 187,705 link cycles, and die A sends
+  ``SBM_FAIL`` with reason 1.
+- ``top_train_reset_agree``: the same with die B in ``TS_AGREE`` (seed 228).
+  Die B stays there from link cycle 54,919 to 187,233, link-up takes 187,488
+  and 187,499 link cycles, and die A sends ``SBM_FAIL`` with reason 1.
+- ``top_train_reset_marker``: the same with die B in ``TS_MARKER`` (seed
+  229). Link-up takes 188,060 and 188,069 link cycles, and die A sends
+  ``SBM_FAIL`` with reason 1.
+- ``top_train_reset_attempts1``: the reset with die B in ``TS_EYE`` and
+  ``ATTEMPTS`` of 1 (seed 230). Die A's attempt times out in ``TS_CAPS`` and
+  it enters ``TS_FAILED`` at link cycle 147,741, and die B at 148,840, so the
+  link does not come up.
+
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 

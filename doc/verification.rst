@@ -223,6 +223,14 @@ saturation, workload and retrain tests, the two-die suite covers:
   is taken as its link loss 4 fabric clocks after the reset is asserted.
   After a reset of die B, the link loss of die A is taken from the first
   status read that shows it in ``TS_LL_INIT`` or ``TS_MARKER``;
+* a link-domain reset of die A, held for 20 sideband clocks, while die B
+  is at one step of the first training after reset (``top_train_reset_*``,
+  at ``TS_PHY_RATE``, ``TS_EYE``, ``TS_AGREE`` and ``TS_MARKER``, and at
+  ``TS_EYE`` with ``ATTEMPTS`` of 1). Die B's step is taken from its status
+  reads, so the reset falls at the first read that shows the step or a later
+  one. The link must come up within the link-up requirement of the reset's
+  release, no ``SBM_FAIL`` may be sent and no die may enter ``TS_FAILED``,
+  and traffic is then checked;
 * software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
   is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
@@ -1470,8 +1478,10 @@ coverage build.
   ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
   ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
   ``top_reset_first_access_b``, ``top_efficiency_wr_det``,
-  ``top_efficiency_wr_err_det``, ``top_stream_link_loss`` and
-  ``top_stream_partner_restart`` (50 tests).
+  ``top_efficiency_wr_err_det``, ``top_stream_link_loss``,
+  ``top_stream_partner_restart``, ``top_train_reset_phy_rate``,
+  ``top_train_reset_eye``, ``top_train_reset_agree``,
+  ``top_train_reset_marker`` and ``top_train_reset_attempts1`` (55 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,

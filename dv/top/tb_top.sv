@@ -1496,6 +1496,7 @@ module tb_top;
   `include "top_tests_bond.svh"
   `include "top_tests_bond_targets.svh"
   `include "top_tests_link_loss.svh"
+  `include "top_tests_train_reset.svh"
 `ifdef RD2D_CRYPTO
   `include "top_tests_crypt.svh"
 `endif
@@ -1558,6 +1559,7 @@ module tb_top;
         if (!found) run_bond_test(test_name, found);
         if (!found) run_bond_target_test(test_name, found);
         if (!found) run_link_loss_test(test_name, found);
+        if (!found) run_train_reset_test(test_name, found);
 `ifdef RD2D_CRYPTO
         if (!found) run_crypt_test(test_name, found);
 `endif
