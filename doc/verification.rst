@@ -209,6 +209,28 @@ saturation, workload and retrain tests, the two-die suite covers:
   within 6,400 sideband clocks of a sideband-domain reset, and
   ``REG_CNT_DROP`` on both dies when a stream packet is held open across a
   link-domain reset of its sender;
+* the stream input of die A across a link loss, with two-beat packets
+  offered in every fabric clock: a link-domain reset of die A at a packet
+  boundary, in both builds (``top_stream_link_loss``,
+  ``top_bond_stream_link_loss``), and a link-domain reset of die B
+  (``top_stream_partner_restart``). No first beat of a packet may be taken
+  from die A's link loss until its link is up again, no beat taken in that
+  time may reach die B, the beats taken before the loss must arrive as a
+  prefix, and every beat taken after the link-up must arrive. The link-up is
+  known only from the status reads, so the window ends 48 sideband clocks
+  plus 20 link clocks before the first read that shows ``TS_ACTIVE``, and a
+  beat taken after that is checked only by the scoreboard. Die A's own reset
+  is taken as its link loss 4 fabric clocks after the reset is asserted.
+  After a reset of die B, the link loss of die A is taken from the first
+  status read that shows it in ``TS_LL_INIT`` or ``TS_MARKER``;
+* a link-domain reset of die A, held for 20 sideband clocks, while die B
+  is at one step of the first training after reset (``top_train_reset_*``,
+  at ``TS_PHY_RATE``, ``TS_EYE``, ``TS_AGREE`` and ``TS_MARKER``, and at
+  ``TS_EYE`` with ``ATTEMPTS`` of 1). Die B's step is taken from its status
+  reads, so the reset falls at the first read that shows the step or a later
+  one. The link must come up within the link-up requirement of the reset's
+  release, no ``SBM_FAIL`` may be sent and no die may enter ``TS_FAILED``,
+  and traffic is then checked;
 * software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
   is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
@@ -223,6 +245,11 @@ saturation, workload and retrain tests, the two-die suite covers:
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
   218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
   87.2% to 89.5% on seeds 2 and 3.
+* the same figure with write bursts and stream packets alone, no reads, in
+  deterministic mode at ``OFFSET`` 64, clean (``top_efficiency_wr_det``,
+  against 85%) and at a flit error rate of 1e-3
+  (``top_efficiency_wr_err_det``, against 78%). Both fail on this tree
+  (Known issues, Failing tests).
 
 The error rounds of ``top_det_latency_17g07`` may take 40 round slots to
 drain, because a lost replay is recovered only by the replay timer. With 4
@@ -293,6 +320,11 @@ the retrain rounds no beat is excused, so a beat that the merge holds must
 keep its latency of the first round like any other. The hold counts are
 checked in the retrain rounds, in the error rounds of
 ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
+
+``top_bond_port_rate_det`` checks the port rate of ``top_bond_port_rate``
+in deterministic mode at ``OFFSET`` 64, against 95% of one beat per fabric
+clock on each of the six ports. On seed 222 every port took 99.9% or 100.0%
+under ``make test``, and so did every port on seed 2.
 
 ``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
@@ -1459,8 +1491,12 @@ coverage build.
   ``top_corr_repair_s2``, ``top_rate_replay_s4``, ``top_reset_fabric_a_s4``,
   ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
   ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
-  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop`` and
-  ``top_reset_first_access_b`` (46 tests).
+  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
+  ``top_reset_first_access_b``, ``top_efficiency_wr_det``,
+  ``top_efficiency_wr_err_det``, ``top_stream_link_loss``,
+  ``top_stream_partner_restart``, ``top_train_reset_phy_rate``,
+  ``top_train_reset_eye``, ``top_train_reset_agree``,
+  ``top_train_reset_marker`` and ``top_train_reset_attempts1`` (55 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,
@@ -1469,8 +1505,8 @@ coverage build.
   ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
-  ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
-  (22 tests).
+  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup``,
+  ``top_bond_port_rate_det`` and ``top_bond_stream_link_loss`` (24 tests).
 - Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
   ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
   ``top_crypt_det_latency``, ``top_crypt_efficiency``,
