@@ -1164,6 +1164,11 @@ Crypto tests
        ``top_crypt_bond_flit_errors``
      - the link-up, traffic and flit-error tests above on the bonded crypto
        build
+   * - ``top_crypt_rx_depth``
+     - with no stream secure, the ``SBM_CAPS`` depth fields of both dies, the
+       stream beats that die A sends on its initial S credit into die B's
+       closed stream output, and 60 one-beat writes into die B's manager
+       port with AW and W ready low
 
 Each crypto test was run once on its listed seed on the tree that wires the
 crypto units into ``rd2d_top`` (``make test``). 23 of the 31 pass, with the
@@ -1172,6 +1177,8 @@ flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
 checked 123 MAC slots in 70 epochs with no error. The figures are in the
 README, and the tests that fail are listed with their cases under Failing
 tests in the Known issues document.
+``top_crypt_rx_depth`` was added after that run and fails on its listed
+seed on this tree.
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and
@@ -1465,7 +1472,8 @@ coverage build.
   ``top_crypt_epoch_early``, ``top_crypt_secure_change``,
   ``top_crypt_set_held``, ``top_crypt_partner_reset``,
   ``top_crypt_settings_differ``, ``top_crypt_other_build``,
-  ``top_crypt_bond_traffic`` and ``top_crypt_bond_flit_errors`` (21 tests).
+  ``top_crypt_bond_traffic``, ``top_crypt_bond_flit_errors`` and
+  ``top_crypt_rx_depth`` (22 tests).
 
 Continuous integration also leaves these to ``make regress``:
 

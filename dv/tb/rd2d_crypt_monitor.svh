@@ -137,9 +137,13 @@ class rd2d_crypt_monitor;
   longint unsigned orphans = 0;
   longint unsigned keys_used = 0;
 
+  // plaintext entries of DATA flits
+  longint unsigned entries[DIES][MC_COUNT];
+
   function new(rd2d_scoreboard sb, int stacks);
     this.sb = sb;
     this.stacks = stacks;
+    foreach (entries[d, c]) entries[d][c] = 0;
     for (int d = 0; d < DIES; d++) begin
       announced[d] = '0;
       announced_bypass[d] = 1'b0;
@@ -673,6 +677,7 @@ class rd2d_crypt_monitor;
   function void expect_held(rd2d_crypt_stack state, model_chan_e chan, logic [MODEL_W-1:0] payload,
                             logic [MODEL_W-1:0] mask, int seq, int slot);
     beats++;
+    entries[state.sender][chan]++;
     if (held(chan, state.sender, payload, mask)) return;
     if (sb.take_orphan(chan, state.sender, payload, mask)) orphans++;
     else

@@ -25,6 +25,18 @@ int crypt_epoch[DIES] = '{EPOCH_DEFAULT, EPOCH_DEFAULT};
 crypt_match_t crypt_match = '{mask3: 8'h03, value3: 8'h03, mask2: 8'h03, value2: 8'h02};
 bit crypt_keys_at_reset = 1'b1;
 
+// receive-buffer depths of the crypto build, in the order of the SBM_CAPS depth fields
+localparam int CRYPT_CAPS_CHANNELS = 6;
+localparam int CRYPT_RX_DEPTH[CRYPT_CAPS_CHANNELS] = '{64, 192, 64, 64, 192, 192};
+localparam string CRYPT_CAPS_NAMES[CRYPT_CAPS_CHANNELS] = '{"AW", "W", "B", "AR", "R", "S"};
+localparam int CRYPT_CAPS_S = 5;
+localparam int CRYPT_CAPS_DEPTH_LSB = 11;
+localparam int CRYPT_CAPS_DEPTH_W = 6;
+
+// one-beat writes and stream packets into die B's closed ports
+localparam int CRYPT_FILL_WRITES = 60;
+localparam int CRYPT_FILL_BEATS = 8;
+
 task automatic crypt_attach();
   crypt = new(env.sb, MODULES);
   for (int d = 0; d < DIES; d++) begin
@@ -841,6 +853,113 @@ task automatic test_crypt_regs();
   end
 endtask
 
+// frames that die sent
+function automatic void crypt_sent_frames(int die, output logic [SB_FRAME_W-1:0] frames[$]);
+  if (die == 0) frames = g_die[1].u_sb.sent;
+  else frames = g_die[0].u_sb.sent;
+endfunction
+
+// every SBM_CAPS of die gives the depth of each receive buffer in units of four entries minus one
+function automatic void crypt_check_caps(int die);
+  logic [SB_FRAME_W-1:0] frames[$];
+  string expected = "";
+  int seen = 0;
+  int wrong = 0;
+  for (int c = 0; c < CRYPT_CAPS_CHANNELS; c++)
+    expected = {expected, $sformatf(" %s %0d", CRYPT_CAPS_NAMES[c], CRYPT_RX_DEPTH[c] / 4 - 1)};
+  crypt_sent_frames(die, frames);
+  foreach (frames[i]) begin
+    logic [SB_PAYLOAD_W-1:0] payload = frame_payload(frames[i]);
+    string fields = "";
+    bit bad = 1'b0;
+    if (frames[i][0] || frame_code(frames[i]) != SBM_CAPS) continue;
+    for (int c = 0; c < CRYPT_CAPS_CHANNELS; c++) begin
+      int field = int'(payload[CRYPT_CAPS_DEPTH_LSB+CRYPT_CAPS_DEPTH_W*c+:CRYPT_CAPS_DEPTH_W]);
+      fields = {fields, $sformatf(" %s %0d", CRYPT_CAPS_NAMES[c], field)};
+      if (field != CRYPT_RX_DEPTH[c] / 4 - 1) bad = 1'b1;
+    end
+    if (seen == 0 || bad)
+      $display("%s: die %s SBM_CAPS %0d depth fields%s, expected%s", test_name, dies[die], seen, fields, expected);
+    if (bad && wrong == 0)
+      fail($sformatf("%s: die %s SBM_CAPS depth fields expected%s, seen%s", test_name, dies[die], expected, fields));
+    if (bad) wrong++;
+    seen++;
+  end
+  if (seen == 0) fail($sformatf("%s: SBM_CAPS expected from die %s, seen none", test_name, dies[die]));
+  else if (wrong != 0) $display("%s: die %s %0d of %0d SBM_CAPS with wrong depth fields", test_name, dies[die], wrong, seen);
+endfunction
+
+// until the count of chan entries that sender has packed stays put for settle link clocks
+task automatic crypt_wait_entries(int sender, model_chan_e chan, longint unsigned settle);
+  longint unsigned last;
+  repeat (settle) @(posedge link_clk[0]);
+  do begin
+    last = crypt.entries[sender][chan];
+    repeat (settle) @(posedge link_clk[0]);
+  end while (crypt.entries[sender][chan] != last);
+endtask
+
+// SBM_CAPS depth fields, and the credits that follow from them, with the pipelines bypassed
+task automatic test_crypt_rx_depth();
+  rd2d_random_workload workload = new(0);
+  longint unsigned stream_beats;
+  longint unsigned stream_freed;
+  longint unsigned start_entries[MC_COUNT];
+  longint unsigned start_count[MC_COUNT][DIES];
+  crypt_keep_frames();
+  for (int d = 0; d < DIES; d++) begin
+    env.phy_cfg[d].randomize_lanes();
+    env.mem[d].error_pct = 0;
+  end
+  env.sink[1].ready_pct = 0;
+  crypt_up('0);
+  for (int d = 0; d < DIES; d++) crypt_check_caps(d);
+
+  // stream beats into die B's closed stream output
+  workload.min_beats = CRYPT_FILL_BEATS;
+  workload.max_beats = CRYPT_FILL_BEATS;
+  env.src[0].workload = workload;
+  env.src[0].packets_left = 2 * CRYPT_RX_DEPTH[CRYPT_CAPS_S] / CRYPT_FILL_BEATS;
+  expect_within("stream beats A->B to stop at die B's S credit", 200000);
+  crypt_wait_entries(0, MC_S, 4000);
+
+  // an entry that die B's stream output has read is freed, and its credit comes back
+  stream_beats = crypt.entries[0][MC_S];
+  stream_freed = env.phy[0].credit_report[CH_S];
+  $display("%s: A->B stream beats sent with die B's stream output never ready %0d, of which %0d on credit that die B returned, die B's S buffer depth %0d",
+           test_name, stream_beats, stream_freed, CRYPT_RX_DEPTH[CRYPT_CAPS_S]);
+  if (stream_beats - stream_freed != CRYPT_RX_DEPTH[CRYPT_CAPS_S])
+    fail($sformatf("%s: A->B stream beats on the initial S credit expected equal to die B's S buffer depth %0d, seen %0d",
+                   test_name, CRYPT_RX_DEPTH[CRYPT_CAPS_S], stream_beats - stream_freed));
+  env.sink[1].ready_pct = 100;
+  drain(200000);
+
+  // one-beat writes into die B's manager port with AW and W ready low
+  foreach (start_entries[c]) start_entries[c] = crypt.entries[0][c];
+  foreach (start_count[c, d]) start_count[c][d] = env.sb.count[c][d];
+  env.mem[1].ready_pct = 0;
+  env.mgr[0].item.min_beats = 1;
+  env.mgr[0].item.max_beats = 1;
+  env.mgr[0].writes_left = CRYPT_FILL_WRITES;
+  expect_within("writes A->B to stop at die B's closed manager port", 100000);
+  crypt_wait_entries(0, MC_AW, 4000);
+  $display("%s: A->B sent %0d AW requests and %0d W beats of %0d one-beat writes with die B's AW and W ready low, die B's reported AW and W freed counts %0d and %0d",
+           test_name, crypt.entries[0][MC_AW] - start_entries[MC_AW], crypt.entries[0][MC_W] - start_entries[MC_W],
+           CRYPT_FILL_WRITES, env.phy[0].credit_report[CH_AW], env.phy[0].credit_report[CH_W]);
+  env.mem[1].ready_pct = 100;
+  drain(200000);
+  $display("%s: after die B's port opened, AW %0d W %0d delivered at die B, B %0d delivered at die A, lost AW %0d W %0d B %0d",
+           test_name, env.sb.count[MC_AW][0] - start_count[MC_AW][0], env.sb.count[MC_W][0] - start_count[MC_W][0],
+           env.sb.count[MC_B][1] - start_count[MC_B][1], env.sb.lost[MC_AW][0], env.sb.lost[MC_W][0],
+           env.sb.lost[MC_B][1]);
+  if (env.sb.count[MC_AW][0] - start_count[MC_AW][0] != CRYPT_FILL_WRITES ||
+      env.sb.count[MC_W][0] - start_count[MC_W][0] != CRYPT_FILL_WRITES || env.sb.count[MC_B][1] - start_count[MC_B][1] != CRYPT_FILL_WRITES)
+    fail($sformatf("%s: each of the %0d writes expected to complete once after die B's port opened", test_name, CRYPT_FILL_WRITES));
+  for (int d = 0; d < DIES; d++)
+    if (env.sb.lost[MC_AW][d] + env.sb.lost[MC_W][d] + env.sb.lost[MC_B][d] + env.sb.lost[MC_S][d] != 0)
+      fail($sformatf("%s: no entry %s expected lost without a link reset", test_name, route[d]));
+endtask
+
 task automatic run_crypt_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -872,6 +991,7 @@ task automatic run_crypt_test(string name, output bit found);
     "crypt_other_build": test_crypt_fail(CRYPT_FAIL_BUILD);
     "crypt_every_epoch": test_crypt_every_epoch();
     "crypt_regs": test_crypt_regs();
+    "crypt_rx_depth": test_crypt_rx_depth();
     default: found = 1'b0;
   endcase
 endtask
