@@ -1169,6 +1169,11 @@ Crypto tests
        stream beats that die A sends on its initial S credit into die B's
        closed stream output, and 60 one-beat writes into die B's manager
        port with AW and W ready low
+   * - ``top_crypt_straddle_hold``
+     - at x32 with stream 0 secure, stream 1 made secure at a retrain before
+       its keys are loaded while one of its beats straddles into the first
+       flit after the retrain: no integrity failure, stream 1 held until its
+       keys are loaded on both dies, then delivered
 
 Each crypto test was run once on its listed seed on the tree that wires the
 crypto units into ``rd2d_top`` (``make test``). 23 of the 31 pass, with the
@@ -1177,8 +1182,10 @@ flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
 checked 123 MAC slots in 70 epochs with no error. The figures are in the
 README, and the tests that fail are listed with their cases under Failing
 tests in the Known issues document.
-``top_crypt_rx_depth`` was added after that run and fails on its listed
-seed on this tree.
+``top_crypt_rx_depth`` and ``top_crypt_straddle_hold`` were added after
+that run and fail on their listed seeds on this tree. The second retries its
+retrain up to four times until a stream-1 beat straddles into the first flit
+after it, and fails when none does.
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and
@@ -1472,8 +1479,8 @@ coverage build.
   ``top_crypt_epoch_early``, ``top_crypt_secure_change``,
   ``top_crypt_set_held``, ``top_crypt_partner_reset``,
   ``top_crypt_settings_differ``, ``top_crypt_other_build``,
-  ``top_crypt_bond_traffic``, ``top_crypt_bond_flit_errors`` and
-  ``top_crypt_rx_depth`` (22 tests).
+  ``top_crypt_bond_traffic``, ``top_crypt_bond_flit_errors``,
+  ``top_crypt_rx_depth`` and ``top_crypt_straddle_hold`` (23 tests).
 
 Continuous integration also leaves these to ``make regress``:
 

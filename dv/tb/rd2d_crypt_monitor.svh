@@ -54,6 +54,7 @@ class rd2d_crypt_stack;
   logic [STRB_W-1:0] w_strb = '1;
   logic [DATA_W-1:0] beat_data[3];
   int beat_slots[3] = '{0, 0, 0};
+  int last_sstream = 0;
 
   function new(int sender, int stack);
     this.sender = sender;
@@ -137,13 +138,23 @@ class rd2d_crypt_monitor;
   longint unsigned orphans = 0;
   longint unsigned keys_used = 0;
 
-  // plaintext entries of DATA flits
+  // plaintext entries of DATA flits, DATA flits by sstream, and those that end inside a stream beat
   longint unsigned entries[DIES][MC_COUNT];
+  longint unsigned sstream_flits[DIES][CRYPT_STREAMS];
+  longint unsigned straddles[DIES] = '{0, 0};
+
+  // at the first flit packed after the last retrain: the stream of a beat straddling into it, or -1
+  int change_straddle[DIES] = '{-1, -1};
+  longint unsigned sstream_at_change[DIES][CRYPT_STREAMS];
 
   function new(rd2d_scoreboard sb, int stacks);
     this.sb = sb;
     this.stacks = stacks;
     foreach (entries[d, c]) entries[d][c] = 0;
+    foreach (sstream_flits[d, n]) begin
+      sstream_flits[d][n] = 0;
+      sstream_at_change[d][n] = 0;
+    end
     for (int d = 0; d < DIES; d++) begin
       announced[d] = '0;
       announced_bypass[d] = 1'b0;
@@ -346,6 +357,7 @@ class rd2d_crypt_monitor;
 
   function void flit(int sender, int stack, bit [FLIT_W-1:0] content, rd2d_phy_model phy);
     flit_hdr_t hdr = content[HDR_W-1:0];
+    crypt_hdr_t fields = hdr.crypt;
     rd2d_crypt_stack state = st[sender][stack];
     int seq = int'(hdr.seq);
     bit [FLIT_W-1:0] plain;
@@ -382,6 +394,9 @@ class rd2d_crypt_monitor;
     state.plain[seq] = plain;
     plaintext_log(phy, plain);
     unpack(state, plain);
+    sstream_flits[sender][fields.sstream]++;
+    if (fields.sstream != 0) state.last_sstream = int'(fields.sstream);
+    if (state.beat_slots[2] != 0) straddles[sender]++;
   endfunction
 
   // the flit was changed on the wire: its epoch and every later one must never commit
@@ -403,6 +418,8 @@ class rd2d_crypt_monitor;
   function void apply_change(rd2d_crypt_stack state);
     int s = state.sender;
     state.change_due = 1'b0;
+    change_straddle[s] = state.beat_slots[2] != 0 ? state.last_sstream : -1;
+    for (int n = 0; n < CRYPT_STREAMS; n++) sstream_at_change[s][n] = sstream_flits[s][n];
     if (announced[0] == announced[1] && !(bypass[s] && announced[s] != '0)) begin
       state.secure = announced[s];
       state.epoch_len = epoch_setting[s];

@@ -24,6 +24,8 @@ int crypt_epoch[DIES] = '{EPOCH_DEFAULT, EPOCH_DEFAULT};
 // the random workload's four TDEST values spread over streams 1 to 3
 crypt_match_t crypt_match = '{mask3: 8'h03, value3: 8'h03, mask2: 8'h03, value2: 8'h02};
 bit crypt_keys_at_reset = 1'b1;
+stream_mask_t crypt_initial_keys = CRYPT_ALL;
+bit crypt_force_x32 = 1'b0;
 
 // receive-buffer depths of the crypto build, in the order of the SBM_CAPS depth fields
 localparam int CRYPT_CAPS_CHANNELS = 6;
@@ -36,6 +38,13 @@ localparam int CRYPT_CAPS_DEPTH_W = 6;
 // one-beat writes and stream packets into die B's closed ports
 localparam int CRYPT_FILL_WRITES = 60;
 localparam int CRYPT_FILL_BEATS = 8;
+
+// stream 1 made secure at a retrain before its keys are loaded
+localparam stream_mask_t CRYPT_HOLD_BEFORE = 4'b0001;
+localparam stream_mask_t CRYPT_HOLD_AFTER = 4'b0011;
+localparam int CRYPT_HOLD_STREAM = 1;
+localparam int CRYPT_HOLD_TRIES = 4;
+localparam int CRYPT_HOLD_CYCLES = 4000;
 
 task automatic crypt_attach();
   crypt = new(env.sb, MODULES);
@@ -129,12 +138,13 @@ endtask
 task automatic crypt_load_initial();
   for (int d = 0; d < DIES; d++) begin
     if (DIE_CRYPTO[d] == 0 || DIE_CRYPTO[1-d] == 0) continue;
-    for (int n = 0; n < CRYPT_STREAMS; n++) crypt_load_pair(d, n, 0);
+    for (int n = 0; n < CRYPT_STREAMS; n++) if (crypt_initial_keys[n]) crypt_load_pair(d, n, 0);
   end
   for (int d = 0; d < DIES; d++) begin
     logic [15:0] mask = '0;
     if (DIE_CRYPTO[d] == 0 || DIE_CRYPTO[1-d] == 0) continue;
     for (int n = 0; n < CRYPT_STREAMS; n++) begin
+      if (!crypt_initial_keys[n]) continue;
       mask[keyvalid_bit(CRYPT_TX, n, 0)] = 1'b1;
       mask[keyvalid_bit(CRYPT_RX, n, 0)] = 1'b1;
     end
@@ -163,6 +173,11 @@ task automatic crypt_release_die(int die);
   join
   repeat (4) @(posedge sb_clk[die]);
   if (DIE_CRYPTO[die] != 0) crypt_settings(die, crypt_secure[die], crypt_epoch[die]);
+  if (crypt_force_x32) begin
+    logic [31:0] value;
+    read_reg(die, RI_CFG_LINK, value);
+    env.apb[die].write(RI_CFG_LINK, value | (32'h1 << rd2d_reg_map::field[RF_CFG_LINK_FORCE_X32]));
+  end
   repeat (32) @(posedge sb_clk[die]);
   @(posedge link_clk[die]);
   link_rst_n[die] <= 1'b1;
@@ -853,10 +868,23 @@ task automatic test_crypt_regs();
   end
 endtask
 
-// frames that die sent
+// SBM_CAPS frames that die sent, and the SBM_CTR frames of its link-layer inits
 function automatic void crypt_sent_frames(int die, output logic [SB_FRAME_W-1:0] frames[$]);
   if (die == 0) frames = g_die[1].u_sb.sent;
   else frames = g_die[0].u_sb.sent;
+endfunction
+
+function automatic int crypt_code_frames(int die, int code);
+  int count = 0;
+  logic [SB_FRAME_W-1:0] frames[$];
+  crypt_sent_frames(die, frames);
+  foreach (frames[i]) if (!frames[i][0] && frame_code(frames[i]) == code) count++;
+  return count;
+endfunction
+
+function automatic void crypt_forget_frames();
+  g_die[0].u_sb.sent.delete();
+  g_die[1].u_sb.sent.delete();
 endfunction
 
 // every SBM_CAPS of die gives the depth of each receive buffer in units of four entries minus one
@@ -960,6 +988,157 @@ task automatic test_crypt_rx_depth();
       fail($sformatf("%s: no entry %s expected lost without a link reset", test_name, route[d]));
 endtask
 
+// both dies in TS_ACTIVE, or a link-layer init, which its SBM_CTR messages show
+task automatic crypt_wait_up_or_reset(string what, output bit reset);
+  reset = 1'b0;
+  expect_within(what, 2 * LINKUP_LIMIT);
+  while (!(env.active[0] && env.active[1])) begin
+    if (crypt_code_frames(0, SBM_CTR) + crypt_code_frames(1, SBM_CTR) != 0) begin
+      reset = 1'b1;
+      return;
+    end
+    die_edges("sb", 0);
+  end
+endtask
+
+task automatic crypt_watch_reset(longint unsigned cycles, output bit reset);
+  reset = 1'b0;
+  expect_within("the link to stay in TS_ACTIVE", cycles + 1000);
+  repeat (cycles) begin
+    die_edges("link", 0);
+    if (crypt_code_frames(0, SBM_CTR) + crypt_code_frames(1, SBM_CTR) != 0 || !(env.active[0] && env.active[1])) begin
+      reset = 1'b1;
+      return;
+    end
+  end
+endtask
+
+// stream 1 made secure at a retrain before its keys, while its beats straddle the flits
+task automatic test_crypt_straddle_hold();
+  rd2d_crypt_pkg::key_t value[DIES];
+  rd2d_crypt_pkg::fixed_t field[DIES];
+  longint unsigned held_flits[DIES];
+  logic [31:0] status;
+  bit reset = 1'b0;
+  bit straddled = 1'b0;
+  int tries = 0;
+
+  expect_clean = 1'b0;
+  crypt_keep_frames();
+  crypt_initial_keys = CRYPT_HOLD_BEFORE;
+
+  // At x32 the link carries fewer slots than a stream beat in every fabric clock brings, so the
+  // stream queue backs up and most flits end inside a beat. AXI traffic is kept light.
+  crypt_force_x32 = 1'b1;
+  for (int d = 0; d < DIES; d++) begin
+    rd2d_random_workload workload = new(d);
+    workload.dests = 2;
+    workload.min_beats = 16;
+    env.src[d].workload = workload;
+    env.phy_cfg[d].randomize_lanes();
+    env.mem[d].error_pct = 0;
+    env.mgr[d].valid_pct = 10;
+    env.mem[d].valid_pct = 10;
+  end
+  crypt_up(CRYPT_HOLD_BEFORE, EPOCH_DEFAULT, 1'b0);
+  clear_irqs();
+  traffic(100000, 100000, 100000);
+  repeat (3000) @(posedge link_clk[0]);
+  crypt_forget_frames();
+
+  // a retrain that finds no stream-1 beat straddling is undone and tried again
+  while (!straddled && tries < CRYPT_HOLD_TRIES && !reset) begin
+    tries++;
+    if (tries > 1) begin
+      for (int d = 0; d < DIES; d++) crypt_settings(d, CRYPT_HOLD_BEFORE, EPOCH_DEFAULT);
+      die_edges("sb", 0, 64);
+      retrain_from(0, "stream 1 clear again");
+      crypt_wait_up_or_reset("both dies back in TS_ACTIVE with stream 1 clear", reset);
+      if (reset) break;
+      repeat ($urandom_range(3000, 1000)) @(posedge link_clk[0]);
+    end
+    for (int d = 0; d < DIES; d++) crypt_settings(d, CRYPT_HOLD_AFTER, EPOCH_DEFAULT);
+    die_edges("sb", 0, 64);
+    retrain_from(0, "stream 1 made secure without a key");
+    crypt_wait_up_or_reset("both dies back in TS_ACTIVE with stream 1 secure", reset);
+    if (!reset) crypt_watch_reset(CRYPT_HOLD_CYCLES, reset);
+    if (!reset)
+      for (int d = 0; d < DIES; d++)
+        crypt_check_status(d, CRYPT_HOLD_AFTER, 1'b0, $sformatf("after retrain %0d", tries));
+    for (int d = 0; d < DIES; d++) begin
+      held_flits[d] = crypt.sstream_flits[d][CRYPT_HOLD_STREAM] - crypt.sstream_at_change[d][CRYPT_HOLD_STREAM];
+      if (crypt.st[d][0].change_due) begin
+        held_flits[d] = 0;
+        if (!reset) fail($sformatf("%s: %s flits expected after the retrain, seen none", test_name, route[d]));
+      end
+    end
+    straddled = crypt.change_straddle[0] == CRYPT_HOLD_STREAM || crypt.change_straddle[1] == CRYPT_HOLD_STREAM;
+    $display(
+        "%s: retrain %0d to SECURE %04b, beat straddling into the first flit after it A->B stream %0d B->A stream %0d (-1 none), flits with stream-1 slots since A->B %0d B->A %0d, link cycle %0d",
+        test_name, tries, CRYPT_HOLD_AFTER, crypt.change_straddle[0], crypt.change_straddle[1], held_flits[0], held_flits[1],
+        env.link_cycle());
+    for (int d = 0; d < DIES; d++)
+      if (held_flits[d] != 0)
+        fail($sformatf("%s: %s stream 1 expected held while its transmit set is not valid, seen %0d flits with its slots",
+                       test_name, route[d], held_flits[d]));
+  end
+  for (int d = 0; d < DIES; d++) begin
+    longint unsigned total = 0;
+    for (int n = 0; n < CRYPT_STREAMS; n++) total += crypt.sstream_flits[d][n];
+    $display("%s: %s DATA flits ending inside a stream beat %0d of %0d", test_name, route[d], crypt.straddles[d], total);
+  end
+  if (!straddled && !reset)
+    fail($sformatf("%s: a stream-1 beat straddling a retrain expected within %0d retrains, seen none", test_name, CRYPT_HOLD_TRIES));
+
+  if (!reset) begin
+    // receive sets first, so that no flit names a set its receiver lacks
+    for (int d = 0; d < DIES; d++) begin
+      value[d] = rd2d_crypt_ref_pkg::random_key();
+      field[d] = crypt_random_fixed();
+      crypt_commit(1 - d, CRYPT_RX, CRYPT_HOLD_STREAM, 0, value[d], field[d]);
+    end
+    for (int d = 0; d < DIES; d++)
+      crypt_wait_valid(1 - d, 16'(1) << keyvalid_bit(CRYPT_RX, CRYPT_HOLD_STREAM, 0), "loading the receive set of stream 1");
+    for (int d = 0; d < DIES; d++) begin
+      held_flits[d] = crypt.sstream_flits[d][CRYPT_HOLD_STREAM] - crypt.sstream_at_change[d][CRYPT_HOLD_STREAM];
+      if (held_flits[d] != 0)
+        fail($sformatf("%s: %s stream 1 expected held until its transmit set is loaded, seen %0d flits with its slots",
+                       test_name, route[d], held_flits[d]));
+      held_flits[d] = crypt.sstream_flits[d][CRYPT_HOLD_STREAM];
+      crypt_commit(d, CRYPT_TX, CRYPT_HOLD_STREAM, 0, value[d], field[d]);
+    end
+    for (int d = 0; d < DIES; d++)
+      crypt_wait_valid(d, 16'(1) << keyvalid_bit(CRYPT_TX, CRYPT_HOLD_STREAM, 0), "loading the transmit set of stream 1");
+    crypt_watch_reset(CRYPT_HOLD_CYCLES, reset);
+    for (int d = 0; d < DIES; d++) begin
+      $display("%s: %s flits with stream-1 slots after its keys were loaded %0d", test_name, route[d],
+               crypt.sstream_flits[d][CRYPT_HOLD_STREAM] - held_flits[d]);
+      if (!reset && crypt.sstream_flits[d][CRYPT_HOLD_STREAM] == held_flits[d])
+        fail($sformatf("%s: %s stream 1 expected to flow once its keys are loaded, seen no flit with its slots",
+                       test_name, route[d]));
+    end
+  end
+
+  crypt_stop_traffic();
+  if (reset) fail($sformatf("%s: link expected to stay up, seen a link reset or loss at link cycle %0d (SBM_CTR from die A %0d, die B %0d)",
+                            test_name, env.link_cycle(), crypt_code_frames(0, SBM_CTR), crypt_code_frames(1, SBM_CTR)));
+  else drain(600000);
+  for (int d = 0; d < DIES; d++) begin
+    logic [31:0] causes;
+    crypt_check_integrity(d, 0);
+    crypt_status(d, status);
+    read_reg(d, RI_IRQ_STATUS, causes);
+    $display("%s: die %s REG_CRYPT_STATUS %08h REG_IRQ_STATUS %08h", test_name, dies[d], status, causes);
+    if (status[CS_INTEGRITY+:4] != '0)
+      fail($sformatf("%s: die %s REG_CRYPT_STATUS.INTEGRITY expected clear, seen %08h", test_name, dies[d], status));
+    if (causes[IRQ_INTEGRITY] || causes[IRQ_SET_HELD] || causes[IRQ_KEY_REFUSED])
+      fail($sformatf("%s: die %s INTEGRITY, SET_HELD and KEY_REFUSED causes expected clear, seen REG_IRQ_STATUS %08h",
+                     test_name, dies[d], causes));
+    if (!reset && env.sb.lost[MC_S][d] != 0)
+      fail($sformatf("%s: %s no stream beat expected lost, seen %0d", test_name, route[d], env.sb.lost[MC_S][d]));
+  end
+endtask
+
 task automatic run_crypt_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -992,6 +1171,7 @@ task automatic run_crypt_test(string name, output bit found);
     "crypt_every_epoch": test_crypt_every_epoch();
     "crypt_regs": test_crypt_regs();
     "crypt_rx_depth": test_crypt_rx_depth();
+    "crypt_straddle_hold": test_crypt_straddle_hold();
     default: found = 1'b0;
   endcase
 endtask
