@@ -470,6 +470,7 @@ module rd2d_proto
       .i_rst_n        (i_fab_rst_n),
       .i_up           (fab_up),
       .i_failed       (fab_failed),
+      .i_active       (fab_active),
       .i_match        (fab_match),
       .i_match_valid  (fab_match_valid),
       .i_s_axis_tvalid(i_s_axis_tvalid),

@@ -7,6 +7,7 @@ module rd2d_proto_stream
     input  logic                       i_rst_n,
     input  logic                       i_up,
     input  logic                       i_failed,
+    input  logic                       i_active,
     input  crypt_match_t               i_match,
     input  logic                       i_match_valid,
     input  logic                       i_s_axis_tvalid,
@@ -37,6 +38,7 @@ module rd2d_proto_stream
   // outbound packet cut at a link loss
   logic out_open_r;
   logic out_cut_r;
+  logic out_wait_r;
   logic out_drop;
   logic out_up;
   logic out_take;
@@ -46,8 +48,10 @@ module rd2d_proto_stream
   assign out_drop = out_cut_r || i_failed;
 
   // No beat is taken before the matchers have crossed after a fabric reset, so that no packet is
-  // classified by the reset value of a setting that the link domain has already changed.
-  assign out_up = i_up && i_match_valid;
+  // classified by the reset value of a setting that the link domain has already changed. A new
+  // packet also waits from a link loss until the link is active again, as the subordinate port's
+  // requests do, because the training after the loss may reset the link layer once more.
+  assign out_up = i_up && i_match_valid && (out_open_r || !out_wait_r);
   assign o_s_axis_tready = out_drop || (out_up && i_tx_ready);
   assign o_tx_push = i_s_axis_tvalid && !out_drop && out_up && i_tx_ready;
   assign o_tx_beat = '{
@@ -64,6 +68,7 @@ module rd2d_proto_stream
     if (!i_rst_n) begin
       out_open_r <= 1'b0;
       out_cut_r  <= 1'b0;
+      out_wait_r <= 1'b1;
     end else begin
       if (out_take) begin
         out_open_r <= !i_s_axis_tlast;
@@ -72,6 +77,11 @@ module rd2d_proto_stream
         out_cut_r <= 1'b0;
       end else if (!i_up && out_open_r) begin
         out_cut_r <= 1'b1;
+      end
+      if (!i_up) begin
+        out_wait_r <= 1'b1;
+      end else if (i_active) begin
+        out_wait_r <= 1'b0;
       end
     end
   end
@@ -187,6 +197,9 @@ module rd2d_proto_stream
   a_push_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_push |-> (CRYPTO != 0) == (o_tx_beat.stream != '0));
+  a_head_after_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_take && !out_open_r && out_wait_r |-> out_drop);
 `endif
 
 endmodule

@@ -311,6 +311,7 @@ module tb_proto;
   bit retrain = 1'b0;
   int unsigned sub_waits = 0;
   int unsigned mgr_waits = 0;
+  int unsigned stream_waits = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -707,7 +708,12 @@ module tb_proto;
 
   always @(posedge fab_clk) begin
     if (fab_rst_n) begin
+      if (sub_wait_active && !in_failed && u_dut.fab_up && ti_valid && !ti_ready && s_idx == 0)
+        stream_waits++;
       if (ti_valid && ti_ready) begin
+        if (sub_wait_active && !in_failed && s_idx == 0)
+          fail($sformatf("stream packet %0d taken after a link loss before the link is active",
+                         s_pkt));
         s_exp.push_back('{pkt: s_pkt, idx: s_idx, last: ti_last, dest: ti_dest, user: ti_user,
                         maybe_lost: new_txn_flag()});
         if (ti_last) begin
@@ -1511,10 +1517,11 @@ module tb_proto;
              sub_waits, mgr_waits);
     if (sub_waits == 0 || mgr_waits == 0)
       fail("no request was held back after a link loss at one of the ports");
+    $display("tb_proto: stream packets held after a link loss for %0d cycles", stream_waits);
+    if (stream_waits == 0) fail("no stream packet was held back after a link loss");
     if (max_commit_step < 4) fail("commits never jumped by several entries");
-    $display("tb_proto: %0d stream beats taken while the link was down after a reset",
-             down_accepts);
-    if (down_accepts == 0) fail("no stream beat was taken while the link was down");
+    $display("tb_proto: %0d stream beats taken while the link was not active", down_accepts);
+    if (down_accepts == 0) fail("no stream beat was taken while the link was not active");
     if (STACKS > 1) begin
       $display(
           "tb_proto: %0d stack pauses, channels held %0d cycles at a deal turn and %0d at a merge turn",

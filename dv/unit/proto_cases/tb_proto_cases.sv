@@ -307,12 +307,17 @@ module tb_proto_cases;
   bit s_out_open = 1'b0;
   s_beat_t s_out_last_beat;
   int drop_expected = 0;
+  bit s_loss_due = 1'b0;
+  bit s_wait_up = 1'b0;
+  int s_heads_held = 0;
+  int s_cut_losses = 0;
 
   // agent queues and knobs
   ax_req_t drv_aw[$];
   ax_req_t drv_ar[$];
   w_beat_t drv_w[$];
   s_beat_t drv_s[$];
+  bit s_steady = 1'b0;
   b_rsp_t m_b_todo[$];
   r_beat_t m_r_todo[$];
   bit auto_b = 1'b1;
@@ -627,6 +632,10 @@ module tb_proto_cases;
 
   // stream model
   function automatic void stream_in_taken(s_beat_t beat);
+    if (!s_in_open && !s_in_dropping && !failed_mode)
+      `CHECK(!s_wait_up, $sformatf(
+             "stream packet to dest %0d taken after a link loss before the link is active",
+             beat.dest))
     if (failed_mode || s_in_dropping) begin
       if (beat.last) begin
         drop_expected++;
@@ -701,15 +710,26 @@ module tb_proto_cases;
     link_w_count = 0;
     session++;
 
-    if (s_in_open) s_in_dropping = 1'b1;
-    s_in_open = 1'b0;
-    exp_txq_s.delete();
+    s_loss_due = 1'b1;
     exp_m_s.delete();
     if (s_out_open) begin
       exp_m_s.push_back('{stream: '0, last: 1'b1, user: s_out_last_beat.user,
                         dest: s_out_last_beat.dest, data: '0});
       drop_expected++;
     end
+  endfunction
+
+  // The stream input sees the loss when the fabric view of the link goes down. Every beat
+  // taken before that is flushed with the send queues, and a packet still open is cut.
+  function automatic void stream_in_loss();
+    s_loss_due = 1'b0;
+    if (s_in_open) begin
+      s_in_dropping = 1'b1;
+      s_cut_losses++;
+    end
+    s_in_open = 1'b0;
+    exp_txq_s.delete();
+    s_wait_up = 1'b1;
   endfunction
 
   // the local agents are reset with the fabric domain
@@ -833,9 +853,8 @@ module tb_proto_cases;
       s_arvalid <= 1'b1;
     end
     if (si_valid && o_s_axis_tready && fab_rst_n) si_valid <= 1'b0;
-    if ((!si_valid || (o_s_axis_tready && fab_rst_n)) && drv_s.size() > 0 && $urandom_range(
-            3
-        ) != 0) begin
+    if ((!si_valid || (o_s_axis_tready && fab_rst_n)) && drv_s.size() > 0 &&
+        (s_steady || $urandom_range(3) != 0)) begin
       si <= drv_s.pop_front();
       si_valid <= 1'b1;
     end
@@ -894,6 +913,9 @@ module tb_proto_cases;
       if (o_m_axi_arvalid && m_arready) mgr_ar_seen(m_ar_out);
       if (m_bvalid && o_m_axi_bready) mgr_b_taken(m_b);
       if (m_rvalid && o_m_axi_rready) mgr_r_taken(m_r);
+      if (s_loss_due && !dut.fab_up) stream_in_loss();
+      if (s_wait_up && dut.fab_up && si_valid && !o_s_axis_tready && !s_in_open && !s_in_dropping)
+        s_heads_held++;
       if (si_valid && o_s_axis_tready) stream_in_taken(si);
       if (o_m_axis_tvalid && so_ready)
         stream_out_seen('{stream: '0, last: o_m_axis_tlast, user: o_m_axis_tuser,
@@ -1256,6 +1278,7 @@ module tb_proto_cases;
     pop_stop = 1'b0;
     @(posedge link_clk);
     sub_wait_up = 1'b0;
+    s_wait_up   = 1'b0;
   endtask
 
   task automatic bring_up();
@@ -1584,10 +1607,10 @@ module tb_proto_cases;
     return text;
   endfunction
 
-  // Every turn is left at stack 1 before a link reset. Stream packets X and Y are taken
-  // while the link is down, and writes X and Y of one ID wait at the subordinate port
-  // until the link is active. Both must be dealt from stack 0, and the partner's writes
-  // and packets sent after the reset must be merged from stack 0, or Y passes X.
+  // Every turn is left at stack 1 before a link reset. Stream packets X and Y and writes
+  // X and Y of one ID are offered while the link is down and wait until the link is
+  // active. Both must be dealt from stack 0, and the partner's writes and packets sent
+  // after the reset must be merged from stack 0, or Y passes X.
   task automatic test_dealt_after_reset();
     ax_req_t write_x;
     ax_req_t write_y;
@@ -1626,8 +1649,8 @@ module tb_proto_cases;
         for (int beat = 0; beat < 3; beat++) drv_w.push_back(make_w(beat == 2, beat == 1));
         drv_aw.push_back(write_y);
         for (int beat = 0; beat < 2; beat++) drv_w.push_back(make_w(beat == 1, 1'b0));
-        `WAIT_FAB(drv_s.size() == 0 && !si_valid, 200, "stream packets X and Y to be taken")
-        `CHECK(!ll_ctrl.active, "stream packets X and Y were not taken while the link was down")
+        `WAIT_FAB(ll_ctrl.active, 1000, "the link to be active again")
+        `CHECK(exp_txq_s.size() == 0, "stream packet X or Y was taken while the link was down")
         `CHECK(sub_wr.size() == 0, "a write was taken while the link was down")
       end
     join
@@ -1665,6 +1688,66 @@ module tb_proto_cases;
     check_drop_count();
   endtask
 
+  // Two-beat packets are offered at the stream input in every cycle across link losses
+  // whose training resets the link layer once more before the link is active. No packet
+  // is taken from the loss until the link is active, a packet cut at a loss is dropped
+  // and counted, and every packet taken later crosses.
+  bit s_feed = 1'b0;
+  int s_fed = 0;
+
+  always @(posedge fab_clk) begin
+    if (s_feed && drv_s.size() < 4) begin
+      drv_s.push_back(make_s(TDEST_W'(s_fed), TUSER_W'(s_fed), 1'b0));
+      drv_s.push_back(make_s(TDEST_W'(s_fed), TUSER_W'(s_fed), 1'b1));
+      s_fed++;
+    end
+  end
+
+  task automatic link_loss_retrained(int first_cycles, int second_cycles);
+    rx_stop  = 1'b1;
+    pop_stop = 1'b1;
+    repeat (3) @(posedge link_clk);
+    ll_ctrl.active <= 1'b0;
+    for (int pass = 0; pass < 2; pass++) begin
+      ll_ctrl.link_reset <= 1'b1;
+      note("link reset");
+      model_link_loss();
+      repeat (8) @(posedge link_clk);
+      ll_ctrl.link_reset <= 1'b0;
+      repeat (pass == 0 ? first_cycles : second_cycles) @(posedge link_clk);
+    end
+    rx_stop = 1'b0;
+    link_up_again();
+  endtask
+
+  task automatic test_stream_after_reset();
+    int held_before;
+    int taken_before;
+    bring_up();
+    s_steady = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      s_feed = 1'b1;
+      repeat ($urandom_range(60, 90)) @(posedge fab_clk);
+      held_before = s_heads_held;
+      link_loss_retrained($urandom_range(100, 160), $urandom_range(40, 80));
+      `CHECK(s_heads_held > held_before, $sformatf(
+             "round %0d: no packet was offered while the link trained", round))
+      taken_before = s_fed;
+      repeat (200) @(posedge fab_clk);
+      s_feed = 1'b0;
+      `CHECK(s_fed > taken_before + 20, $sformatf(
+             "round %0d: %0d packets taken in 200 cycles after the link came back", round,
+             s_fed - taken_before))
+      drain(4000, "the packets taken after the link came back");
+    end
+    $display("tb_proto_cases %s: %0d packets, %0d cycles with a packet held, %0d cut at a loss",
+             test_name, s_fed, s_heads_held, s_cut_losses);
+    `CHECK(s_cut_losses > 0, "no link loss met an open packet")
+    s_steady = 1'b0;
+    fresh_traffic(8'h70);
+    check_drop_count();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "copy_deadlock";
     verbose = $test$plusargs("verbose");
@@ -1675,6 +1758,7 @@ module tb_proto_cases;
       "failed_mode": test_failed_mode();
       "fabric_reset": test_fabric_reset();
       "dealt_after_reset": test_dealt_after_reset();
+      "stream_after_reset": test_stream_after_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("tb_proto_cases %s: PASS, %0d checks", test_name, checks);
