@@ -1953,6 +1953,9 @@ Stream ports.
 * At the stream input, a packet that was open (some beats accepted, TLAST not
   yet accepted) is dropped up to and including its TLAST beat. It counts once
   in ``REG_CNT_DROP`` when its TLAST beat is taken.
+* From a link loss until the link is active again, the stream input accepts
+  no first beat of a new packet, other than those accepted and dropped in
+  ``TS_FAILED``.
 * At the stream output, a packet that was open (some beats delivered, no
   TLAST yet) is closed with one extra beat with TDATA zero, TLAST set and the
   packet's TDEST and TUSER. It counts once in ``REG_CNT_DROP`` when that beat
