@@ -80,12 +80,14 @@ Reset of one domain alone
        and credits are discarded. Both halves of every asynchronous FIFO are
        reset through a handshake with the fabric domain before either side
        accepts traffic again. The fabric ports stay out of reset and perform
-       the link-reset completions of `Errors and resets`_. The partner die
-       sees the capabilities announce a fresh link layer and performs a link
-       reset of its own. The event counters clear. Registers in the sideband
-       domain keep their values, and the settings mirror resends them. The
-       sideband keeps its session. The mirrored status reads zero until the
-       first status mirror after the reset (see `Status`_).
+       the link-reset completions of `Errors and resets`_. The training epoch
+       is kept (see `Message codes`_). The partner die takes the new
+       capabilities as a restart, sees them announce a fresh link layer and
+       performs a link reset of its own. The event counters clear. Registers
+       in the sideband domain keep their values, and the settings mirror
+       resends them. The sideband keeps its session. The mirrored status
+       reads zero until the first status mirror after the reset (see
+       `Status`_).
    * - fabric domain
      - The agents attached to the local fabric ports are taken to be reset
        with it, so the local ports start empty and complete nothing that was
@@ -840,9 +842,11 @@ or ``TS_CAPS`` replace the ones received before, and the die sends its own
 again. A sideband that goes down in ``TS_CAPS``, or a partner that starts a
 new sideband session in either state, sends the die back to ``TS_SB_UP``.
 Either way the attempt goes on and keeps its timer. From ``TS_PHY_RATE`` on,
-new capabilities are taken as a restart of the partner, and a lost sideband
-or a new session restarts the attempt at ``TS_SB_UP``. The attempt is
-counted, and new capabilities are used in the next one.
+every ``SBM_CAPS`` is taken as a restart of the partner, whatever its epoch,
+because the partner sends none in an attempt once the die has left
+``TS_CAPS``. A lost sideband or a new session restarts the attempt at
+``TS_SB_UP``. The attempt is counted, and new capabilities are used in the
+next one.
 
 With timeouts on, training therefore reaches ``TS_ACTIVE`` or ``TS_FAILED``
 whatever the partner does. An attempt has 20 waits: the capabilities
@@ -1844,9 +1848,13 @@ A training message is acknowledged by a reply with the same code and payload
 0. A second copy of a training message within one attempt is ignored.
 
 Every attempt has a 3-bit epoch, counted up when the attempt sends its first
-``SBM_CAPS``. A die goes past ``TS_CAPS`` only when it holds a partner
-``SBM_CAPS`` that reports the die's own current epoch as received, so each
-die sends ``SBM_CAPS`` again when a new partner epoch arrives.
+``SBM_CAPS``. The epoch is reset with the sideband domain and kept over a
+link-domain reset, so the attempt after a link-domain reset never has the
+epoch of the one it abandoned, whose messages the sideband may still
+deliver. A new session of the partner voids the epoch held from it. A die
+goes past ``TS_CAPS`` only when it holds a partner ``SBM_CAPS`` that reports
+the die's own current epoch as received, so each die sends ``SBM_CAPS``
+again when a new partner epoch arrives.
 ``SBM_STEP``, ``SBM_MAP``, ``SBM_MAP_ECHO`` and a non-final ``SBM_FAIL`` are
 taken only when their epoch equals the partner's latest ``SBM_CAPS`` epoch,
 and are dropped otherwise, so a message from an abandoned attempt never

@@ -80,6 +80,7 @@ module rd2d_train_seq_props
   ) u_seq (
       .i_clk           (i_clk),
       .i_rst_n         (started_r),
+      .i_epoch_rst_n   (started_r),
       .i_ref_pulse     (i_ref_pulse),
       .i_cfg_pending   (i_cfg_pending),
       .i_cfg_seen      (i_cfg_seen),
@@ -174,6 +175,7 @@ module rd2d_train_seq_props
   ) u_fair (
       .i_clk           (i_clk),
       .i_rst_n         (started_r),
+      .i_epoch_rst_n   (started_r),
       .i_ref_pulse     (i_ref_pulse),
       .i_cfg_pending   (i_fair_cfg_pending),
       .i_cfg_seen      (i_fair_cfg_seen),

@@ -497,12 +497,26 @@ module rd2d_top
       .o_partner_new  (sb_partner_new)
   );
 
+  // The training epoch restarts with the sideband session, not with the link domain. The
+  // synchronizer has no reset of its own, because the sideband reset fills its stages.
+  logic epoch_rst_n;
+
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_epoch_rst_sync (
+      .i_clk  (i_link_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_sb_rst_n),
+      .o_q    (epoch_rst_n)
+  );
+
   rd2d_train_seq #(
       .MODULES(MODULES),
       .CRYPTO (CRYPTO)
   ) u_train_seq (
       .i_clk           (i_link_clk),
       .i_rst_n         (i_link_rst_n),
+      .i_epoch_rst_n   (epoch_rst_n),
       .i_ref_pulse     (i_ref_pulse),
       .i_cfg_pending   (cfg_pending),
       .i_cfg_seen      (cfg_seen),

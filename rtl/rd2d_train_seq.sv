@@ -6,6 +6,7 @@ module rd2d_train_seq
 ) (
     input  logic                                                   i_clk,
     input  logic                                                   i_rst_n,
+    input  logic                                                   i_epoch_rst_n,
     input  logic                                                   i_ref_pulse,
     input  link_cfg_t                                              i_cfg_pending,
     input  logic                                                   i_cfg_seen,
@@ -306,6 +307,7 @@ module rd2d_train_seq
   ) u_fsm (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_epoch_rst_n     (i_epoch_rst_n),
       .i_cfg_pending     (i_cfg_pending),
       .i_cfg_seen        (i_cfg_seen),
       .i_sw_retrain      (i_sw_retrain),

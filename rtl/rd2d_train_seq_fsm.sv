@@ -10,6 +10,7 @@ module rd2d_train_seq_fsm
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_epoch_rst_n,
     input  link_cfg_t                       i_cfg_pending,
     input  logic                            i_cfg_seen,
     input  logic                            i_sw_retrain,
@@ -124,6 +125,7 @@ module rd2d_train_seq_fsm
   // state groups
   logic                       training;
   logic                       caps_phase;
+  logic                       caps_start;
   logic                       timed_out;
   logic         [TIMER_W-1:0] timer_count;
   logic                       tx_free;
@@ -144,6 +146,17 @@ module rd2d_train_seq_fsm
   assign attempts_limit = cfg_load_r ? i_cfg_pending.attempts : cfg_r.attempts;
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, attempts_limit};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
+  assign caps_start = (state_r == TS_SB_UP) && i_sb_up && tx_free && !cfg_load_r;
+
+  // The epoch outlives a link-domain reset, because the sideband may still deliver
+  // messages of the abandoned attempt. It restarts with the sideband session.
+  always_ff @(posedge i_clk) begin
+    if (!i_epoch_rst_n) begin
+      epoch_r <= '0;
+    end else if (i_rst_n && caps_start) begin
+      epoch_r <= epoch_r + 1'b1;
+    end
+  end
 
   // sequencer
   always_ff @(posedge i_clk) begin
@@ -159,7 +172,6 @@ module rd2d_train_seq_fsm
       cfg_load_r         <= 1'b0;
       linkup_cycles_r    <= '0;
       ev_retrain_r       <= 1'b0;
-      epoch_r            <= '0;
       peer_epoch_valid_r <= 1'b0;
       caps_rx_r          <= 1'b0;
       caps_ok_r          <= 1'b0;
@@ -239,8 +251,7 @@ module rd2d_train_seq_fsm
         // The capabilities carry the settings, so they wait for them. The timer runs on
         // into TS_CAPS, so both states together get one step timeout per attempt.
         TS_SB_UP: begin
-          if (i_sb_up && tx_free && !cfg_load_r) begin
-            epoch_r       <= epoch_r + 1'b1;
+          if (caps_start) begin
             caps_ok_r     <= caps_rx_r && i_caps_seen_next;
             caps_resend_r <= 1'b0;
             send(SBM_CAPS, i_caps_payload);
@@ -520,7 +531,7 @@ module rd2d_train_seq_fsm
       end else if (state_r == TS_FAILED) begin
         begin_training(1'b0);
         take_caps();
-      end else if (i_rx.caps_new && training) begin
+      end else if (training) begin
         restart_attempt();
         if (!last_attempt) begin
           take_caps();

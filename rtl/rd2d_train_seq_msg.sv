@@ -101,9 +101,11 @@ module rd2d_train_seq_msg
   assign rx_map1 = (MODULES > 1) && other && (code == SBM_MAP1);
   assign rx_echo1 = (MODULES > 1) && other && (code == SBM_MAP1_ECHO);
 
-  // a restart on the last attempt goes to FAILED and drops the capabilities
+  // Once this die has left TS_CAPS the partner sends no CAPS until it restarts, so from
+  // TS_PHY_RATE on every CAPS is a restart, whatever its epoch. On the last attempt the
+  // restart goes to FAILED and drops the capabilities.
   assign take_caps = rx_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
-                                || (rx_caps_new && training && !i_last_attempt));
+                                || (training && !i_last_attempt));
 
   // partner record
   always_ff @(posedge i_clk) begin
