@@ -142,6 +142,8 @@ module tb_train_seq;
   logic [1:0] ev_retrain;
   logic [1:0][31:0] linkup_cycles;
   logic [1:0] tx_stall;
+  logic [1:0] unit_hold;
+  logic echo_hold;
   logic [1:0] seq_tx_ready;
   logic hold_mode;
   logic hold_armed;
@@ -204,6 +206,26 @@ module tb_train_seq;
     end
   end
 
+  // The epoch restarts with the sideband reset, brought into the link domain as the top does.
+  // A test can also clear it with a link-domain reset, as a partner that reuses its epoch.
+  logic [1:0] epoch_rst_n;
+  logic [1:0] epoch_clear;
+
+  for (genvar die = 0; die < 2; die++) begin : g_epoch_rst
+    logic sb_rst_link_n;
+
+    rd2d_sync #(
+        .WIDTH(1)
+    ) u_epoch_rst_sync (
+        .i_clk  (link_clk[die]),
+        .i_rst_n(1'b1),
+        .i_d    (sb_rst_n[die]),
+        .o_q    (sb_rst_link_n)
+    );
+
+    assign epoch_rst_n[die] = sb_rst_link_n && !epoch_clear[die];
+  end
+
   for (genvar die = 0; die < 2; die++) begin : g_die
     localparam int unsigned M = DIE_MODULES[die];
 
@@ -246,6 +268,7 @@ module tb_train_seq;
     ) u_seq (
         .i_clk           (link_clk[die]),
         .i_rst_n         (link_rst_n[die]),
+        .i_epoch_rst_n   (epoch_rst_n[die]),
         .i_ref_pulse     (ref_pulse[die]),
         .i_cfg_pending   (cfg_pending[die]),
         .i_cfg_seen      (1'b1),
@@ -263,17 +286,17 @@ module tb_train_seq;
         .i_sb_partner_new(partner_new[die]),
         .o_phy_rate      (phy_rate[die]),
         .o_phy_cal_req   (phy_cal_req[die][M-1:0]),
-        .i_phy_cal_done  (phy_cal_done[die][M-1:0]),
+        .i_phy_cal_done  (phy_cal_done[die][M-1:0] & ~{M{unit_hold[die]}}),
         .i_phy_ready     (phy_ready[die][M-1:0]),
         .o_cal_start     (cal_start[die][M-1:0]),
-        .i_cal_done      (cal_done[die][M-1:0]),
+        .i_cal_done      (cal_done[die][M-1:0] & ~{M{unit_hold[die]}}),
         .i_cal_fail      (cal_fail[die][M-1:0]),
         .o_track_enable  (track_enable[die][M-1:0]),
         .o_eye_start     (eye_start[die][M-1:0]),
-        .i_eye_done      (eye_done[die][M-1:0]),
+        .i_eye_done      (eye_done[die][M-1:0] & ~{M{unit_hold[die]}}),
         .i_eye_fail      (eye_fail[die][M-1:0]),
         .o_dsk_start     (dsk_start[die]),
-        .i_dsk_done      (dsk_done[die]),
+        .i_dsk_done      (dsk_done[die] && !unit_hold[die]),
         .i_dsk_fail      (dsk_fail[die][M-1:0]),
         .o_dsk_exclude   (dsk_exclude[die][M-1:0]),
         .i_drift_retrain (drift_retrain[die][M-1:0]),
@@ -288,7 +311,7 @@ module tb_train_seq;
         .o_credit_load   (credit_load[die]),
         .o_marker_req    (marker_req[die][M-1:0]),
         .i_marker_sent   (marker_sent[die][M-1:0]),
-        .i_marker_seen   (marker_seen[die][M-1:0]),
+        .i_marker_seen   (marker_seen[die][M-1:0] & ~{M{unit_hold[die]}}),
         .i_marker_latency(marker_latency[die][M-1:0]),
         .i_retry_retrain (retry_retrain[die][M-1:0]),
         .o_state         (state[die]),
@@ -580,7 +603,8 @@ module tb_train_seq;
 
   initial stall_mode = $test$plusargs("stall_done");
 
-  assign tx_stall[1] = 1'b0;
+  assign tx_stall[1] = unit_hold[1] || (echo_hold && msg_tx_valid[1] && msg_tx[1].code == (
+      (DIE_MODULES[1] > 1) ? SBM_MAP1_ECHO : SBM_MAP_ECHO));
   assign tx_stall[0] = stall_r || (stall_mode && !stall_used && msg_tx_valid[0]
       && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd1);
 
@@ -591,7 +615,7 @@ module tb_train_seq;
   assign tx_hold = hold_r || (hold_armed && !hold_used && msg_tx_valid[0]
       && msg_tx[0].code == SBM_STEP && tx_payload[0].step.step == 3'd5);
   assign seq_tx_ready[0] = !tx_hold && (copied_r || (msg_tx_ready[0] && !tx_stall[0]));
-  assign seq_tx_ready[1] = msg_tx_ready[1];
+  assign seq_tx_ready[1] = msg_tx_ready[1] && !tx_stall[1];
 
   always @(posedge link_clk[0]) begin
     if (!link_rst_n[0]) begin
@@ -774,6 +798,150 @@ module tb_train_seq;
     $fatal(1, "watchdog");
   end
 
+  // epoch of each die's last SBM_CAPS, and the SBM_FAIL each die sends
+  logic [1:0][TRAIN_EPOCH_W-1:0] caps_epoch_sent;
+  int fails_sent[2];
+
+  for (genvar die = 0; die < 2; die++) begin : g_sent
+    always @(posedge link_clk[die]) begin
+      if (link_rst_n[die] && msg_tx_valid[die] && seq_tx_ready[die]) begin
+        if (msg_tx[die].code == SBM_CAPS) caps_epoch_sent[die] <= tx_payload[die].caps.epoch;
+        if (msg_tx[die].code == SBM_FAIL) fails_sent[die]++;
+      end
+    end
+  end
+
+  // Die 0's link domain is reset while die 1 is in each state from TS_PHY_RATE to TS_MARKER
+  // of their first training. Die 1 must take die 0's next SBM_CAPS as a restart at once, and
+  // both must train again, with a link reset each, within one step timeout and without
+  // SBM_FAIL. With same_epoch die 0's epoch restarts too, so that its new attempt carries
+  // the epoch of the abandoned one.
+  task automatic link_reset_restart_test();
+    train_state_e targets[8] = '{
+        TS_PHY_RATE,
+        TS_CLK_CAL,
+        TS_EYE,
+        TS_DESKEW,
+        TS_REPAIR,
+        TS_AGREE,
+        TS_LL_INIT,
+        TS_MARKER
+    };
+    bit same_epoch;
+    int step_cycles;
+    int cycles;
+    int worst;
+    logic [TRAIN_EPOCH_W-1:0] abandoned;
+    logic [TRAIN_EPOCH_W-1:0] fresh_epoch;
+    train_state_e taken_in;
+    int resets_before[2];
+    int fails_before[2];
+    bit taken[train_state_e];
+
+    same_epoch = $test$plusargs("same_epoch");
+    step_cycles = 64 * cfg_pending[0].step_timeout;
+    worst = 0;
+    foreach (targets[round]) begin
+      // Both dies start from reset, so that both are in their first training. With same_epoch
+      // die 0 must be on epoch 1, which a new sideband session during its capabilities
+      // exchange can move on.
+      for (int tries = 0; tries < 10; tries++) begin
+        attempts_fail = 0;
+        sb_rst_n = '0;
+        link_rst_n = '0;
+        repeat (20) @(posedge sb_clk[0]);
+        sb_rst_n   = '1;
+        link_rst_n = '1;
+        // TS_LL_INIT passes in a clock unless its SBM_STEP 5 has to wait, so that round
+        // holds die 1's last echo
+        echo_hold = (targets[round] == TS_LL_INIT);
+        @(posedge link_clk[1] iff state[1] == targets[round]);
+        if (!same_epoch || caps_epoch_sent[0] == TRAIN_EPOCH_W'(1)) break;
+      end
+
+      // Die 1 is held until the capabilities reach it: its units and messages wait, and it
+      // may already have a message waiting.
+      unit_hold[1] <= 1'b1;
+      repeat ($urandom_range(0, 40)) @(posedge link_clk[1]);
+
+      // die 0's link domain alone, for 20 sideband clocks
+      abandoned = caps_epoch_sent[0];
+      resets_before = link_resets;
+      fails_before = fails_sent;
+      attempts_fail = 1;
+      @(posedge sb_clk[0]);
+      link_rst_n[0] = 1'b0;
+      epoch_clear[0] = same_epoch;
+      repeat (20) @(posedge sb_clk[0]);
+      link_rst_n[0] = 1'b1;
+      epoch_clear[0] = 1'b0;
+
+      // the first SBM_CAPS of die 0 after the reset
+      @(posedge link_clk[0] iff msg_tx_valid[0] && seq_tx_ready[0] && msg_tx[0].code == SBM_CAPS);
+      fresh_epoch = tx_payload[0].caps.epoch;
+      if (!same_epoch && fresh_epoch == abandoned)
+        $error("round %0d: die 0 restarts with the epoch %0d of its abandoned attempt", round,
+               abandoned);
+      if (same_epoch && fresh_epoch != abandoned)
+        $error("round %0d: die 0 restarts with epoch %0d, not its abandoned %0d", round,
+               fresh_epoch, abandoned);
+
+      // die 1 restarts on it at once
+      @(posedge link_clk[1] iff msg_rx_valid[1] && msg_rx_ready[1] && msg_rx[1].code == SBM_CAPS);
+      taken_in = state[1];
+      taken[taken_in] = 1'b1;
+      unit_hold[1] <= 1'b0;
+      echo_hold <= 1'b0;
+      if (!(taken_in inside {TS_PHY_RATE, TS_CLK_CAL, TS_EYE, TS_DESKEW, TS_REPAIR, TS_AGREE,
+                             TS_LL_INIT, TS_MARKER}))
+        $error("round %0d: die 1 gets the new capabilities in %s", round, taken_in.name());
+      repeat (2) @(posedge link_clk[1]);
+      if (!(state[1] inside {TS_SB_UP, TS_CAPS}))
+        $error("round %0d: die 1 ignores the new capabilities in %s, now %s", round,
+               taken_in.name(), state[1].name());
+
+      // The deskew check comes back with die 1's next correlation, so that no message of
+      // the abandoned attempt can start it while die 0 sends no deskew pattern.
+      fork
+        begin
+          @(posedge link_clk[1] iff dsk_start[1]);
+          attempts_fail = 0;
+        end
+      join_none
+
+      // link-up of both, counted from the end of die 0's reset
+      cycles = 0;
+      while (active != 2'b11) begin
+        @(posedge link_clk[0]);
+        cycles++;
+        if (cycles > 4 * step_cycles)
+          $fatal(1, "round %0d: not active after %0d cycles, states %s %s", round, cycles,
+                 state[0].name(), state[1].name());
+      end
+      disable fork;
+      attempts_fail = 0;
+      $display("round %0d: die 1 in %s, epochs %0d then %0d, both active %0d cycles after the reset",
+               round, taken_in.name(), abandoned, fresh_epoch, cycles);
+      if (cycles > worst) worst = cycles;
+      if (cycles >= step_cycles)
+        $error("round %0d: link-up %0d cycles after the reset, a step timeout is %0d", round,
+               cycles, step_cycles);
+      if (fails_sent[0] != fails_before[0] || fails_sent[1] != fails_before[1])
+        $error("round %0d: SBM_FAIL sent %0d and %0d times", round,
+               fails_sent[0] - fails_before[0], fails_sent[1] - fails_before[1]);
+      if (link_resets[0] == resets_before[0] || link_resets[1] == resets_before[1])
+        $error("round %0d: a die kept its link layer", round);
+    end
+    foreach (targets[round]) begin
+      if (!taken.exists(targets[round])) $error("no round took the capabilities in %s",
+                                                 targets[round].name());
+    end
+    if (deskew_errors != 0) $error("deskew pattern errors %0d", deskew_errors);
+    if (barrier_errors != 0) $error("barriers passed early %0d", barrier_errors);
+    $display("tb_train_seq: PASS link-domain reset in every training state, %s, worst link-up %0d cycles, frame drops %0d",
+             same_epoch ? "same epoch" : "epoch kept", worst, drops);
+  endtask
+
   `include "tb_train_seq_bond.svh"
   `include "tb_train_seq_crypto.svh"
 
@@ -793,6 +961,10 @@ module tb_train_seq;
     barrier_errors = 0;
     exclude_errors = 0;
     cut_now = '0;
+    epoch_clear = '0;
+    unit_hold = '0;
+    echo_hold = 1'b0;
+    fails_sent = '{0, 0};
     cut_armed = '0;
     cut_code = '0;
     cuts = '{0, 0};
@@ -836,6 +1008,11 @@ module tb_train_seq;
     repeat (20) @(posedge sb_clk[0]);
     sb_rst_n   = '1;
     link_rst_n = '1;
+
+    if ($test$plusargs("link_reset_restart")) begin
+      link_reset_restart_test();
+      $finish;
+    end
 
     // the crypto build runs its own tests
     if ($test$plusargs("crypto")) begin
