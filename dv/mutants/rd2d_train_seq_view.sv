@@ -76,6 +76,7 @@ module rd2d_train_seq_view
   ) u_seq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n && started_r),
+      .i_epoch_rst_n(i_rst_n && started_r),
       .i_ref_pulse(i_ref_pulse),
       .i_cfg_pending(i_cfg_pending),
       .i_cfg_seen(i_cfg_seen),
