@@ -3746,7 +3746,12 @@ The counter value 2^64 - 1 is never used. A stream whose transmit counter
 reaches it is held: the packer packs none of its slots, and
 ``REG_CRYPT_STATUS.CTR_MAX`` and the ``CTR_MAX`` cause are set, until a key
 switch restarts the counter. The counters cannot be written. A transmit set
-that is not valid holds its stream in the same way.
+that is not valid holds its stream in the same way. Neither hold meets the
+remainder of a straddling beat: a stream one short of its maximum starts no
+beat in the last flit of an epoch, a setting change waits for the remainder
+(see `Setting changes`_), and under traffic the active transmit set of a
+secure stream becomes invalid only at an integrity failure, which resets the
+link.
 
 Setting changes
 ---------------
@@ -3765,16 +3770,21 @@ compared, because unacknowledged flits are replayed under the counters they
 were packed with. When the two ``SECURE`` fields differ, or when the
 pipelines are bypassed and the new field makes a stream secure, both dies
 keep the last agreed settings, and ``REG_CRYPT_STATUS.SET_HELD`` and the
-``SET_HELD`` cause are set. Otherwise a changed setting applies to the flits
-packed after the retrain. Each die sends in ``SBM_CRYPT`` the sequence
-number of the first flit it will pack after the retrain, and flits replayed
-after the retrain keep the setting they were packed under. After such a
-retrain the sender packs no new flit until every flit packed before the
-retrain has been acknowledged. The receiver applies the new setting when its
+``SET_HELD`` cause are set. Otherwise a changed setting applies from the
+first flit packed after the retrain, except when a beat straddles the
+retrain. The flit that carries the remainder of that beat is then packed
+under the old setting and holds only its MAC slots and the remainder, and the
+new setting applies from the flit after it. A remainder therefore always
+travels under the setting of its beat's first part, and a stream that the
+new setting holds has no remainder to send. Each die sends in ``SBM_CRYPT``
+the sequence number of the first flit under the new setting, and flits
+replayed after the retrain keep the setting they were packed under. The
+sender packs no flit under the new setting until every flit packed before it
+has been acknowledged. The receiver applies the new setting when its
 expected sequence number E reaches the announced number, at once if it
 already has. It therefore holds at most one pending change, because the
 next retrain can only come before that point if no flit has been packed
-since, and then it announces the same number.
+under the new setting since, and then it announces the same number.
 
 A stream made clear stays covered by MAC slots for every epoch in which it
 carried a secure slot, and a stream made secure takes its counter at the
@@ -3878,7 +3888,7 @@ current epoch, and a second copy within one attempt is ignored.
      - 0x18
      - [3:0] the sender's ``SECURE`` field, [4] the sender's pipelines are
        bypassed after this training, [12:5] sequence number of the first flit the sender packs
-       after this training (stack 0), [20:13] the same for stack 1 (zero in
+       under the settings of this training (stack 0), [20:13] the same for stack 1 (zero in
        the x64 build), [47:45] sender's epoch
    * - ``SBM_CTR``
      - 0x19

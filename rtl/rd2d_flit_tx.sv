@@ -129,6 +129,7 @@ module rd2d_flit_tx
   logic         [               2:0]             mac_len;
   logic         [ CRYPT_STREAMS-1:0][SLOT_W-1:0] mac_slots;
   logic                                          load;
+  logic                                          carry;
   logic                                          eligible;
   logic         [CRYPT_STREAM_W-1:0]             sstream;
   logic                                          axi;
@@ -157,6 +158,7 @@ module rd2d_flit_tx
         .o_mac_slots        (mac_slots),
         .i_pack_valid       (o_pack_valid),
         .i_load             (load),
+        .i_carry            (carry),
         .i_eligible         (eligible),
         .i_sstream          (sstream),
         .i_axi              (axi),
@@ -181,6 +183,7 @@ module rd2d_flit_tx
         i_tx_switch_pending,
         i_tx_key_valid,
         load,
+        carry,
         eligible,
         sstream,
         axi
@@ -245,6 +248,7 @@ module rd2d_flit_tx
       .i_mac_len      (mac_len),
       .i_mac_slots    (mac_slots),
       .o_load         (load),
+      .o_carry        (carry),
       .o_eligible     (eligible),
       .o_sstream      (sstream),
       .o_axi          (axi)

@@ -23,6 +23,7 @@ module rd2d_flit_tx_epoch
     output logic         [ CRYPT_STREAMS-1:0][SLOT_W-1:0] o_mac_slots,
     input  logic                                          i_pack_valid,
     input  logic                                          i_load,
+    input  logic                                          i_carry,
     input  logic                                          i_eligible,
     input  logic         [CRYPT_STREAM_W-1:0]             i_sstream,
     input  logic                                          i_axi,
@@ -37,21 +38,29 @@ module rd2d_flit_tx_epoch
 
   // The settings are registered ahead of their use on the eligibility paths.
   // The epoch length is thus taken a clock late, which is safe because the
-  // setting changes only during a training.
+  // setting changes only during a training. A new SECURE waits until no
+  // remainder is pending, so the flit that ends a straddling beat goes out
+  // under the setting of the beat's first part.
   logic                           crypt_on_r;
   stream_mask_t                   secure_r;
   stream_mask_t                   key_ok_r;
   logic         [EPOCH_LEN_W-1:0] cfg_length_r;
+  logic                           settle_r;
+  stream_mask_t                   secure_nxt;
+
+  assign secure_nxt = i_carry ? secure_r : i_cfg.secure;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crypt_on_r   <= 1'b0;
       secure_r     <= '0;
+      settle_r     <= 1'b0;
       key_ok_r     <= '0;
       cfg_length_r <= EPOCH_LEN_W'(EPOCH_DEFAULT);
     end else begin
       crypt_on_r <= !i_bypass;
-      secure_r   <= i_cfg.secure;
+      secure_r   <= secure_nxt;
+      settle_r   <= !i_bypass && secure_nxt != i_cfg.secure;
       if (i_cfg.epoch == '0) begin
         cfg_length_r <= EPOCH_LEN_W'(1);
       end else if (i_cfg.epoch > EPOCH_LEN_W'(EPOCH_MAX)) begin
@@ -90,7 +99,7 @@ module rd2d_flit_tx_epoch
     if (i_sstream != '0) begin
       carried_flit[i_sstream] = 1'b1;
     end
-    carried_flit  = carried_flit & i_cfg.secure & {CRYPT_STREAMS{member}};
+    carried_flit  = carried_flit & secure_r & {CRYPT_STREAMS{member}};
     carried_epoch = carried_r | carried_flit;
   end
 
@@ -114,13 +123,15 @@ module rd2d_flit_tx_epoch
     end
   end
 
-  // drain after a setting change
+  // Drain after a setting change. A pending remainder still goes, alone, and
+  // the drain then waits for it too, because the new setting starts only
+  // after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       block_r <= 1'b0;
     end else if (i_drain && crypt_on_r) begin
       block_r <= 1'b1;
-    end else if (!i_pack_valid && i_replay_empty && i_send_empty) begin
+    end else if (!i_pack_valid && i_replay_empty && i_send_empty && !i_carry) begin
       block_r <= 1'b0;
     end
   end
@@ -264,8 +275,10 @@ module rd2d_flit_tx_epoch
   assign o_mac_len = mac_len_r;
   assign o_crypt_on = crypt_on_r;
   assign o_need = crypt_on_r && (open_r || mac_wait);
-  assign o_block = block_r;
-  assign o_next_seq = seq_r;
+  assign o_block = block_r || settle_r;
+
+  // the first flit under a new setting, announced in SBM_CRYPT
+  assign o_next_seq = seq_r + SEQ_W'(i_carry);
 
   // record of the packed flit
   crypt_pack_t  pack_crypt_r;
@@ -279,14 +292,14 @@ module rd2d_flit_tx_epoch
       pack_crypt_r.member <= member;
       pack_crypt_r.first  <= member && !open_r;
       pack_crypt_r.index  <= open_r ? index_r : '0;
-      pack_crypt_r.secure <= i_cfg.secure;
+      pack_crypt_r.secure <= secure_r;
       pack_crypt_r.ctr    <= ctr_pack;
       pack_crypt_r.hdr    <= '0;
       if (member) begin
         pack_crypt_r.hdr.eend <= eend;
         pack_crypt_r.hdr.sstream <= i_sstream;
-        pack_crypt_r.hdr.kset0 <= i_cfg.secure[0] && set_now[0];
-        pack_crypt_r.hdr.ksetn <= i_sstream != '0 && i_cfg.secure[i_sstream] && set_now[i_sstream];
+        pack_crypt_r.hdr.kset0 <= secure_r[0] && set_now[0];
+        pack_crypt_r.hdr.ksetn <= i_sstream != '0 && secure_r[i_sstream] && set_now[i_sstream];
       end
     end
   end
@@ -303,6 +316,8 @@ module rd2d_flit_tx_epoch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mac_len_r == count_of(mac_streams_r[0]));
   a_adv_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (adv_r & carried_r) == '0);
+  a_block_remainder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load && o_block |-> i_carry);
 `endif
 
 endmodule

@@ -47,6 +47,7 @@ module rd2d_flit_tx_pack
     input  logic         [               2:0]                   i_mac_len,
     input  logic         [ CRYPT_STREAMS-1:0][      SLOT_W-1:0] i_mac_slots,
     output logic                                                o_load,
+    output logic                                                o_carry,
     output logic                                                o_eligible,
     output logic         [CRYPT_STREAM_W-1:0]                   o_sstream,
     output logic                                                o_axi
@@ -137,9 +138,10 @@ module rd2d_flit_tx_pack
     few_requests = '0;
     b_early_held = 1'b0;
     if (CRYPTO != 0 && i_crypt_on) begin
-      axi_held = i_held[0];
+      // while blocked only a pending remainder goes
+      axi_held = i_held[0] || i_block;
       axi_beat_held = i_beat_held[0];
-      s_gate[0] = !i_held[s_stream[0]] && !i_beat_held[s_stream[0]] &&
+      s_gate[0] = !i_block && !i_held[s_stream[0]] && !i_beat_held[s_stream[0]] &&
           (!carry_is_stream || carry_stream_r == s_stream[0]);
       s_gate[1] = s_stream[1] == s_stream[0];
       // The MAC slots and a remainder take up to 12 slots, so requests are cut
@@ -450,7 +452,8 @@ module rd2d_flit_tx_pack
 
   // while an epoch is open or waits for its MAC a flit goes out at every advance
   if (CRYPTO != 0) begin : g_crypt_load
-    assign load_run = advance && i_active && !i_clear && !i_block && (anything || i_need);
+    assign load_run = advance && i_active && !i_clear && (!i_block || carry_len_r != '0)
+        && (anything || i_need);
   end else begin : g_load
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_crypt;
@@ -561,6 +564,7 @@ module rd2d_flit_tx_pack
 
   // streams of the flit being packed, for the epoch unit
   assign o_load = load;
+  assign o_carry = carry_len_r != '0;
   assign o_eligible = anything;
   assign o_sstream = carry_is_stream ? carry_stream_r : s_count != '0 ? s_stream[0] : '0;
   assign o_axi = (carry_len_r != '0 && carry_ch_r != BEAT_S) || b_early || b_late
@@ -754,6 +758,10 @@ module rd2d_flit_tx_pack
     a_one_sstream :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_crypt_on && s_count == 2'd2 |-> s_stream[1] == s_stream[0]);
+    a_remainder_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && i_block |-> carry_len_r != '0 && anything && !pick1_found && !aw_ok[0] && !ar_ok[0]
+          && !b_ok ##1 carry_len_r == '0);
   end
 
   a_deficit_bound :

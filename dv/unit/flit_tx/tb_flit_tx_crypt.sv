@@ -226,6 +226,8 @@ module tb_flit_tx_crypt;
   int unsigned  part_left;
   logic [1:0]   part_stream;
   logic [DATA_W-1:0] part_data;
+  bit           part_secure;
+  bit           part_keyed;
   bit           epoch_open;
   int unsigned  epoch_index;
   int unsigned  epoch_length;
@@ -234,13 +236,20 @@ module tb_flit_tx_crypt;
   int unsigned  flit_count;
   logic [SEQ_W-1:0] seq_model;
   mac_due_t     mac_due     [int unsigned];
+  stream_mask_t rx_secure;
+  bit           rx_pending;
+  stream_mask_t rx_change_secure;
+  logic [SEQ_W-1:0] rx_change_seq;
+  stream_mask_t keyless;
 
   // what the design saw at the edge of each load
   typedef struct {
     bit           bypass;
     crypt_cfg_t   cfg;
     stream_mask_t held;
+    stream_mask_t key_ok;
     stream_mask_t set;
+    bit           lone;
   } load_view_t;
 
   load_view_t   load_view;
@@ -250,7 +259,6 @@ module tb_flit_tx_crypt;
   stream_mask_t secure_q;
   logic [EPOCH_LEN_W-1:0] epoch_q;
   bit           drain_wait;
-  bit           blocked_q;
   stream_mask_t max_q;
   stream_mask_t max_qq;
   int unsigned  hdr_warm;
@@ -272,6 +280,11 @@ module tb_flit_tx_crypt;
   int unsigned  max_events;
   int unsigned  max_held_flits;
   int unsigned  hdr_checks;
+  int unsigned  lone_flits;
+  int unsigned  straddled_changes;
+  int unsigned  straddle_cases [4];
+  int unsigned  straddle_replays;
+  int unsigned  straddle_switches;
 
   function automatic int unsigned clamp_length(input logic [EPOCH_LEN_W-1:0] value);
     if (value == 0) return 1;
@@ -315,6 +328,8 @@ module tb_flit_tx_crypt;
                             input crypt_pack_t c, input load_view_t view);
     int unsigned  mac_count;
     bit           has_msg;
+    bit           remainder;
+    bit           started;
     bit           new_axi;
     bit           new_s_held;
     bit           eend;
@@ -325,7 +340,18 @@ module tb_flit_tx_crypt;
     mac_due_t     due;
 
     if (c.seq !== seq_model) fail($sformatf("record seq %0d, expected %0d", c.seq, seq_model));
-    if (c.secure !== view.cfg.secure) fail("record secure differs from the setting");
+    if (c.secure !== view.cfg.secure) fail("record secure differs from the setting in use");
+
+    // the receiver takes a changed setting from the announced flit on
+    if (!view.bypass) begin
+      if (rx_pending && c.seq == rx_change_seq) begin
+        rx_secure  = rx_change_secure;
+        rx_pending = 0;
+      end
+      if (c.secure !== rx_secure)
+        fail($sformatf("flit %0d packed under SECURE %b, which the receiver takes under %b", c.seq,
+                       c.secure, rx_secure));
+    end
 
     // MAC slots, exactly those due, first in the flit
     due = '{valid: 0, streams: '0, ctr: '0};
@@ -352,8 +378,23 @@ module tb_flit_tx_crypt;
     end
     mac_due.delete(flit_count);
 
+    // a remainder goes under the setting of its beat's first part
+    remainder = part_left != 0;
+    if (remainder && !view.bypass) begin
+      logic [1:0] rest_stream;
+      rest_stream = part == PART_S ? part_stream : 2'd0;
+      if (c.secure[rest_stream] !== part_secure)
+        fail($sformatf("flit %0d: remainder of a stream %0d beat packed %s, its first part %s",
+                       flit_count, rest_stream, c.secure[rest_stream] ? "secure" : "clear",
+                       part_secure ? "secure" : "clear"));
+      if (c.secure[rest_stream] && !view.key_ok[rest_stream] && !part_keyed)
+        fail($sformatf("flit %0d: remainder of stream %0d packed secure under an invalid transmit set",
+                       flit_count, rest_stream));
+    end
+
     // walk the messages
     has_msg    = 0;
+    started    = 0;
     new_axi    = 0;
     new_s_held = 0;
     s_streams  = '0;
@@ -381,6 +422,7 @@ module tb_flit_tx_crypt;
         if (part_left == 0) part = PART_NONE;
         continue;
       end
+      started = 1;
       if (is_s_tag(tag)) begin
         s_beat_t beat;
         if (s_fly.size() == 0) begin
@@ -392,6 +434,8 @@ module tb_flit_tx_crypt;
         part_stream = beat.stream;
         part_data = beat.data;
         part_left = BEAT_SLOTS;
+        part_secure = c.secure[beat.stream];
+        part_keyed = part_secure && view.key_ok[beat.stream];
         s_streams[beat.stream] = 1'b1;
         if (view.held[beat.stream]) new_s_held = 1;
         if (tag != TAG_S_HDR) begin
@@ -413,10 +457,20 @@ module tb_flit_tx_crypt;
           part = PART_AXI;
           part_left = BEAT_SLOTS - 1;
         end
+        part_secure = c.secure[0];
+        part_keyed = part_secure && view.key_ok[0];
       end else begin
         fail($sformatf("slot %0d has tag %0d", j, tag));
       end
       if (part_left == 0) part = PART_NONE;
+    end
+
+    // during a drain or a setting change only a remainder goes, after its MAC slots
+    if (view.lone) begin
+      if (!remainder || started)
+        fail($sformatf("flit %0d packed during a drain or a setting change holds %s", flit_count,
+                       remainder ? "a new message" : "no remainder"));
+      lone_flits++;
     end
 
     if (view.bypass) begin
@@ -519,7 +573,6 @@ module tb_flit_tx_crypt;
       secure_q      <= '0;
       epoch_q       <= EPOCH_LEN_W'(EPOCH_DEFAULT);
       drain_wait    <= 0;
-      blocked_q     <= 0;
       max_q         <= '0;
       max_qq        <= '0;
     end else begin
@@ -530,7 +583,6 @@ module tb_flit_tx_crypt;
       stream_mask_t at_max;
 
       // the flit loaded at the last edge
-      if (loaded_q && pack_valid && blocked_q) fail("flit packed during a drain");
       if (loaded_q && pack_valid) begin
         check_flit(pack_tags, pack_slots, pack_crypt, load_view);
       end else if (expect_load_q) begin
@@ -538,7 +590,9 @@ module tb_flit_tx_crypt;
       end
 
       // state the design shows for what it has packed
-      if (next_seq !== seq_model) fail($sformatf("next seq %0d, expected %0d", next_seq, seq_model));
+      // the announcement names the first flit after a pending remainder
+      if (next_seq !== seq_model + SEQ_W'(part != PART_NONE))
+        fail($sformatf("next seq %0d, expected %0d", next_seq, seq_model + SEQ_W'(part != PART_NONE)));
       for (int n = 0; n < CRYPT_STREAMS; n++) begin
         if (tx_ctr[n] !== ctr_model[n] + crypt_ctr_t'(epoch_carried[n]))
           fail($sformatf("exchange counter of stream %0d is %0d, expected %0d", n, tx_ctr[n],
@@ -567,28 +621,34 @@ module tb_flit_tx_crypt;
       for (int n = 0; n < CRYPT_STREAMS; n++) key_ok[n] = tx_key_valid[n][tx_set[n]];
       held = crypt_bypass ? '0 : secure_q & (~key_ok_q | at_max);
       if ((secure_q & at_max) != '0 && !crypt_bypass) max_held_flits++;
-      key_ok_q <= key_ok;
-      secure_q <= crypt_cfg.secure;
       load_view.bypass = crypt_bypass;
       load_view.cfg  = crypt_cfg;
+      load_view.cfg.secure = secure_q;
       load_view.cfg.epoch = epoch_q;
       epoch_q <= crypt_cfg.epoch;
       load_view.held = held;
+      load_view.key_ok = key_ok_q;
       load_view.set  = tx_set ^ tx_switch;
+      load_view.lone = !crypt_bypass && (drain_wait || secure_q != crypt_cfg.secure);
+      key_ok_q <= key_ok;
+
+      // a new setting waits for a pending remainder
+      if (part == PART_NONE) secure_q <= crypt_cfg.secure;
 
       link_up = ll_ctrl.active && !ll_ctrl.link_reset;
       advance = flit_en && (!pack_valid || pack_ready);
       loaded_q      <= advance && link_up;
-      blocked_q     <= drain_wait;
-      expect_load_q <= advance && link_up && !drain_wait && !crypt_bypass && need_flit();
+      expect_load_q <= advance && link_up &&
+          (part != PART_NONE || (!crypt_bypass && !load_view.lone && need_flit()));
 
-      // drain: no load from the pulse until the pipeline is empty
+      // drain: no load but a remainder from the pulse until the remainder is out and the
+      // pipeline is empty
       if (ll_ctrl.link_reset) begin
         drain_wait <= 0;
       end else if (crypt_drain && !crypt_bypass) begin
         drain_wait <= 1;
         drains++;
-      end else if (!pack_valid && replay_empty && send_empty) begin
+      end else if (!pack_valid && replay_empty && send_empty && part == PART_NONE) begin
         drain_wait <= 0;
       end
 
@@ -601,9 +661,9 @@ module tb_flit_tx_crypt;
         end else if (!tx_switch_pending[n] && $urandom_range(999) < switch_pct &&
                      tx_key_valid[n][!tx_set[n]]) begin
           tx_switch_pending[n] <= 1'b1;
-        end else if (!tx_key_valid[n][!tx_set[n]] && $urandom_range(99) < 5) begin
+        end else if (!keyless[n] && !tx_key_valid[n][!tx_set[n]] && $urandom_range(99) < 5) begin
           tx_key_valid[n][!tx_set[n]] <= 1'b1;
-        end else if ($urandom_range(9999) < key_drop_pct && !tx_switch_pending[n]) begin
+        end else if ($urandom_range(9999) < key_drop_pct && !tx_switch_pending[n] && !keyless[n]) begin
           tx_key_valid[n][tx_set[n]] <= !tx_key_valid[n][tx_set[n]];
         end
       end
@@ -714,6 +774,8 @@ module tb_flit_tx_crypt;
   task automatic bring_up();
     for (int ch = 0; ch < NUM_CH; ch++) credit_init[ch] = CREDIT_W'(64);
     credit_load = 1'b1;
+    rx_secure   = crypt_cfg.secure;
+    rx_pending  = 0;
     repeat (3) @(negedge i_clk);
     ll_ctrl.active = 1'b1;
     produce        = 1;
@@ -721,14 +783,33 @@ module tb_flit_tx_crypt;
     credit_load = 1'b0;
   endtask
 
-  task automatic retrain(input bit drain);
+  // A change of SECURE is announced with the number that the design gives
+  // while the link is down, and replaces a change still pending.
+  task automatic retrain_to(input stream_mask_t secure, input bit drain);
     ll_ctrl.active = 1'b0;
     repeat ($urandom_range(30, 5)) @(negedge i_clk);
-    crypt_cfg.secure = 4'($urandom());
-    if (drain) begin
-      crypt_cfg.secure = 4'($urandom());
-      crypt_drain = 1'b1;
+    if (secure != crypt_cfg.secure) begin
+      rx_pending       = 1;
+      rx_change_secure = secure;
+      rx_change_seq    = next_seq;
+      if (part != PART_NONE) begin
+        logic [1:0] rest_stream;
+        rest_stream = part == PART_S ? part_stream : 2'd0;
+        if (secure[rest_stream] && !secure_q[rest_stream]) begin
+          if (tx_key_valid[rest_stream][tx_set[rest_stream]]) straddle_cases[1]++;
+          else straddle_cases[0]++;
+        end else if (!secure[rest_stream] && secure_q[rest_stream]) begin
+          straddle_cases[2]++;
+        end else begin
+          straddle_cases[3]++;
+        end
+        straddled_changes++;
+        if (outstanding != 0) straddle_replays++;
+        if (tx_switch_pending != '0) straddle_switches++;
+      end
     end
+    crypt_cfg.secure = secure;
+    crypt_drain = drain;
     @(negedge i_clk);
     ll_ctrl.active = 1'b1;
     ll_ctrl.resume = 1'b1;
@@ -736,11 +817,54 @@ module tb_flit_tx_crypt;
     ll_ctrl.resume = 1'b0;
   endtask
 
+  task automatic retrain(input bit drain);
+    stream_mask_t secure;
+    secure = 4'($urandom());
+    if (drain) secure = 4'($urandom());
+    retrain_to(secure, drain);
+  endtask
+
   task automatic run(input int unsigned cycles);
     for (int unsigned t = 0; t < cycles; t++) begin
       @(negedge i_clk);
       if ($urandom_range(999) < 3) crypt_cfg.epoch = EPOCH_LEN_W'($urandom_range(40));
     end
+  endtask
+
+  // Saturated beats leave a remainder at most retrains. Each retrain changes
+  // SECURE at random, and a stream made secure is given a valid transmit set
+  // or none at all, as software may load its key later.
+  task automatic straddle_phases(input int unsigned rounds);
+    produce_pct     = 100;
+    ready_pct       = 100;
+    return_pct      = 100;
+    stream_stay_pct = 90;
+    switch_pct      = 8;
+    key_drop_pct    = 0;
+    crypt_cfg       = '{epoch: EPOCH_LEN_W'($urandom_range(8, 1)), secure: 4'b0001};
+    tx_key_valid    = {CRYPT_STREAMS{2'b01}};
+    bring_up();
+    for (int unsigned k = 0; k < rounds; k++) begin
+      stream_mask_t secure;
+      run($urandom_range(200, 20));
+      secure = 4'($urandom());
+      for (int n = 0; n < CRYPT_STREAMS; n++) begin
+        if (secure[n] && !crypt_cfg.secure[n]) begin
+          keyless[n] = 1'($urandom_range(1));
+          if (keyless[n]) begin
+            tx_key_valid[n]      = 2'b00;
+            tx_switch_pending[n] = 1'b0;
+          end else begin
+            tx_key_valid[n][tx_set[n]] = 1'b1;
+          end
+        end
+      end
+      crypt_cfg.epoch = EPOCH_LEN_W'($urandom_range(8, 1));
+      retrain_to(secure, 1'b1);
+    end
+    run(200);
+    produce = 0;
+    run(400);
   endtask
 
   initial begin
@@ -799,6 +923,9 @@ module tb_flit_tx_crypt;
     tx_set            = '0;
     tx_switch_pending = '0;
     tx_key_valid      = {CRYPT_STREAMS{2'b01}};
+    keyless           = '0;
+    rx_secure         = '0;
+    rx_pending        = 0;
     for (int n = 0; n < CRYPT_STREAMS; n++) ctr_model[n] = '0;
     epoch_carried = '0;
     clear_model();
@@ -806,6 +933,21 @@ module tb_flit_tx_crypt;
     i_rst_n = 1'b1;
     repeat (10) @(negedge i_clk);
     ll_ctrl.link_reset = 1'b0;
+
+    if ($test$plusargs("straddle")) begin
+      straddle_phases(phase_cycles / 40);
+      if (straddle_cases[0] == 0 || straddle_cases[1] == 0 || straddle_cases[2] == 0 ||
+          straddle_replays == 0 || straddle_switches == 0 || lone_flits == 0)
+        fail($sformatf("a straddling case was not reached: %0d %0d %0d %0d %0d %0d",
+                       straddle_cases[0], straddle_cases[1], straddle_cases[2], straddle_replays,
+                       straddle_switches, lone_flits));
+      if (errors != 0) $fatal(1, "tb_flit_tx_crypt failed: %0d errors", errors);
+      $display(
+          "tb_flit_tx_crypt passed (straddle): %0d retrains that changed SECURE with a remainder pending (%0d made its stream secure without a key, %0d with a key, %0d clear, %0d changed other streams; %0d with a replay pending, %0d with a key switch pending), %0d flits of a remainder alone, %0d drains, %0d member flits",
+          straddled_changes, straddle_cases[0], straddle_cases[1], straddle_cases[2],
+          straddle_cases[3], straddle_replays, straddle_switches, lone_flits, drains, flits_member);
+      $finish;
+    end
 
     // every stream secure, default epoch
     bring_up();
