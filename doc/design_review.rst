@@ -201,9 +201,10 @@ under ``make model``.
        lets replayed ciphertext through as plaintext.
      - loss, silent corruption
      - A state-keeping retrain compares no counters or key sets. A changed
-       setting applies from the first newly packed flit, whose sequence
-       number SBM_CRYPT carries, and a mismatch keeps the last agreed
-       settings. The bypass is chosen at link-layer init only.
+       setting applies from the first newly packed flit that does not end a
+       straddling beat, whose sequence number SBM_CRYPT carries, and a
+       mismatch keeps the last agreed settings. The bypass is chosen at
+       link-layer init only.
      - ``top_crypt_retrain_saturated``, ``top_crypt_secure_change``,
        ``top_crypt_set_held``
    * - DR18

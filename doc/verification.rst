@@ -681,7 +681,17 @@ are compared with the model at every clock.
        secure slot at the maximum. Counters per stream, their advance at an
        epoch end and at a link reset, the key switch only between epochs
        and the restart at 0, the drain, the bypass, and the header bits
-       94:90 of DATA and REPLAY flits
+       94:90 of DATA and REPLAY flits. The setting of every flit, which a
+       pending remainder keeps, against the receiver's view from the number
+       that the packer announces for a change, every remainder under the
+       setting of its beat's first part, and only the MAC slots and a
+       remainder in a flit packed during a drain or a setting change
+   * - ``flit_tx_crypt_straddle``
+     - The same checks over 100 retrains that change ``SECURE`` at random
+       under saturated traffic, each stream made secure with a valid
+       transmit set or with none. It fails unless a remainder is pending at
+       retrains that make its stream secure without a key, secure with a
+       key and clear, with a replay and a key switch pending
    * - ``retry_crypt`` (and every ``retry`` test)
      - The crypto build of the replay buffer beside the plain one on the
        same inputs: every other output equal, the crypt bits of each DATA
@@ -697,25 +707,32 @@ every stream all occur. It does not check that a flit holds every eligible
 message, nor the content of AXI slots. Those are checked with ``CRYPTO`` of
 0 by ``flit_tx_x64`` and the other ``flit_tx`` tests.
 
-All three tests pass (``make test TESTS='flit_tx_crypt flit_tx_crypt_x32
-retry_crypt'``), with their listed seeds and with seeds 2 to 9. Rebuilt with
-Verilator (``make coverage TESTS='flit_tx_crypt flit_tx_crypt_x32
+All four tests pass (``make test TESTS='flit_tx_crypt.* retry_crypt'``),
+and the three packer tests also with seeds 2 to 9 (``dv/run_tests.py
+--seeds``). Rebuilt with Verilator (``make coverage TESTS='flit_tx_crypt.*
 retry_crypt'``), they reach every line and branch of ``rd2d_flit_tx_epoch``
 and ``rd2d_retry``, and all lines and 129 of 132 branches of
 ``rd2d_flit_tx_pack``. The missed branches are the ``CRYPTO`` 0 arm of the
 lead and two arms of the function that names a picked beat's channel.
 
-With seed 1, ``flit_tx_crypt`` packs 33,694 member flits, ends 4,516 epochs
-by count and 744 by a flit without a message, and sends 11,589 MAC slots in
-5,212 flits, 194 of them with a lead of 11 or 12 slots. Each of these faults, planted by hand, failed
+With seed 1, ``flit_tx_crypt`` packs 33,692 member flits, ends 4,527 epochs
+by count and 750 by a flit without a message, and sends 11,414 MAC slots in
+5,139 flits, 200 of them with a lead of 11 or 12 slots. With seed 3,
+``flit_tx_crypt_straddle`` finds a remainder pending at 24 of its 100
+retrains, 4 of which make the remainder's stream secure without a key, 4
+secure with a key and 5 clear. Each of these faults, planted by hand, failed
 ``flit_tx_crypt``: MAC counter bits taken from the next entry, a MAC slot
 count not loaded a flit ahead, no end of an epoch on a flit without a
 message, a second stream beat of another stream, stream 0 never held, a
 switch inside an epoch, no drain, no flit while only a MAC waits, no counter
 advance at a link reset, no stream check against a straddling beat, each of
 the three request limits behind a long lead, and no beat hold one short of
-the counter maximum. A stored crypt field read from the body register
-instead of the buffer failed ``retry_crypt``.
+the counter maximum. A new ``SECURE`` taken while a remainder is pending
+failed ``flit_tx_crypt`` and ``flit_tx_crypt_straddle``, and a flit packed
+during a drain with more than its remainder failed
+``flit_tx_crypt_straddle`` and the packer's assertion ``a_remainder_alone``.
+A stored crypt field read from the body register instead of the buffer
+failed ``retry_crypt``.
 
 With ``CRYPTO`` of 0 the send unit and the replay buffer were proved
 equivalent, once and outside any make target, to the synthesized netlists of
@@ -724,8 +741,9 @@ outputs left out. The equivalence checker compared them with registers free
 and the reference's unknown values as don't-cares.
 
 Synthesized with ``CRYPTO`` of 1 at the slow corner (``make
-synth-crypt-build``), the send unit has 74,900 cells and 10,317 registers and
-meets the link clock with 98 ps, and the replay buffer meets it with 182 ps.
+synth-crypt-build``), the send unit has 74,891 cells and 10,318 registers and
+meets the link clock with 28 ps, on a path from the W queue's valid to the
+flit register, and the replay buffer meets it with 182 ps.
 
 Crypto training and sideband
 ============================
