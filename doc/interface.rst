@@ -3782,12 +3782,12 @@ reaches it is held: the packer packs none of its slots, and
 ``REG_CRYPT_STATUS.CTR_MAX`` and the ``CTR_MAX`` cause are set, until a key
 switch restarts the counter. The counters cannot be written. A transmit set
 that is not valid holds its stream in the same way, but sets neither
-``CTR_MAX`` nor its cause (``REG_CRYPT_KEYVALID`` shows the set). Neither hold meets the
-remainder of a straddling beat: a stream one short of its maximum starts no
-beat in the last flit of an epoch, a setting change waits for the remainder
-(see `Setting changes`_), and under traffic the active transmit set of a
-secure stream becomes invalid only at an integrity failure, which resets the
-link.
+``CTR_MAX`` nor its cause (``REG_CRYPT_KEYVALID`` shows the set). Neither hold
+meets the remainder of a straddling beat: a stream one short of its maximum
+starts no beat in the last flit of an epoch, a setting change waits for the
+remainder (see `Setting changes`_), and under traffic the active transmit set
+of a secure stream becomes invalid only at an integrity failure, which resets
+the link.
 
 Setting changes
 ---------------
