@@ -1806,6 +1806,8 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
        epoch, [9:7] the partner's latest epoch received, [10] that epoch is
        valid, [46:11] own receive buffer depths minus one, 6 bits each,
        channel ``k`` at ``11 + 6*k +: 6`` in the order AW, W, B, AR, R, S
+       (in units of four entries in the crypto build, see `Receive buffers
+       and credits`_)
    * - ``SBM_STEP``
      - 0x11
      - [2:0] step number, 1 to 5, [47:45] sender's epoch
@@ -1851,7 +1853,8 @@ die sends ``SBM_CAPS`` again when a new partner epoch arrives.
 taken only when their epoch equals the partner's latest ``SBM_CAPS`` epoch,
 and are dropped otherwise, so a message from an abandoned attempt never
 moves a new one. The receive credits loaded at link-layer init are the
-partner's depth fields plus one.
+partner's depth fields plus one (four times the field plus four in the crypto
+build).
 
 Remote register access
 ----------------------
@@ -3320,7 +3323,8 @@ has checked.
 When no stream is secure at link-layer init, the crypto pipelines are
 bypassed until the next link-layer init. The block then sends and receives
 exactly as a build with ``CRYPTO`` of 0, with the same latency, except for
-the receive-buffer depths of `Receive buffers and credits`_.
+the encoding of the ``SBM_CAPS`` depth fields in `Receive buffers and
+credits`_.
 
 Crypto parameter
 ----------------
@@ -3587,29 +3591,28 @@ known. A flit that turns out not to be accepted leaves no crypto state.
 Receive buffers and credits
 ---------------------------
 
-The receive buffers grow to cover the time that the crypto pipelines and the
-epoch hold add to the credit loop at one flit per link clock and the default
-``EPOCH``. That time is at most 16 + 20 + ``EPOCH`` + 12 link clocks, 56
-at the default, in which one channel can fill 105 entries at 15/8 beats per
-link clock. AW, AR and B never hold more than 64 entries, because a subordinate
-port has at most 64 writes and 64 reads outstanding.
+The crypto pipelines and the epoch hold add at most 16 + 20 + ``EPOCH`` +
+12 link clocks to the credit loop, 56 at the default ``EPOCH``, in which one
+channel can fill 105 entries at 15/8 beats per link clock. AW, AR and B never
+hold more than 64 entries, because a subordinate port has at most 64 writes
+and 64 reads outstanding.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 25 25 25 25
 
    * - Channel
      - Depth at ``CRYPTO`` 0
      - Depth at ``CRYPTO`` 1
-     - ``SBM_CAPS`` depth field
+     - ``SBM_CAPS`` depth field at ``CRYPTO`` 1
    * - AW, AR
      - 32
-     - 64
-     - 15
+     - 32
+     - 7
    * - W, R, S
      - 64
-     - 192
-     - 47
+     - 64
+     - 15
    * - B
      - 64
      - 64
@@ -3617,11 +3620,11 @@ port has at most 64 writes and 64 reads outstanding.
 
 In the crypto build the 6-bit depth fields of ``SBM_CAPS`` give the depth
 in units of four entries minus one, and the credits loaded at link-layer
-init are four times the partner's field plus four. The write gate of
-`Receive pipeline`_ counts positions modulo 512. The credit report keeps its
-modulo-256 count, because far fewer than 256 entries of one channel are freed
-between two of its reports. The release queue keeps its 256 flits. A crypto
-build trains only with a crypto build (see `Crypto sideband messages`_).
+init are four times the partner's field plus four. A loaded credit that
+exceeds the 7-bit credit counter is held at 127. The write gate of
+`Receive pipeline`_ counts positions modulo 128, and the credit report keeps
+its modulo-256 count. The release queue keeps its 256 flits. A crypto build
+trains only with a crypto build (see `Crypto sideband messages`_).
 
 Keys
 ----

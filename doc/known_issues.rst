@@ -25,9 +25,11 @@ run on the whole top (see Failing tests for those that fail). Parts of the
 crypto build that are not built or not run:
 
 - The receive buffers keep the depths of ``CRYPTO`` of 0 (32 and 64
-  entries), not the 64 and 192 of "Receive buffers and credits", so the
-  credit loop does not cover the epoch hold at full rate in deterministic
-  mode. The deterministic efficiency tests fail on it (see Failing tests).
+  entries), which do not cover the 105 entries that one channel can fill
+  during the crypto pipelines and the epoch hold ("Receive buffers and
+  credits" of the interface), so the credit loop does not cover the epoch
+  hold at full rate in deterministic mode. The deterministic efficiency
+  tests fail on it (see Failing tests).
 - ``make synth`` of the crypto top at full size was not run for either
   ``MODULES`` value, and no layout of a crypto unit was made. The send and
   receive units are each several million cells whole (17 AES-256 pipelines

@@ -2,6 +2,7 @@ module rd2d_train_seq_msg
   import rd2d_pkg::*;
 #(
     parameter int unsigned MODULES = 1,
+    parameter int unsigned CRYPTO  = 0,
     parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
     parameter int unsigned STEPS   = 5
 ) (
@@ -34,6 +35,17 @@ module rd2d_train_seq_msg
       RXB_DEPTH_R,
       RXB_DEPTH_S
   };
+
+  // the crypto build counts the depth field in units of four entries
+  localparam int unsigned DEPTH_SHIFT = (CRYPTO != 0) ? 2 : 0;
+  localparam int unsigned FIELD_CREDIT_W = CAPS_DEPTH_W + 3;
+
+  // a field beyond the credit counter loads its largest value
+  function automatic logic [CREDIT_W-1:0] field_credit(input logic [CAPS_DEPTH_W-1:0] field);
+    logic [FIELD_CREDIT_W-1:0] credit;
+    credit = (FIELD_CREDIT_W'(field) + 1'b1) << DEPTH_SHIFT;
+    return (credit > FIELD_CREDIT_W'({CREDIT_W{1'b1}})) ? {CREDIT_W{1'b1}} : CREDIT_W'(credit);
+  endfunction
 
   // decode
   logic rx_receive;
@@ -128,7 +140,7 @@ module rd2d_train_seq_msg
         peer_fresh_r      <= payload.caps.fresh;
         peer_bonded_r     <= payload.caps.bonded;
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          peer_credit_r[ch] <= CREDIT_W'(payload.caps.depth[ch]) + 1'b1;
+          peer_credit_r[ch] <= field_credit(payload.caps.depth[ch]);
         end
       end
     end
@@ -184,7 +196,7 @@ module rd2d_train_seq_msg
     caps_tx.seen_epoch = peer_epoch_r;
     caps_tx.seen_valid = i_peer_epoch_valid;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      caps_tx.depth[ch] = CAPS_DEPTH_W'(RXB_DEPTHS[ch] - 1);
+      caps_tx.depth[ch] = CAPS_DEPTH_W'((RXB_DEPTHS[ch] >> DEPTH_SHIFT) - 1);
     end
   end
 

@@ -681,6 +681,72 @@ module tb_train_seq;
     end
   end
 
+  // depth fields of each capabilities message, and the credits loaded from the partner's
+  localparam int unsigned RXB_DEPTHS[NUM_CH] = '{
+      RXB_DEPTH_AW,
+      RXB_DEPTH_W,
+      RXB_DEPTH_B,
+      RXB_DEPTH_AR,
+      RXB_DEPTH_R,
+      RXB_DEPTH_S
+  };
+
+  function automatic int unsigned depth_unit(input int unsigned crypto);
+    return (crypto != 0) ? 4 : 1;
+  endfunction
+
+  function automatic int unsigned depth_field(input int unsigned crypto, input int unsigned depth);
+    return depth / depth_unit(crypto) - 1;
+  endfunction
+
+  function automatic int unsigned field_credit(input int unsigned crypto, input int unsigned field);
+    int unsigned credit;
+    credit = depth_unit(crypto) * (field + 1);
+    return (credit >= (1 << CREDIT_W)) ? (1 << CREDIT_W) - 1 : credit;
+  endfunction
+
+  int depth_errors;
+  int caps_checked[2];
+  int loads_checked[2];
+  for (genvar die = 0; die < 2; die++) begin : g_depth
+    always @(posedge link_clk[die]) begin
+      if (link_rst_n[die] && msg_tx_valid[die] && msg_tx_ready[die]
+          && msg_tx[die].code == SBM_CAPS) begin
+        caps_checked[die]++;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (tx_payload[die].caps.depth[ch] != depth_field(DIE_CRYPTO[die], RXB_DEPTHS[ch])) begin
+            if (depth_errors < 8)
+              $error("die %0d announces depth field %0d on channel %0d for %0d entries", die,
+                     tx_payload[die].caps.depth[ch], ch, RXB_DEPTHS[ch]);
+            depth_errors++;
+          end
+        end
+      end
+      if (link_rst_n[die] && credit_load[die]) begin
+        loads_checked[die]++;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          int unsigned expect_credit;
+          expect_credit = field_credit(DIE_CRYPTO[die],
+                                       depth_field(DIE_CRYPTO[1-die], RXB_DEPTHS[ch]));
+          if (credit_init[die][ch] != CREDIT_W'(expect_credit)) begin
+            if (depth_errors < 8)
+              $error("die %0d loads %0d credits on channel %0d, expected %0d", die,
+                     credit_init[die][ch], ch, expect_credit);
+            depth_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if (caps_checked[0] == 0 || caps_checked[1] == 0)
+      $error("depth fields not checked: %0d and %0d capabilities", caps_checked[0],
+             caps_checked[1]);
+    $display("tb_train_seq: depth fields of %0d/%0d capabilities, %0d/%0d credit loads checked",
+             caps_checked[0], caps_checked[1], loads_checked[0], loads_checked[1]);
+  end
+
   // every capabilities message between TS_FAILED and the next TS_ACTIVE says fresh
   logic [1:0] after_failed;
   int fresh_caps[2];
