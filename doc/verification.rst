@@ -223,6 +223,11 @@ saturation, workload and retrain tests, the two-die suite covers:
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
   218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
   87.2% to 89.5% on seeds 2 and 3.
+* the same figure with write bursts and stream packets alone, no reads, in
+  deterministic mode at ``OFFSET`` 64, clean (``top_efficiency_wr_det``,
+  against 85%) and at a flit error rate of 1e-3
+  (``top_efficiency_wr_err_det``, against 78%). Both fail on this tree
+  (Known issues, Failing tests).
 
 The error rounds of ``top_det_latency_17g07`` may take 40 round slots to
 drain, because a lost replay is recovered only by the replay timer. With 4
@@ -291,6 +296,11 @@ clock of the first round, which is how the x64 test checks the release under
 errors. A late beat that the scoreboard has not decided fails as well. The
 hold counts are checked in the retrain rounds (none allowed), in the error
 rounds of ``top_bond_det_latency_*`` and in ``top_bond_stack_errors_det``.
+
+``top_bond_port_rate_det`` checks the port rate of ``top_bond_port_rate``
+in deterministic mode at ``OFFSET`` 64, against 95% of one beat per fabric
+clock on each of the six ports. On seed 222 every port took 99.9% or 100.0%
+under ``make test``, and so did every port on seed 2.
 
 ``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
@@ -1444,8 +1454,9 @@ coverage build.
   ``top_corr_repair_s2``, ``top_rate_replay_s4``, ``top_reset_fabric_a_s4``,
   ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
   ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
-  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop`` and
-  ``top_reset_first_access_b`` (46 tests).
+  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
+  ``top_reset_first_access_b``, ``top_efficiency_wr_det`` and
+  ``top_efficiency_wr_err_det`` (48 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,
@@ -1454,8 +1465,8 @@ coverage build.
   ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
-  ``top_bond_dr15_m0``, ``top_bond_dr15_m1`` and ``top_bond_sweep_linkup``
-  (22 tests).
+  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup`` and
+  ``top_bond_port_rate_det`` (23 tests).
 - Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
   ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
   ``top_crypt_det_latency``, ``top_crypt_efficiency``,
