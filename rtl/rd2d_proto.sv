@@ -594,33 +594,25 @@ module rd2d_proto
   logic drop_arrived;
   logic [DROP_W-1:0] drop_inc;
   logic [31:0] drop_count_r;
-  logic [1:0] drops;
+  logic [1:0] drops_r;
 
   assign drop_sent = (drop_pend_r != '0) && drop_send_ready;
 
-  // The merge select sits in front of the stream's drop flags in the bonded build,
-  // which leaves no time for the count, so the flags are registered first there.
-  if (STACKS > 1) begin : g_drops_r
-    logic [1:0] drops_r;
-
-    always_ff @(posedge i_fab_clk) begin
-      if (!i_fab_rst_n) begin
-        drops_r <= '0;
-      end else begin
-        drops_r <= st_drops;
-      end
+  // The drop flags are registered before the count, because they come late from the
+  // stream buffer's valid, behind the merge select in the bonded build.
+  always_ff @(posedge i_fab_clk) begin
+    if (!i_fab_rst_n) begin
+      drops_r <= '0;
+    end else begin
+      drops_r <= st_drops;
     end
-
-    assign drops = drops_r;
-  end else begin : g_drops
-    assign drops = st_drops;
   end
 
   always_ff @(posedge i_fab_clk) begin
     if (!i_fab_rst_n) begin
       drop_pend_r <= '0;
     end else begin
-      drop_pend_r <= (drop_sent ? '0 : drop_pend_r) + DROP_W'(drops[0]) + DROP_W'(drops[1]);
+      drop_pend_r <= (drop_sent ? '0 : drop_pend_r) + DROP_W'(drops_r[0]) + DROP_W'(drops_r[1]);
     end
   end
 
