@@ -10,8 +10,9 @@ A to D from a second reading of the fixed plan, rows E to G from a
 reading of the changed design (the retiming PHY and drift tracker,
 deterministic release and the split sequencer), row H from a failing
 two-die test, rows DR11 to DR15 from a reading of the bonded build's
-plan, row I from a measured case of the bonded unit test, and rows DR16
-to DR20 from a reading of the crypto build's plan. Every
+plan, row I from a measured case of the bonded unit test, rows DR16
+to DR20 from a reading of the crypto build's plan, and row J from a
+measured case of the two-die efficiency test in deterministic mode. Every
 covering test named below is in ``dv/tests.txt`` and runs under ``make test``, and the models run
 under ``make model``.
 
@@ -327,3 +328,21 @@ under ``make model``.
        bench's own count, unequal widths included), ``proto_x2`` (all six
        channels), and the deterministic error rounds of
        ``top_bond_det_latency_17g07`` and ``top_bond_stack_errors_det``
+   * - J
+     - Deterministic mode at the reset ``OFFSET`` of 64, both dies
+       saturating W with write bursts and S with stream packets, no reads.
+       Each W and S entry stays in its 64-entry receive buffer from its
+       arrival to its commit, ``OFFSET`` - D link clocks, so the
+       credit loop of up to ``OFFSET`` + D + 25 link clocks, 103 at the D of
+       14 at 17.07 GT/s, needs up to 97 credits on each channel at 15/16 of
+       a beat per link clock. The sender waits for credit, and 62.7% of raw
+       link bytes carry payload against the required 85%.
+     - missed requirement
+     - The W, R and S receive buffers hold 128 entries in every build, which
+       covers the loop (interface, Credits) while D is at most 45. The
+       ``SBM_CAPS`` depth fields give the depth in units of four entries in
+       every build, so 128 fits the 6-bit field, and the credit counters
+       and buffer positions gain a bit.
+     - ``top_efficiency_wr_det``, ``top_efficiency_wr_err_det``,
+       ``top_bond_port_rate_det``, ``top_rxb_full``, ``train_seq`` (depth
+       fields and credit loads checked)

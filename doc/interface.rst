@@ -1311,7 +1311,7 @@ for W, R and stream, and one response for B.
      - 32
      - write requests
    * - W (``CH_W``)
-     - 64
+     - 128
      - write beats
    * - B (``CH_B``)
      - 64
@@ -1320,16 +1320,17 @@ for W, R and stream, and one response for B.
      - 32
      - read requests
    * - R (``CH_R``)
-     - 64
+     - 128
      - read beats
    * - S (``CH_S``)
-     - 64
+     - 128
      - stream beats
 
 The initial credits are the partner's receive buffer depths, announced in the
-capabilities and loaded in ``TS_LL_INIT`` after a link reset. The sender's
-available credit on a channel is initial minus consumed plus returned. A
-credit is consumed once when a message is packed and never again on replay.
+capabilities in units of four entries and loaded in ``TS_LL_INIT`` after a
+link reset. The sender's available credit on a channel is initial minus
+consumed plus returned. A credit is consumed once when a message is packed
+and never again on replay.
 An entry is freed when the fabric side reads it. Each flit reports one
 channel's cumulative freed count modulo 256, and the returned credit is the
 increase since the last report for that channel, taken from every flit with a
@@ -1338,6 +1339,37 @@ ignored. All counts restart from zero at a link reset, and entries freed during 
 link reset are not counted. Returned credit can be used by the packer two link
 clocks after the flit carrying it is checked. Available credit never goes
 below zero or above the initial value.
+
+A credit is held from the pop of its entry to the use of the report that
+counts it freed. In deterministic mode at x64, with the fabric always ready
+and both clocks at 533 MHz, this credit loop lasts at most ``OFFSET`` + D +
+25 link clocks, and one more for each metastable synchronizer sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Stage of an on-time flit
+     - Link clocks, at most
+   * - pop to commit
+     - ``OFFSET`` + 5
+   * - commit to the fabric read
+     - 4
+   * - fabric read to the freed count in the link domain
+     - 3
+   * - freed count to the header merge of the next flit that reports the
+       channel
+     - 6
+   * - header merge to the first word on ``o_phy_tx_data``
+     - 3
+   * - first word to the use of the returned credit by the packer
+     - D + 4
+
+The W, R and S buffers hold 128 entries, so that at the reset ``OFFSET`` of
+64 two of these channels sharing every flit's slots equally (15/16 of a beat
+per link clock each) never wait for credit while D is at most 45. One
+channel alone at 15/8 beats per link clock, or any channel at a larger
+``OFFSET``, runs at 128 beats per credit loop.
 
 Receive pipeline
 ----------------
@@ -1367,7 +1399,7 @@ contexts and of every straddle position, including a partial beat's data.
   copies a second time.
 * Every speculative write is gated by the real free space of its buffer: an
   entry is written only if the write position minus the read position
-  synchronized from the fabric side, modulo 128, is below the depth. A gated
+  synchronized from the fabric side, modulo 256, is below the depth. A gated
   write is dropped, so a dropped flit never overwrites an unread entry. An
   accepted flit always holds credit for its entries and never meets the gate.
 
@@ -1612,8 +1644,8 @@ The release queue holds 256 flits. Per flit it keeps only the commit cycle and
 the end write position of each receive buffer, not the flit data. ``OFFSET``
 ranges from 0 to 255, and at one flit per link clock no more than
 ``OFFSET - D - 2`` flits wait at once, so the queue never fills. Note that a
-flit waiting in the queue still holds its credits, and a large ``OFFSET``
-therefore lowers the rate at which a single channel can run.
+flit waiting in the queue still holds its credits, so ``OFFSET`` lengthens
+the credit loop (see `Credits`_).
 
 ``REG_STATUS.OFFSET_SMALL`` is cleared when a training begins and is decided
 when the MARKER is received. It is set if ``LAT_DET`` is set and ``OFFSET`` is
@@ -1804,10 +1836,9 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
      - 0x10
      - [1:0] requested rate, [2] ``FORCE_X32``, [3] fresh, [6:4] own attempt
        epoch, [9:7] the partner's latest epoch received, [10] that epoch is
-       valid, [46:11] own receive buffer depths minus one, 6 bits each,
-       channel ``k`` at ``11 + 6*k +: 6`` in the order AW, W, B, AR, R, S
-       (in units of four entries in the crypto build, see `Receive buffers
-       and credits`_)
+       valid, [46:11] own receive buffer depths in units of four entries,
+       minus one, 6 bits each, channel ``k`` at ``11 + 6*k +: 6`` in the
+       order AW, W, B, AR, R, S
    * - ``SBM_STEP``
      - 0x11
      - [2:0] step number, 1 to 5, [47:45] sender's epoch
@@ -1852,9 +1883,8 @@ die sends ``SBM_CAPS`` again when a new partner epoch arrives.
 ``SBM_STEP``, ``SBM_MAP``, ``SBM_MAP_ECHO`` and a non-final ``SBM_FAIL`` are
 taken only when their epoch equals the partner's latest ``SBM_CAPS`` epoch,
 and are dropped otherwise, so a message from an abandoned attempt never
-moves a new one. The receive credits loaded at link-layer init are the
-partner's depth fields plus one (four times the field plus four in the crypto
-build).
+moves a new one. The receive credits loaded at link-layer init are four
+times the partner's depth field plus four, held at 255 if larger.
 
 Remote register access
 ----------------------
@@ -3322,9 +3352,7 @@ has checked.
 
 When no stream is secure at link-layer init, the crypto pipelines are
 bypassed until the next link-layer init. The block then sends and receives
-exactly as a build with ``CRYPTO`` of 0, with the same latency, except for
-the encoding of the ``SBM_CAPS`` depth fields in `Receive buffers and
-credits`_.
+exactly as a build with ``CRYPTO`` of 0, with the same latency.
 
 Crypto parameter
 ----------------
@@ -3591,40 +3619,13 @@ known. A flit that turns out not to be accepted leaves no crypto state.
 Receive buffers and credits
 ---------------------------
 
-The crypto pipelines and the epoch hold add at most 16 + 20 + ``EPOCH`` +
-12 link clocks to the credit loop, 56 at the default ``EPOCH``, in which one
-channel can fill 105 entries at 15/8 beats per link clock. AW, AR and B never
-hold more than 64 entries, because a subordinate port has at most 64 writes
-and 64 reads outstanding.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Channel
-     - Depth at ``CRYPTO`` 0
-     - Depth at ``CRYPTO`` 1
-     - ``SBM_CAPS`` depth field at ``CRYPTO`` 1
-   * - AW, AR
-     - 32
-     - 32
-     - 7
-   * - W, R, S
-     - 64
-     - 64
-     - 15
-   * - B
-     - 64
-     - 64
-     - 15
-
-In the crypto build the 6-bit depth fields of ``SBM_CAPS`` give the depth
-in units of four entries minus one, and the credits loaded at link-layer
-init are four times the partner's field plus four. A loaded credit that
-exceeds the 7-bit credit counter is held at 127. The write gate of
-`Receive pipeline`_ counts positions modulo 128, and the credit report keeps
-its modulo-256 count. The release queue keeps its 256 flits. A crypto build
-trains only with a crypto build (see `Crypto sideband messages`_).
+The crypto build has the receive buffers, depth fields and credits of
+`Credits`_. The crypto pipelines and the epoch hold add at most 16 + 20 +
+``EPOCH`` + 12 link clocks to the credit loop, 56 at the default ``EPOCH``,
+in which one channel can fill 105 entries at 15/8 beats per link clock. The
+credit report keeps its modulo-256 count, and the release queue keeps its
+256 flits. A crypto build trains only with a crypto build (see `Crypto
+sideband messages`_).
 
 Keys
 ----

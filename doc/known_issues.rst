@@ -24,12 +24,14 @@ Each unit has its own unit test, and the two-die tests of the crypto build
 run on the whole top (see Failing tests for those that fail). Parts of the
 crypto build that are not built or not run:
 
-- The receive buffers keep the depths of ``CRYPTO`` of 0 (32 and 64
-  entries), which do not cover the 105 entries that one channel can fill
-  during the crypto pipelines and the epoch hold ("Receive buffers and
-  credits" of the interface), so the credit loop does not cover the epoch
-  hold at full rate in deterministic mode. The deterministic efficiency
-  tests fail on it (see Failing tests).
+- The receive buffers have the depths of ``CRYPTO`` of 0 (32, 64 and 128
+  entries) and are not grown for the crypto pipelines and the epoch hold,
+  in which one channel can fill 105 more entries ("Receive buffers and
+  credits" of the interface). With every stream secure at ``EPOCH`` 8 and
+  ``OFFSET`` 128 the deterministic efficiency tests pass
+  (``top_crypt_efficiency_det``, ``top_crypt_efficiency_err_det``), but no
+  test measures a larger ``EPOCH`` or one channel alone at full rate in
+  deterministic mode, where the sender can wait for credit.
 - ``make synth`` of the crypto top at full size was not run for either
   ``MODULES`` value, and no layout of a crypto unit was made. The send and
   receive units are each several million cells whole (17 AES-256 pipelines
@@ -74,6 +76,21 @@ Missed targets and weaknesses
   crypto build's sequencer and sideband at ``CRYPTO`` of 0 they gave +23 ps
   and +13 ps, the worst x64 path in the sequencer's step timer and the
   worst bonded path in the replay buffer's ready flag.
+- The 128-entry W, R and S receive buffers were synthesized in the
+  protocol unit alone, at the slow corner with the unit constraints of
+  ``make synth`` and ``make synth-bonded``, and not in either top, and the
+  unit was not laid out again. The top figures of the README and the
+  protocol units of "Layout and sign-off" are those of 64-entry buffers.
+  The x64 protocol unit met the link clock with 212 ps and the fabric clock
+  with 114 ps (122,775 cells, 53,048 um2), against 148 ps and 115 ps
+  (122,601 cells, 41,197 um2) with 64 entries. The unit with two stacks
+  missed the link clock by 31 ps and the fabric clock by 13 ps (199,817
+  cells, 100,409 um2), against a miss of 91 ps and a margin of 31 ps
+  (196,635 cells, 75,424 um2) with 64 entries. Its worst link path runs
+  from the unit's input ports into the AR buffer, under input delays that
+  hold for the unit alone, and its worst fabric path from the B merge turn
+  to the per-id counters of the subordinate port, the path of the timing
+  item above.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. No DRC or LVS beyond the router's own checks,
   antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
@@ -357,29 +374,9 @@ Failing tests
   4.27 GT/s, where the fabric side runs four times as fast as the link and
   the two stacks' send queues take entries in different link clocks.
 
-- ``top_efficiency_wr_det``: with write bursts and stream packets of 2 to
-  32 beats saturating both dies, no reads and every fabric output ready, in
-  deterministic mode at ``OFFSET`` 64 and 17.07 GT/s, 62.7% of raw link
-  bytes into each die carry fabric payload (seed 220, ``make test``),
-  against the requirement of 85%. The same mix with reads added gives 88.9%
-  and 89.3% at a flit error rate of 1e-3 (``top_efficiency_err_det``).
-- ``top_efficiency_wr_err_det``: the same load at a flit error rate of 1e-3
-  gives 61.5% (A to B) and 62.1% (B to A) on seed 221, against the
-  requirement of 78%.
-
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 
-- ``top_crypt_efficiency_det``: 53.3% of raw link bytes carry fabric
-  payload in each direction with every stream secure at ``EPOCH`` 8 in
-  deterministic mode (``OFFSET`` 128), against the requirement of 85%. The
-  receive buffers keep the depths of the other builds (see Features not yet
-  built), so the credits run out during the epoch hold and the commit
-  offset. In low-latency mode the same mix gives 90.7%
-  (``top_crypt_efficiency``).
-- ``top_crypt_efficiency_err_det``: 51.8% and 52.2% at a flit error rate of
-  1e-3 in deterministic mode, against 78%, for the same reason. Low-latency
-  mode gives 88.3% and 88.1% (``top_crypt_efficiency_err``).
 - ``top_crypt_efficiency_256b``: 80.0% in each direction with every stream
   secure at ``EPOCH`` 32 on 256-byte transfers spread over all four streams,
   against 85%. A flit names one stream of 1 to 3, so packing in a flit stops

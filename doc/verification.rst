@@ -221,13 +221,14 @@ saturation, workload and retrain tests, the two-die suite covers:
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
-  218 it measured 88.9% (A to B) and 89.3% (B to A) under ``make test``, and
-  87.2% to 89.5% on seeds 2 and 3.
+  218 it measured 88.9% (A to B) and 89.2% (B to A) under ``make test``.
 * the same figure with write bursts and stream packets alone, no reads, in
   deterministic mode at ``OFFSET`` 64, clean (``top_efficiency_wr_det``,
   against 85%) and at a flit error rate of 1e-3
-  (``top_efficiency_wr_err_det``, against 78%). Both fail on this tree
-  (Known issues, Failing tests).
+  (``top_efficiency_wr_err_det``, against 78%). On seeds 220 and 221 they
+  measured 92.4% each way, and 88.8% (A to B) and 90.1% (B to A), under
+  ``make test``. With 64-entry W, R and S buffers they gave 62.7%, and 61.5%
+  and 62.1%.
 
 The error rounds of ``top_det_latency_17g07`` may take 40 round slots to
 drain, because a lost replay is recovered only by the replay timer. With 4
@@ -1181,7 +1182,10 @@ crypto scoreboard's decryption, MAC, replay and counter-block checks on every
 flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
 checked 123 MAC slots in 70 epochs with no error. The figures are in the
 README, and the tests that fail are listed with their cases under Failing
-tests in the Known issues document.
+tests in the Known issues document. With the 128-entry W, R and S receive
+buffers ``top_crypt_efficiency_det`` and ``top_crypt_efficiency_err_det``
+pass as well, at 90.7% each way, and 86.1% (A to B) and 86.9% (B to A) at
+a flit error rate of 1e-3 (``make test``).
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and

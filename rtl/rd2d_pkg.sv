@@ -236,13 +236,13 @@ package rd2d_pkg;
 
   // receive buffer depths, which are also the initial credits
   localparam int unsigned RXB_DEPTH_AW = 32;
-  localparam int unsigned RXB_DEPTH_W = 64;
+  localparam int unsigned RXB_DEPTH_W = 128;
   localparam int unsigned RXB_DEPTH_B = 64;
   localparam int unsigned RXB_DEPTH_AR = 32;
-  localparam int unsigned RXB_DEPTH_R = 64;
-  localparam int unsigned RXB_DEPTH_S = 64;
-  localparam int unsigned RXB_PTR_W = 7;
-  localparam int unsigned CREDIT_W = 7;
+  localparam int unsigned RXB_DEPTH_R = 128;
+  localparam int unsigned RXB_DEPTH_S = 128;
+  localparam int unsigned RXB_PTR_W = 8;
+  localparam int unsigned CREDIT_W = 8;
 
   // messages of one channel that one flit may carry
   localparam int unsigned MSG_PER_FLIT = 2;

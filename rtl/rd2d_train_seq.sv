@@ -115,7 +115,6 @@ module rd2d_train_seq
 
   rd2d_train_seq_msg #(
       .MODULES(MODULES),
-      .CRYPTO (CRYPTO),
       .EPOCH_W(EPOCH_W),
       .STEPS  (STEPS)
   ) u_msg (

@@ -2,7 +2,6 @@ module rd2d_train_seq_msg
   import rd2d_pkg::*;
 #(
     parameter int unsigned MODULES = 1,
-    parameter int unsigned CRYPTO  = 0,
     parameter int unsigned EPOCH_W = TRAIN_EPOCH_W,
     parameter int unsigned STEPS   = 5
 ) (
@@ -36,8 +35,8 @@ module rd2d_train_seq_msg
       RXB_DEPTH_S
   };
 
-  // the crypto build counts the depth field in units of four entries
-  localparam int unsigned DEPTH_SHIFT = (CRYPTO != 0) ? 2 : 0;
+  // depth fields in units of four entries
+  localparam int unsigned DEPTH_SHIFT = 2;
   localparam int unsigned FIELD_CREDIT_W = CAPS_DEPTH_W + 3;
 
   // a field beyond the credit counter loads its largest value

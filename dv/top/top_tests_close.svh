@@ -323,12 +323,12 @@ endtask
 
 // capabilities with a new epoch each time, and no epoch of die A's reported as received
 function automatic logic [SB_PAYLOAD_W-1:0] forged_caps(int index);
-  int depth[NUM_CH] = '{32, 64, 64, 32, 64, 64};
+  int depth[NUM_CH] = '{RXB_DEPTH_AW, RXB_DEPTH_W, RXB_DEPTH_B, RXB_DEPTH_AR, RXB_DEPTH_R, RXB_DEPTH_S};
   logic [SB_PAYLOAD_W-1:0] payload = '0;
   payload[1:0] = 2'(RATE_17G07 - index % 4);
   payload[3] = index[0];
   payload[6:4] = 3'(b_epoch + 4 + index);
-  for (int k = 0; k < NUM_CH; k++) payload[11+6*k+:6] = 6'(depth[k] - 1);
+  for (int k = 0; k < NUM_CH; k++) payload[11+6*k+:6] = 6'(depth[k] / 4 - 1);
   return payload;
 endfunction
 

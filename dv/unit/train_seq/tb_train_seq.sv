@@ -691,17 +691,13 @@ module tb_train_seq;
       RXB_DEPTH_S
   };
 
-  function automatic int unsigned depth_unit(input int unsigned crypto);
-    return (crypto != 0) ? 4 : 1;
+  function automatic int unsigned depth_field(input int unsigned depth);
+    return depth / 4 - 1;
   endfunction
 
-  function automatic int unsigned depth_field(input int unsigned crypto, input int unsigned depth);
-    return depth / depth_unit(crypto) - 1;
-  endfunction
-
-  function automatic int unsigned field_credit(input int unsigned crypto, input int unsigned field);
+  function automatic int unsigned field_credit(input int unsigned field);
     int unsigned credit;
-    credit = depth_unit(crypto) * (field + 1);
+    credit = 4 * (field + 1);
     return (credit >= (1 << CREDIT_W)) ? (1 << CREDIT_W) - 1 : credit;
   endfunction
 
@@ -714,7 +710,7 @@ module tb_train_seq;
           && msg_tx[die].code == SBM_CAPS) begin
         caps_checked[die]++;
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          if (tx_payload[die].caps.depth[ch] != depth_field(DIE_CRYPTO[die], RXB_DEPTHS[ch])) begin
+          if (tx_payload[die].caps.depth[ch] != depth_field(RXB_DEPTHS[ch])) begin
             if (depth_errors < 8)
               $error("die %0d announces depth field %0d on channel %0d for %0d entries", die,
                      tx_payload[die].caps.depth[ch], ch, RXB_DEPTHS[ch]);
@@ -726,8 +722,7 @@ module tb_train_seq;
         loads_checked[die]++;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           int unsigned expect_credit;
-          expect_credit = field_credit(DIE_CRYPTO[die],
-                                       depth_field(DIE_CRYPTO[1-die], RXB_DEPTHS[ch]));
+          expect_credit = field_credit(depth_field(RXB_DEPTHS[ch]));
           if (credit_init[die][ch] != CREDIT_W'(expect_credit)) begin
             if (depth_errors < 8)
               $error("die %0d loads %0d credits on channel %0d, expected %0d", die,
