@@ -29,7 +29,7 @@ bit crypt_force_x32 = 1'b0;
 
 // receive-buffer depths of the crypto build, in the order of the SBM_CAPS depth fields
 localparam int CRYPT_CAPS_CHANNELS = 6;
-localparam int CRYPT_RX_DEPTH[CRYPT_CAPS_CHANNELS] = '{64, 192, 64, 64, 192, 192};
+localparam int CRYPT_RX_DEPTH[CRYPT_CAPS_CHANNELS] = '{32, 128, 64, 32, 128, 128};
 localparam string CRYPT_CAPS_NAMES[CRYPT_CAPS_CHANNELS] = '{"AW", "W", "B", "AR", "R", "S"};
 localparam int CRYPT_CAPS_S = 5;
 localparam int CRYPT_CAPS_DEPTH_LSB = 11;
