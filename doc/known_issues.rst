@@ -363,45 +363,14 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_stream_link_loss``: after a link-domain reset of die A, released at
-  124.60 us (link cycle 66,416 on seed 223), die A's stream input took the
-  first beats of 16 two-beat packets while it trained, from 124.62 us on, and
-  16 of the 36 beats it took between the reset and the new link-up reached
-  die B. Nothing taken between the reset and the new link-up may cross
-  (Raritan-D2D interface, Link-reset completions), and the test also holds
-  the stream input to taking no first beat of a packet from the link loss
-  until the link is up again, as the subordinate port does with AW and AR.
-- ``top_bond_stream_link_loss``: the same in the bonded build (seed 225).
-  Die A took the first beats of 32 packets after its reset, and 32 of the 68
-  beats taken between the reset and the new link-up reached die B.
-- ``top_stream_partner_restart``: after a link-domain reset of die B at
-  124.94 us (seed 224), die A's stream input went on taking packets while it
-  trained. Of the 3,056 beats that it took before its link-layer init, 67
-  were not delivered, while a beat taken at 221.77 us, in that training,
-  reached die B, so what crossed was not a prefix of what die A took before
-  its link loss.
-
-- ``top_train_reset_phy_rate``: a link-domain reset of die A, held for 20
-  sideband clocks while die B is in ``TS_PHY_RATE`` of the first training
-  (link cycle 12,182 on seed 226), is followed by link-up 187,748 and 187,705
-  link cycles after the reset's release, against the 90,000 of the link-up
-  requirement. Die B stays in its step until the step timeout runs out
-  instead of taking die A's fresh capabilities as a restart, and die A,
-  waiting in ``TS_CAPS`` meanwhile, fails its attempt by timeout and sends
-  ``SBM_FAIL`` with reason 1 at link cycle 144,499.
-- ``top_train_reset_eye``: the same with die B in ``TS_EYE`` (seed 227).
-  Link-up takes 187,696 and 187,705 link cycles, and die A sends
-  ``SBM_FAIL`` with reason 1.
-- ``top_train_reset_agree``: the same with die B in ``TS_AGREE`` (seed 228).
-  Die B stays there from link cycle 54,919 to 187,233, link-up takes 187,488
-  and 187,499 link cycles, and die A sends ``SBM_FAIL`` with reason 1.
-- ``top_train_reset_marker``: the same with die B in ``TS_MARKER`` (seed
-  229). Link-up takes 188,060 and 188,069 link cycles, and die A sends
-  ``SBM_FAIL`` with reason 1.
-- ``top_train_reset_attempts1``: the reset with die B in ``TS_EYE`` and
-  ``ATTEMPTS`` of 1 (seed 230). Die A's attempt times out in ``TS_CAPS`` and
-  it enters ``TS_FAILED`` at link cycle 147,741, and die B at 148,840, so the
-  link does not come up.
+- ``top_train_reset_attempts1``: with ``ATTEMPTS`` of 1, a link-domain reset
+  of die A while die B is in ``TS_EYE`` (seed 230) ends with both dies in
+  ``TS_FAILED``. Die B takes die A's new capabilities as a restart at once,
+  but Attempts and failure of the interface counts that restart as an
+  attempt, so die B has none left and its final ``SBM_FAIL`` sends die A to
+  ``TS_FAILED`` too. The count keeps the bound on the end of training
+  whatever the partner does. The test fails with the message ``both dies
+  expected in TS_ACTIVE within 90000 link cycles``.
 
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
