@@ -405,17 +405,6 @@ The crypto tests below fail on the tree that wires the crypto units into
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
-- ``top_crypt_rx_depth``: both dies send ``SBM_CAPS`` with the depth fields
-  31, 63, 63, 31, 63 and 63 for AW, W, B, AR, R and S, where the receive
-  buffers of the crypto build (64, 192, 64, 64, 192 and 192 entries) give 15,
-  47, 15, 15, 47 and 47. With no stream secure and die B's stream output never
-  ready, die A sends 65 stream beats, one of them on a credit that die B
-  returned, so its initial S credit is 64 against the 192 of die B's S
-  buffer. The test's third check passes: 60 one-beat writes into die B's
-  manager port with AW and W ready low each complete once, with nothing
-  lost. Die A sends only 33 AW requests before the port opens, the 32 of the
-  buffer depth that the build keeps (see Features not yet built) and one on
-  a returned credit.
 - ``top_crypt_straddle_hold``: at the retrain that makes stream 1 secure on
   both dies before its keys are loaded (``SECURE`` from 0001 to 0011), a
   stream-1 beat straddles into the first flit packed after the retrain. That
