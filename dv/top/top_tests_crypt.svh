@@ -211,11 +211,41 @@ task automatic crypt_up(stream_mask_t secure, int epoch = EPOCH_DEFAULT, bit ful
   for (int d = 0; d < DIES; d++) crypt_check_status(d, secure, secure == '0, "at link-up");
 endtask
 
-// load fresh keys wherever a set in use has lost its flag, as software does after a reset or an
-// integrity failure. A receive copy of a transmit set that kept its flag takes that set's key.
+// Polls of software leave gaps, so that the status poll of the bench still gets the register port
+// and sees every state change.
+localparam int CRYPT_POLL_GAP = 16;
+
+// partner register through the remote-access window, started again until it is answered
+task automatic crypt_remote_read(int die, logic [APB_ADDR_W-1:0] addr, output logic [31:0] value);
+  logic [31:0] status;
+  forever begin
+    remote_access(die, 1'b0, addr, '0, status, value);
+    if (status[rd2d_reg_map::field[RF_RMT_STATUS_DONE]] === 1'b1) break;
+    die_edges("sb", die, CRYPT_POLL_GAP);
+  end
+endtask
+
+task automatic crypt_state(int die, output train_state_e state);
+  logic [31:0] value;
+  read_reg(die, RI_STATUS, value);
+  state = train_state_e'(value[rd2d_reg_map::field[RF_STATUS_STATE]+:5]);
+endtask
+
+// key-valid flags that crypt_reload leaves on each die
+logic [15:0] crypt_loaded[DIES];
+
+// Load fresh keys wherever a set in use has lost its flag, in the order that software keeps after
+// a reset, an integrity failure or the partner's key loss. A receive copy of a transmit set that
+// kept its flag takes that set's key. The receive sets are committed only in a new attempt, once
+// the partner's transmit sets read valid, so that no counter exchange built before the transmit
+// commits invalidates them.
 task automatic crypt_reload();
   logic [31:0] status[DIES];
   logic [31:0] valid [DIES];
+  logic [15:0] tx_mask[DIES] = '{default: '0};
+  expect_within("fresh keys loaded on both dies", 3 * LINKUP_LIMIT);
+
+  // active transmit sets of both dies
   for (int d = 0; d < DIES; d++) begin
     crypt_status(d, status[d]);
     crypt_read(d, REG_CRYPT_KEYVALID, valid[d]);
@@ -233,14 +263,84 @@ task automatic crypt_reload();
              set,
              n
              ));
-      if (!tx_ok) crypt_load_pair(d, n, set, 1'b1, !rx_ok);
-      else if (!rx_ok)
-        crypt_commit(1 - d, CRYPT_RX, n, set, crypt.key[d][CRYPT_TX][n][set], crypt.fixed[d][CRYPT_TX][n][set]);
+      if (!tx_ok) crypt_load_pair(d, n, set, 1'b1, 1'b0);
+      tx_mask[d][keyvalid_bit(CRYPT_TX, n, set)] = 1'b1;
     end
-  die_edges("link", 0, CRYPT_KEY_WAIT);
+  for (int d = 0; d < DIES; d++) crypt_wait_valid(d, tx_mask[d], "committing the active transmit sets");
 
-  // a die whose attempts ran out in the meantime trains again on request
-  for (int d = 0; d < DIES; d++) env.apb[d].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
+  // Each die's receive sets in turn, because the coverage build shares the locals of an
+  // automatic task between forked calls.
+  for (int d = 0; d < DIES; d++) crypt_reload_receive(d);
+
+  // a die whose attempts ran out trains again on request
+  for (int d = 0; d < DIES; d++) begin
+    train_state_e state;
+    crypt_state(d, state);
+    if (state != TS_FAILED) continue;
+    $display("%s: die %s in TS_FAILED with its keys loaded, retrain requested at link cycle %0d", test_name, dies[d],
+             env.link_cycle());
+    env.apb[d].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
+    expect_within($sformatf("die %s to leave TS_FAILED after REG_CTRL.RETRAIN with its keys loaded", dies[d]), 20000);
+    while (env.state_text(d) == "TS_FAILED") die_edges("sb", d);
+  end
+endtask
+
+task automatic crypt_reload_receive(int die);
+  logic [31:0] status;
+  logic [31:0] valid;
+  logic [15:0] needed = '0;
+  logic [15:0] loaded = '0;
+  train_state_e state;
+
+  // the partner's active transmit sets, valid
+  crypt_remote_read(die, REG_CRYPT_STATUS, status);
+  for (int n = 0; n < CRYPT_STREAMS; n++) needed[keyvalid_bit(CRYPT_TX, n, int'(status[CS_TX_SET+n]))] = 1'b1;
+  forever begin
+    crypt_remote_read(die, REG_CRYPT_KEYVALID, valid);
+    if ((valid[15:0] & needed) == needed) break;
+    die_edges("sb", die, CRYPT_POLL_GAP);
+  end
+
+  for (int n = 0; n < CRYPT_STREAMS; n++) loaded[keyvalid_bit(CRYPT_RX, n, int'(status[CS_TX_SET+n]))] = 1'b1;
+  crypt_read(die, REG_CRYPT_KEYVALID, valid);
+  if ((valid[15:0] & loaded) != loaded) begin
+    // a new attempt or no attempt under way
+    forever begin
+      crypt_state(die, state);
+      if (state == TS_SB_UP || state == TS_CAPS || state == TS_FAILED) break;
+      die_edges("sb", die, CRYPT_POLL_GAP);
+    end
+
+    crypt_read(die, REG_CRYPT_KEYVALID, valid);
+    for (int n = 0; n < CRYPT_STREAMS; n++) begin
+      int set = int'(status[CS_TX_SET+n]);
+      if (!valid[keyvalid_bit(CRYPT_RX, n, set)])
+        crypt_commit(die, CRYPT_RX, n, set, crypt.key[1-die][CRYPT_TX][n][set], crypt.fixed[1-die][CRYPT_TX][n][set]);
+    end
+    $display("%s: die %s receive sets committed in %s at link cycle %0d", test_name, dies[die], state.name(),
+             env.link_cycle());
+    crypt_wait_valid(die, loaded, "committing the receive sets");
+  end
+  crypt_loaded[die] = valid[15:0] | loaded;
+endtask
+
+// no set loaded by crypt_reload invalidated by the training that follows
+task automatic crypt_check_loaded(string when);
+  logic [31:0] value;
+  for (int d = 0; d < DIES; d++) begin
+    crypt_read(d, REG_CRYPT_KEYVALID, value);
+    $display("%s: die %s REG_CRYPT_KEYVALID %04h %s, loaded %04h", test_name, dies[d], value[15:0], when,
+             crypt_loaded[d]);
+    if (value[15:0] != crypt_loaded[d])
+      fail($sformatf(
+           "%s: die %s REG_CRYPT_KEYVALID %s expected %04h as loaded, seen %04h",
+           test_name,
+           dies[d],
+           when,
+           crypt_loaded[d],
+           value[15:0]
+           ));
+  end
 endtask
 
 // SBM_FAIL frames that die sent with reason 7 and the given crypto reason
@@ -624,6 +724,7 @@ task automatic test_crypt_cipher_flip();
   forget_sequences();
   crypt_reload();
   wait_link_up("both dies back in TS_ACTIVE after fresh keys");
+  crypt_check_loaded("after link-up");
   env.sb.link_up();
   traffic(50, 50, 50);
   drain(600000);
@@ -753,6 +854,7 @@ task automatic test_crypt_domain_reset(int die, bit sideband);
   forget_sequences();
   crypt_reload();
   wait_link_up($sformatf("both dies back in TS_ACTIVE after die %s's reset and fresh keys", dies[die]));
+  crypt_check_loaded("after link-up");
   env.sb.link_up();
   traffic(50, 50, 50);
   drain(600000);
