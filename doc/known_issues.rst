@@ -390,16 +390,6 @@ The crypto tests below fail on the tree that wires the crypto units into
 - ``top_crypt_bond_flit_errors``: link-up in 107,091 and 107,102 link cycles
   against 90,000, as above, with the message ``link-up expected within 90000
   link cycles``. Every other check passes.
-- ``top_crypt_partner_reset``: after the reset of die B, the test loads
-  fresh keys while both dies are still in ``TS_AGREE`` of an attempt. Die B's
-  ``SBM_CTR`` for stream 2 was built before its keys were loaded and has the
-  key-valid flag clear, so die A invalidates its receive set 0 of stream 2
-  that software had just loaded (``REG_CRYPT_KEYVALID`` of die A goes from
-  5555 to 4555 when that attempt fails at link cycle 246,895). The retrain
-  request of the test falls in the same training and is ignored, the
-  remaining attempts fail with crypto reason 2, and both dies stay in
-  ``TS_FAILED`` until the watchdog stops the test at link cycle 370,814 with
-  the message ``expected die A to leave TS_FAILED``.
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.

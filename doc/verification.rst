@@ -1165,8 +1165,14 @@ Crypto tests
      - the link-up, traffic and flit-error tests above on the bonded crypto
        build
 
+After an integrity failure or a reset the tests load fresh keys in the order
+of "Link reset and counter exchange" in the Raritan-D2D interface, reading the
+partner's ``REG_CRYPT_KEYVALID`` through the remote-access window. A die
+found in ``TS_FAILED`` once the keys are in is asked to retrain, and at
+link-up ``REG_CRYPT_KEYVALID`` of each die must show exactly the sets loaded.
+
 Each crypto test was run once on its listed seed on the tree that wires the
-crypto units into ``rd2d_top`` (``make test``). 23 of the 31 pass, with the
+crypto units into ``rd2d_top`` (``make test``). 24 of the 31 pass, with the
 crypto scoreboard's decryption, MAC, replay and counter-block checks on every
 flit: ``top_crypt_linkup``, for example, decrypted 6,511 secure slots and
 checked 123 MAC slots in 70 epochs with no error. The figures are in the
