@@ -330,6 +330,15 @@ Missed targets and weaknesses
   slots in the same flit, so they could share one set of block multipliers,
   each keeping its own chains and a multiplier for its header block. This
   was not built.
+- Two-die testbench: the register agent of a die is shared by the test and
+  the bench's status poll, and a process that waits for the agent can lose
+  every turn to one that starts its next access as soon as its last one
+  ends. A test that reads registers back to back therefore holds off the
+  poll, which can then miss a short stay in a training state, and the
+  watchdog can take a die that is making progress for one stalled. The
+  crypto key loading leaves 16 sideband clocks between its reads for this
+  reason, but ``remote_access`` still reads ``REG_RMT_STATUS`` back to back
+  while an access is busy.
 
 Failing tests
 =============
