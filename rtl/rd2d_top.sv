@@ -498,15 +498,22 @@ module rd2d_top
   );
 
   // The training epoch restarts with the sideband session, not with the link domain. The
-  // synchronizer has no reset of its own, because the sideband reset fills its stages.
+  // reset is registered in its own domain first, so that the crossing starts at a register
+  // and not at the port. Neither stage has a reset of its own, because the sideband reset
+  // fills them.
+  logic sb_rst_r;
   logic epoch_rst_n;
+
+  always_ff @(posedge i_sb_clk) begin
+    sb_rst_r <= i_sb_rst_n;
+  end
 
   rd2d_sync #(
       .WIDTH(1)
   ) u_epoch_rst_sync (
       .i_clk  (i_link_clk),
       .i_rst_n(1'b1),
-      .i_d    (i_sb_rst_n),
+      .i_d    (sb_rst_r),
       .o_q    (epoch_rst_n)
   );
 
