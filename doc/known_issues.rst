@@ -379,7 +379,8 @@ Failing tests
   attempt, so die B has none left and its final ``SBM_FAIL`` sends die A to
   ``TS_FAILED`` too. The count keeps the bound on the end of training
   whatever the partner does. The test fails with the message ``both dies
-  expected in TS_ACTIVE within 90000 link cycles``.
+  expected in TS_ACTIVE within 90000 link cycles`` and, for each die, the
+  message ``expected to fail no attempt``.
 
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
