@@ -385,11 +385,6 @@ Failing tests
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 
-- ``top_crypt_efficiency_256b``: 80.0% in each direction with every stream
-  secure at ``EPOCH`` 32 on 256-byte transfers spread over all four streams,
-  against 85%. A flit names one stream of 1 to 3, so packing in a flit stops
-  at each change of stream, which the design review's figure of 85.7% did
-  not count. It fails with the message ``expected at least 85%``.
 - ``top_crypt_bond_linkup``: link-up takes 106,831 and 106,842 link cycles
   in the bonded crypto build, against the 90,000 of the link-up requirement.
   The counter exchange adds 17 sideband messages per die in ``TS_AGREE``.
