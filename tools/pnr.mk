@@ -5,7 +5,7 @@ LAYOUT_BIN ?= laypnr
 PNR_BUILD  := $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_CORES  ?= $(shell nproc)
-PNR_INPUTS := $(shell sed 's://.*::' $(FLIST)) syn/unit.sdc $(SYNTH_SCRIPT)
+PNR_INPUTS := $(shell sed 's://.*::' $(FLIST)) syn/unit.sdc syn/unit_ports.tcl syn/unit_split.tcl $(SYNTH_SCRIPT)
 
 # A unit named MODULE_x128 is MODULE laid out with the bonded build's parameters,
 # PNR_PARAMS_MODULE_x128 (name=value words), in a folder of its own.
@@ -25,7 +25,7 @@ PNR_FLOW = $(MAKE) -j1 --no-keep-going --no-print-directory -C $(PNR_BUILD)/$(1)
 $(PNR_BUILD)/%/synth.done: $(PNR_INPUTS)
 	rm -rf $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv
 	mkdir -p $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/equiv/in
-	SYNTH_PARAMS="$(PNR_PARAMS_$*)" SYNTH_STAGES=$(PNR_BUILD)/$*/equiv/in/stages \
+	SYNTH_PARAMS="$(PNR_PARAMS_$*)" SYNTH_STAGES=$(PNR_BUILD)/$*/equiv/in/stages DESIGN_NICKNAME=$* \
 		$(SYNTH_BIN) $(SYNTH_SCRIPT) $(call pnr_module,$*) syn/unit.sdc \
 		$(PNR_BUILD)/$*/synth $(FLIST) > $(PNR_BUILD)/$*/synth/synth.log 2>&1 \
 		|| { tail -20 $(PNR_BUILD)/$*/synth/synth.log; exit 1; }
@@ -44,6 +44,25 @@ $(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done tools/pnr_equiv.sh
 	EQUIV_BIN=$(EQUIV_BIN) SYNTH_BIN=$(SYNTH_BIN) PNR_PARAMS="$(PNR_PARAMS_$*)" \
 		tools/pnr_equiv.sh $* $(PNR_BUILD)/$* $(FLIST)
 	touch $@
+
+# Split points of the unit ports for syn/unit_split.tcl, from both builds of
+# the top synthesized with the layout units kept as modules and timed by the router.
+BUDGET_BUILD := $(BUILD)/budget
+BUDGET_KEEP = $(SYNTH_UNITS) rd2d_bond_xbar
+BUDGET_BONDED = $(foreach unit,$(filter %_x128,$(PNR_UNITS)),$(call pnr_module,$(unit))=$(unit))
+
+.PHONY: port-budget
+port-budget:
+	mkdir -p $(BUDGET_BUILD)/x64 $(BUDGET_BUILD)/x128
+	SYNTH_KEEP="$(BUDGET_KEEP)" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUDGET_BUILD)/x64)
+	SYNTH_KEEP="$(BUDGET_KEEP)" SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUDGET_BUILD)/x128)
+	SPLIT_NETLIST=$(BUDGET_BUILD)/x64/$(TOP).v SPLIT_SDC=syn/rd2d.sdc SPLIT_OUT=$(BUDGET_BUILD)/x64/split.txt \
+		$(LAYOUT_BIN) -exit syn/budget/port_split.tcl > $(BUDGET_BUILD)/x64/split.log 2>&1 \
+		|| { tail -20 $(BUDGET_BUILD)/x64/split.log; exit 1; }
+	SPLIT_NETLIST=$(BUDGET_BUILD)/x128/$(TOP).v SPLIT_SDC=syn/rd2d.sdc SPLIT_OUT=$(BUDGET_BUILD)/x128/split.txt \
+		SPLIT_UNITS="$(BUDGET_BONDED)" $(LAYOUT_BIN) -exit syn/budget/port_split.tcl > $(BUDGET_BUILD)/x128/split.log 2>&1 \
+		|| { tail -20 $(BUDGET_BUILD)/x128/split.log; exit 1; }
+	python3 syn/budget/port_budget.py syn/unit_split.tcl $(BUDGET_BUILD)/x64/split.txt $(BUDGET_BUILD)/x128/split.txt
 
 # netlist of the whole top for the gate-level runs
 GATE_BUILD := $(BUILD)/gate

@@ -4,6 +4,11 @@ set start_ms [clock milliseconds]
 file mkdir $out_dir
 set prefix $out_dir/$top
 
+# the layout unit whose port budgets syn/unit.sdc takes, the module unless set
+if {![info exists ::env(DESIGN_NICKNAME)]} {
+  set ::env(DESIGN_NICKNAME) $top
+}
+
 # asap7 slow corner, standard cells first so that the time unit is ps
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -62,6 +67,10 @@ if {[info exists ::env(SYNTH_BLACKBOXES)]} {
   foreach name $::env(SYNTH_BLACKBOXES) {
     lappend boxes -blackbox $name
   }
+}
+# modules kept with their ports, each built where it stands, as names
+if {[info exists ::env(SYNTH_KEEP)]} {
+  set_keep_hierarchy -in_place $::env(SYNTH_KEEP)
 }
 read_rtl -top $top -define RD2D_MACROS {*}$parameters {*}$boxes {*}$sources
 
