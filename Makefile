@@ -81,6 +81,7 @@ synth: synth-bonded
 synth-bonded:
 	@mkdir -p $(BUILD)/synth_bonded
 	$(foreach pair,$(SYNTH_BONDED),SYNTH_PARAMS="$(word 2,$(subst :, ,$(pair)))" \
+		DESIGN_NICKNAME=$(word 1,$(subst :, ,$(pair)))$(if $(word 2,$(subst :, ,$(pair))),_x128) \
 		$(call SYNTH_RUN_IN,$(word 1,$(subst :, ,$(pair))),syn/unit.sdc,$(BUILD)/synth_bonded);)
 	SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUILD)/synth_bonded)
 	cat $(BUILD)/synth_bonded/*.summary.txt

@@ -54,25 +54,44 @@ if {[llength $bundle_words] > 0} {
   }
 }
 
+# port budgets; the layout flow reads a copy of this file, so the budget
+# script is looked up beside SDC_FILE where that is set
+set sdc_dir [file dirname [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : [info script]}]]
+source [file join $sdc_dir unit_ports.tcl]
+set unit_name [expr {[info exists ::env(DESIGN_NICKNAME)] ? $::env(DESIGN_NICKNAME) : ""}]
+set unit_in [all_inputs -no_clocks]
+set unit_out [all_outputs]
+set unit_ports [concat $unit_in $unit_out]
+
 # A port of a unit with several clocks is given a delay on each of them. The
 # false paths after this cut every pairing but the one with the clock of the
 # registers behind the port, which leaves each port timed against its own domain.
-set unit_in [all_inputs -no_clocks]
-set unit_out [all_outputs]
 foreach name $unit_clocks {
-  set period [get_property [get_clocks $name] period]
-  set_input_delay -clock $name -add_delay -max [expr {0.25 * $period}] $unit_in
-  set_input_delay -clock $name -add_delay -min 25 $unit_in
-  set_output_delay -clock $name -add_delay -max [expr {0.25 * $period}] $unit_out
-  set_output_delay -clock $name -add_delay -min -20 $unit_out
+  unit_port_delays $unit_name $name
 }
-
-# port paths between clocks
-set unit_ports [concat $unit_in $unit_out]
 foreach from_clock $unit_clocks {
   foreach to_clock $unit_clocks {
     if {$from_clock ne $to_clock} {
       set_false_path -from [get_clocks $from_clock] -through $unit_ports -to [get_clocks $to_clock]
+    }
+  }
+}
+
+# Paths from an input straight to an output are timed on a virtual clock of
+# each period, and on nothing else.
+set through_clocks {}
+foreach name $unit_clocks {
+  set through ${name}_through
+  create_clock -name $through -period [get_property [get_clocks $name] period]
+  unit_through_delays $unit_name $through
+  set_false_path -from [get_clocks $name] -through $unit_in -to $unit_out
+  lappend through_clocks $through
+}
+foreach through $through_clocks {
+  foreach name [concat $unit_clocks $through_clocks] {
+    if {$name ne $through} {
+      set_false_path -from [get_clocks $through] -to [get_clocks $name]
+      set_false_path -from [get_clocks $name] -to [get_clocks $through]
     }
   }
 }

@@ -3,6 +3,7 @@
 # clock arrival at one register of its clock, the median by insertion delay,
 # so that inputs are not padded for the tree and outputs keep their budget.
 # The reference pin is timed at every corner, unlike a fixed latency.
+source [file join [file dirname [file dirname [file normalize [info script]]]] unit_ports.tcl]
 set unit_in [all_inputs -no_clocks]
 set unit_out [all_outputs]
 foreach clock [all_clocks] {
@@ -22,14 +23,10 @@ foreach clock [all_clocks] {
     [get_name $clock] [get_full_name $reference] $insertion \
     [lindex $arrivals 0 0] [lindex $arrivals end 0]]
 
-  # same budget as syn/unit.sdc, from the reference pin
-  set period [get_property $clock period]
+  # same budgets as syn/unit.sdc, from the reference pin
   unset_input_delay -clock $clock $unit_in
   unset_output_delay -clock $clock $unit_out
-  set_input_delay -clock $clock -reference_pin $reference -add_delay -max [expr {0.25 * $period}] $unit_in
-  set_input_delay -clock $clock -reference_pin $reference -add_delay -min 25 $unit_in
-  set_output_delay -clock $clock -reference_pin $reference -add_delay -max [expr {0.25 * $period}] $unit_out
-  set_output_delay -clock $clock -reference_pin $reference -add_delay -min -20 $unit_out
+  unit_port_delays $::env(DESIGN_NICKNAME) [get_name $clock] $reference
 }
 
 # setup and hold repair against the moved port delays
