@@ -48,14 +48,14 @@ $(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done tools/pnr_equiv.sh
 # Split points of the unit ports for syn/unit_split.tcl, from both builds of
 # the top synthesized with the layout units kept as modules and timed by the router.
 BUDGET_BUILD := $(BUILD)/budget
-BUDGET_KEEP = $(SYNTH_UNITS) rd2d_bond_xbar
+BUDGET_KEEP = $(SYNTH_UNITS)
 BUDGET_BONDED = $(foreach unit,$(filter %_x128,$(PNR_UNITS)),$(call pnr_module,$(unit))=$(unit))
 
 .PHONY: port-budget
 port-budget:
 	mkdir -p $(BUDGET_BUILD)/x64 $(BUDGET_BUILD)/x128
 	SYNTH_KEEP="$(BUDGET_KEEP)" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUDGET_BUILD)/x64)
-	SYNTH_KEEP="$(BUDGET_KEEP)" SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUDGET_BUILD)/x128)
+	SYNTH_KEEP="$(BUDGET_KEEP) rd2d_bond_xbar" SYNTH_PARAMS="MODULES=2" $(call SYNTH_RUN_IN,$(TOP),syn/rd2d.sdc,$(BUDGET_BUILD)/x128)
 	SPLIT_NETLIST=$(BUDGET_BUILD)/x64/$(TOP).v SPLIT_SDC=syn/rd2d.sdc SPLIT_OUT=$(BUDGET_BUILD)/x64/split.txt \
 		$(LAYOUT_BIN) -exit syn/budget/port_split.tcl > $(BUDGET_BUILD)/x64/split.log 2>&1 \
 		|| { tail -20 $(BUDGET_BUILD)/x64/split.log; exit 1; }
