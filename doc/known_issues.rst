@@ -73,9 +73,13 @@ Missed targets and weaknesses
   and +13 ps, the worst x64 path in the sequencer's step timer and the
   worst bonded path in the replay buffer's ready flag.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
-  of the whole top was made. No DRC or LVS beyond the router's own checks,
-  antenna or IR-drop analysis was run. The ASAP7 RAM macros have typical
-  timing only, so they are not timed at the true corners.
+  of the whole top was made. The port budgets bound the paths between units
+  only as the synthesized top times them: the wires of the top between units
+  and its clock distribution, which must bring every unit's reference
+  register within 50 ps of the others, are not laid out or timed. No DRC or
+  LVS beyond the router's own checks, antenna or IR-drop analysis was run.
+  The ASAP7 RAM macros have typical timing only, so they are not timed at
+  the true corners.
 - The proofs are bounded: the lane map at 5 steps, replay at 36 and credits
   at 8. The training proof shows the bound on the end of training for step
   timeouts of 1 to 31 only, because wider clock counts take too long to
@@ -172,9 +176,14 @@ Missed targets and weaknesses
   ``deskew_bond_init`` did not run in the coverage build.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
-  meet hold. Most laid-out units come from trees before this one
-  (``syn/pnr/README.rst`` says which rows), and only ``rd2d_proto_x128`` was
-  laid out again on this tree.
+  meet hold. The sequencer, flit transmitter and protocol units, in both
+  builds, were laid out on an earlier tree with a quarter of the period on
+  every port, so their layouts do not bound the paths between units.
+- Layout: ``rd2d_retry`` misses setup at WC by 0.2 ps on the path from
+  ``i_chk_force`` straight to ``o_chk_accept``, the middle of the check
+  handshake from the flit receiver through the replay unit and back, which
+  the port budgets leave 122 ps. The handshake needs a register or less logic
+  in one of the two units.
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
