@@ -38,8 +38,8 @@ module rd2d_flit_tx_epoch
 
   // The settings are registered ahead of their use on the eligibility paths.
   // The epoch length is thus taken a clock late, which is safe because the
-  // setting changes only during a training. A new SECURE waits until no
-  // remainder is pending, so the flit that ends a straddling beat goes out
+  // setting changes only during a training. A new SECURE or EPOCH waits until
+  // no remainder is pending, so the flit that ends a straddling beat goes out
   // under the setting of the beat's first part.
   logic                           crypt_on_r;
   stream_mask_t                   secure_r;
@@ -47,8 +47,21 @@ module rd2d_flit_tx_epoch
   logic         [EPOCH_LEN_W-1:0] cfg_length_r;
   logic                           settle_r;
   stream_mask_t                   secure_nxt;
+  logic         [EPOCH_LEN_W-1:0] cfg_length;
+  logic         [EPOCH_LEN_W-1:0] length_nxt;
+
+  always_comb begin
+    if (i_cfg.epoch == '0) begin
+      cfg_length = EPOCH_LEN_W'(1);
+    end else if (i_cfg.epoch > EPOCH_LEN_W'(EPOCH_MAX)) begin
+      cfg_length = EPOCH_LEN_W'(EPOCH_MAX);
+    end else begin
+      cfg_length = i_cfg.epoch;
+    end
+  end
 
   assign secure_nxt = i_carry ? secure_r : i_cfg.secure;
+  assign length_nxt = i_carry ? cfg_length_r : cfg_length;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -59,15 +72,9 @@ module rd2d_flit_tx_epoch
       cfg_length_r <= EPOCH_LEN_W'(EPOCH_DEFAULT);
     end else begin
       crypt_on_r <= !i_bypass;
-      secure_r   <= secure_nxt;
-      settle_r   <= !i_bypass && secure_nxt != i_cfg.secure;
-      if (i_cfg.epoch == '0) begin
-        cfg_length_r <= EPOCH_LEN_W'(1);
-      end else if (i_cfg.epoch > EPOCH_LEN_W'(EPOCH_MAX)) begin
-        cfg_length_r <= EPOCH_LEN_W'(EPOCH_MAX);
-      end else begin
-        cfg_length_r <= i_cfg.epoch;
-      end
+      secure_r     <= secure_nxt;
+      cfg_length_r <= length_nxt;
+      settle_r     <= !i_bypass && (secure_nxt != i_cfg.secure || length_nxt != cfg_length);
       for (int n = 0; n < CRYPT_STREAMS; n++) begin
         key_ok_r[n] <= i_tx_key_valid[n][i_tx_set[n]];
       end
