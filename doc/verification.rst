@@ -1148,6 +1148,11 @@ sideband. It checks:
   units section, and no MAC slot in any other flit;
 * every REPLAY flit against its DATA flit (sequence number, tags, bits 94:90
   and slots);
+* at each setting change, from the sequence number that ``SBM_CRYPT``
+  announces: that the announced flit holds no remainder of a beat begun
+  before it, and that a flit just before it holding only MAC slots and a
+  remainder carries that remainder under the old setting (in clear, with no
+  key set, when the old setting had its stream clear);
 * that no counter block is used twice under one key and fixed field, over
   the whole test, across retrains, link resets and resets of either die,
   and that a counter exchange never goes below a counter already used.
@@ -1232,9 +1237,9 @@ Crypto tests
        port with AW and W ready low
    * - ``top_crypt_straddle_hold``
      - at x32 with stream 0 secure, stream 1 made secure at a retrain before
-       its keys are loaded while one of its beats straddles into the first
-       flit after the retrain: no integrity failure, stream 1 held until its
-       keys are loaded on both dies, then delivered
+       its keys are loaded while one of its beats straddles the retrain: no
+       integrity failure, stream 1 held until its keys are loaded on both
+       dies, then delivered
 
 Each crypto test was run once on its listed seed on the tree that wires the
 crypto units into ``rd2d_top`` (``make test``). 23 of the 31 pass, with the
@@ -1247,9 +1252,14 @@ buffers ``top_crypt_efficiency_det`` and ``top_crypt_efficiency_err_det``
 pass as well, at 90.7% each way, and 86.1% (A to B) and 86.9% (B to A) at
 a flit error rate of 1e-3 (``make test``).
 ``top_crypt_rx_depth`` and ``top_crypt_straddle_hold`` were added after
-that run and fail on their listed seeds on this tree. The second retries its
-retrain up to four times until a stream-1 beat straddles into the first flit
-after it, and fails when none does.
+that run. The first fails on its listed seed on this tree, and the second
+passes on its listed seed and on seeds 1 and 2 (``make test``). The second
+retries its retrain up to four times until a stream-1 beat straddles it, and
+fails when none does. The scoreboard takes a straddle from the flit just before the
+announced one when that flit holds only MAC slots and a stream-1 remainder.
+A flit packed before the retrain can look the same when nothing else was
+eligible, and flits packed but not yet sent before the retrain go out as
+DATA after it, so the scoreboard cannot tell the two apart for certain.
 
 The coverage build of ``dv/top/tb_top_crypt.f`` took 2,443 s with one build
 job (``python3 dv/coverage/run.py --build-jobs 1 top_crypt_linkup``), and

@@ -55,6 +55,14 @@ class rd2d_crypt_stack;
   logic [DATA_W-1:0] beat_data[3];
   int beat_slots[3] = '{0, 0, 0};
   int last_sstream = 0;
+  bit matched = 1'b0;
+
+  // the last DATA flit, and whether it held only MAC slots and the remainder of a beat
+  int last_seq = -1;
+  int alone_stream = -1;
+  bit alone_matched = 1'b0;
+  bit alone_secure = 1'b0;
+  bit alone_kset = 1'b0;
 
   function new(int sender, int stack);
     this.sender = sender;
@@ -86,6 +94,8 @@ class rd2d_crypt_stack;
     sent.delete();
     plain.delete();
     change_due = 1'b0;
+    last_seq = -1;
+    alone_stream = -1;
     poisoned = 1'b0;
     poison_seq = -1;
     r_id = '0;
@@ -143,8 +153,10 @@ class rd2d_crypt_monitor;
   longint unsigned sstream_flits[DIES][CRYPT_STREAMS];
   longint unsigned straddles[DIES] = '{0, 0};
 
-  // at the first flit packed after the last retrain: the stream of a beat straddling into it, or -1
+  // At the last setting change, the stream whose setting changed of a beat that straddled the
+  // retrain, or -1. Its remainder went alone with MAC slots in the flit before the announced one.
   int change_straddle[DIES] = '{-1, -1};
+  longint unsigned alone_flits[DIES][CRYPT_STREAMS];
   longint unsigned sstream_at_change[DIES][CRYPT_STREAMS];
 
   function new(rd2d_scoreboard sb, int stacks);
@@ -154,6 +166,7 @@ class rd2d_crypt_monitor;
     foreach (sstream_flits[d, n]) begin
       sstream_flits[d][n] = 0;
       sstream_at_change[d][n] = 0;
+      alone_flits[d][n] = 0;
     end
     for (int d = 0; d < DIES; d++) begin
       announced[d] = '0;
@@ -362,6 +375,7 @@ class rd2d_crypt_monitor;
     int seq = int'(hdr.seq);
     bit [FLIT_W-1:0] plain;
     flit_hdr_t first;
+    int pending = -1;
 
     if (hdr.kind == KIND_REPLAY) begin
       replays++;
@@ -393,7 +407,15 @@ class rd2d_crypt_monitor;
     plain = bypass[sender] ? bypass_flit(state, content) : secure_flit(state, content);
     state.plain[seq] = plain;
     plaintext_log(phy, plain);
+    for (int c = 0; c < 3; c++) if (state.beat_slots[c] != 0) pending = c;
+    state.alone_stream = pending < 0 ? -1 : remainder_alone(hdr, pending, BEAT_SLOTS - state.beat_slots[pending]);
+    state.matched = 1'b0;
     unpack(state, plain);
+    state.alone_matched = state.matched;
+    state.alone_secure = state.alone_stream >= 0 && state.secure[state.alone_stream] && !bypass[sender];
+    state.alone_kset = state.alone_stream == 0 ? fields.kset0 : fields.ksetn;
+    state.last_seq = seq;
+    if (state.alone_stream >= 0) alone_flits[sender][state.alone_stream]++;
     sstream_flits[sender][fields.sstream]++;
     if (fields.sstream != 0) state.last_sstream = int'(fields.sstream);
     if (state.beat_slots[2] != 0) straddles[sender]++;
@@ -413,17 +435,70 @@ class rd2d_crypt_monitor;
     owner.launches[last].content[HDR_W+:BODY_W] = plain[HDR_W+:BODY_W];
   endfunction
 
+  // the stream of a flit of MAC slots and the remainder of a channel's beat alone, or -1
+  static function int remainder_alone(flit_hdr_t hdr, int chan, int slots);
+    crypt_hdr_t fields = hdr.crypt;
+    int k = 0;
+    while (k < SLOTS && hdr.tags[k] == TAG_MAC) k++;
+    for (int i = 0; i < slots; i++, k++) if (k >= SLOTS || beat_channel(int'(hdr.tags[k])) != chan) return -1;
+    for (; k < SLOTS; k++) if (hdr.tags[k] != TAG_EMPTY) return -1;
+    return chan == 2 ? int'(fields.sstream) : 0;
+  endfunction
+
+  static function int beat_channel(int tag);
+    if (tag inside {TAG_W_DATA, TAG_W_DATA_LAST}) return 0;
+    if (tag inside {TAG_R_DATA, TAG_R_DATA_LAST}) return 1;
+    if (tag inside {TAG_S_DATA, TAG_S_DATA_LAST}) return 2;
+    return -1;
+  endfunction
+
   // A changed setting applies when both dies announced the same one, and never ends the bypass.
   // EPOCH is part of the same register, so a retrain that keeps the settings keeps it too.
   function void apply_change(rd2d_crypt_stack state);
     int s = state.sender;
+    int seq = state.change_seq;
+    stream_mask_t old_secure = state.secure;
+    int old_length = state.epoch_len;
+    stream_mask_t changed;
+    bit prior = state.last_seq == (seq + SEQ_COUNT - 1) % SEQ_COUNT;
+    bit alone = prior && state.alone_stream >= 0;
+    string where = $sformatf("%s stack %0d seq %0d", route(s), state.stack, seq);
+    string earlier = $sformatf("%s stack %0d seq %0d", route(s), state.stack, state.last_seq);
     state.change_due = 1'b0;
-    change_straddle[s] = state.beat_slots[2] != 0 ? state.last_sstream : -1;
     for (int n = 0; n < CRYPT_STREAMS; n++) sstream_at_change[s][n] = sstream_flits[s][n];
     if (announced[0] == announced[1] && !(bypass[s] && announced[s] != '0)) begin
       state.secure = announced[s];
       state.epoch_len = epoch_setting[s];
     end
+    changed = state.secure ^ old_secure;
+
+    // Flits packed before the retrain but not yet sent go out as DATA after it, and one packed
+    // when nothing else was eligible can hold a remainder alone too, so this is not certain.
+    change_straddle[s] = alone && changed[state.alone_stream] ? state.alone_stream : -1;
+    if (changed == '0 && state.epoch_len == old_length) return;
+
+    // the rule of a setting change at a straddling beat
+    if (alone && !state.alone_matched)
+      fail($sformatf(
+           "%s holds a stream %0d remainder alone before the first flit under the new setting, expected packed under the old setting (stream %0d %s), seen a beat that matches no entry",
+           earlier,
+           state.alone_stream,
+           state.alone_stream,
+           state.alone_secure ? "secure" : "clear"
+           ));
+    if (alone && !state.alone_secure && state.alone_kset)
+      fail($sformatf(
+           "%s holds a stream %0d remainder alone before the first flit under the new setting, expected in clear as the old setting had it, seen key set 1",
+           earlier,
+           state.alone_stream
+           ));
+    for (int c = 0; c < 3; c++)
+      if (state.beat_slots[c] != 0)
+        fail($sformatf(
+             "%s is the first flit under the new setting and holds the remainder of a %s beat begun under the old setting",
+             where,
+             c == 0 ? "W" : c == 1 ? "R" : "stream"
+             ));
   endfunction
 
   function bit [FLIT_W-1:0] bypass_flit(rd2d_crypt_stack state, bit [FLIT_W-1:0] content);
@@ -695,9 +770,11 @@ class rd2d_crypt_monitor;
                             logic [MODEL_W-1:0] mask, int seq, int slot);
     beats++;
     entries[state.sender][chan]++;
+    state.matched = 1'b1;
     if (held(chan, state.sender, payload, mask)) return;
     if (sb.take_orphan(chan, state.sender, payload, mask)) orphans++;
-    else
+    else begin
+      state.matched = 1'b0;
       fail($sformatf(
            "%s stack %0d seq %0d slot %0d plaintext %s entry %h is none of the %0d that the model holds",
            route(
@@ -710,6 +787,7 @@ class rd2d_crypt_monitor;
            payload,
            sb.model.q[chan][state.sender].size()
            ));
+    end
   endfunction
 
   function void unpack(rd2d_crypt_stack state, bit [FLIT_W-1:0] plain);

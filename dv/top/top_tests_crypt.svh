@@ -1013,7 +1013,7 @@ task automatic crypt_watch_reset(longint unsigned cycles, output bit reset);
   end
 endtask
 
-// stream 1 made secure at a retrain before its keys, while its beats straddle the flits
+// stream 1 made secure at a retrain before its keys, while one of its beats straddles the retrain
 task automatic test_crypt_straddle_hold();
   rd2d_crypt_pkg::key_t value[DIES];
   rd2d_crypt_pkg::fixed_t field[DIES];
@@ -1074,9 +1074,9 @@ task automatic test_crypt_straddle_hold();
     end
     straddled = crypt.change_straddle[0] == CRYPT_HOLD_STREAM || crypt.change_straddle[1] == CRYPT_HOLD_STREAM;
     $display(
-        "%s: retrain %0d to SECURE %04b, beat straddling into the first flit after it A->B stream %0d B->A stream %0d (-1 none), flits with stream-1 slots since A->B %0d B->A %0d, link cycle %0d",
-        test_name, tries, CRYPT_HOLD_AFTER, crypt.change_straddle[0], crypt.change_straddle[1], held_flits[0], held_flits[1],
-        env.link_cycle());
+        "%s: retrain %0d to SECURE %04b, beat straddling it A->B stream %0d B->A stream %0d (-1 none), stream-1 flits of MAC slots and a remainder alone A->B %0d B->A %0d, flits with stream-1 slots since A->B %0d B->A %0d, link cycle %0d",
+        test_name, tries, CRYPT_HOLD_AFTER, crypt.change_straddle[0], crypt.change_straddle[1],
+        crypt.alone_flits[0][CRYPT_HOLD_STREAM], crypt.alone_flits[1][CRYPT_HOLD_STREAM], held_flits[0], held_flits[1], env.link_cycle());
     for (int d = 0; d < DIES; d++)
       if (held_flits[d] != 0)
         fail($sformatf("%s: %s stream 1 expected held while its transmit set is not valid, seen %0d flits with its slots",
