@@ -359,6 +359,14 @@ Missed targets and weaknesses
   register of the design relies on its start value. A result that
   changes with the start state, or with a change that only moves registers
   between modules, does not by itself show a fault of the design.
+- ``top_crypt_straddle_hold`` takes a stream-1 beat as straddling the
+  retrain when the flit just before the number that ``SBM_CRYPT`` announces
+  holds only MAC slots and a stream-1 remainder. A flit packed before the
+  retrain holds the same when nothing else was eligible, and flits packed
+  but not yet sent before the retrain go out as DATA after it, so the
+  crypto scoreboard cannot tell which of the two it saw. Such flits occur
+  away from a retrain too (one B->A on seed 333), so the test can count a
+  straddle that did not happen and pass without running the case.
 
 Failing tests
 =============
@@ -416,17 +424,6 @@ The crypto tests below fail on the tree that wires the crypto units into
   lost. Die A sends only 33 AW requests before the port opens, the 32 of the
   buffer depth that the build keeps (see Features not yet built) and one on
   a returned credit.
-- ``top_crypt_straddle_hold``: at the retrain that makes stream 1 secure on
-  both dies before its keys are loaded (``SECURE`` from 0001 to 0011), a
-  stream-1 beat straddles into the first flit packed after the retrain. That
-  flit (A->B sequence 135 at 274.4 us) carries the beat's remainder with
-  ``sstream`` 1 and names transmit set 0 of stream 1, which is not valid.
-  Die B counts an integrity failure (``REG_CNT_INTEGRITY`` 1, ``INTEGRITY``
-  of stream 1 and its cause) and leaves ``TS_ACTIVE``, which the test sees at
-  link cycle 146,333. Stream 1 should instead be held until its keys are
-  loaded on both dies and then delivered, with no integrity failure. At the
-  first retrain of seed 2, at which no stream-1 beat straddled, stream 1 was
-  held.
 
 Failing in the coverage build
 =============================
