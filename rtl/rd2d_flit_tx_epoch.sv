@@ -74,7 +74,7 @@ module rd2d_flit_tx_epoch
       crypt_on_r <= !i_bypass;
       secure_r     <= secure_nxt;
       cfg_length_r <= length_nxt;
-      settle_r     <= !i_bypass && (secure_nxt != i_cfg.secure || length_nxt != cfg_length);
+      settle_r     <= !i_bypass && secure_nxt != i_cfg.secure;
       for (int n = 0; n < CRYPT_STREAMS; n++) begin
         key_ok_r[n] <= i_tx_key_valid[n][i_tx_set[n]];
       end

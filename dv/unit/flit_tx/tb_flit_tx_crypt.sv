@@ -625,7 +625,6 @@ module tb_flit_tx_crypt;
       load_view.cfg  = crypt_cfg;
       load_view.cfg.secure = secure_q;
       load_view.cfg.epoch = epoch_q;
-      epoch_q <= crypt_cfg.epoch;
       load_view.held = held;
       load_view.key_ok = key_ok_q;
       load_view.set  = tx_set ^ tx_switch;
@@ -633,7 +632,10 @@ module tb_flit_tx_crypt;
       key_ok_q <= key_ok;
 
       // a new setting waits for a pending remainder
-      if (part == PART_NONE) secure_q <= crypt_cfg.secure;
+      if (part == PART_NONE) begin
+        secure_q <= crypt_cfg.secure;
+        epoch_q  <= crypt_cfg.epoch;
+      end
 
       link_up = ll_ctrl.active && !ll_ctrl.link_reset;
       advance = flit_en && (!pack_valid || pack_ready);
