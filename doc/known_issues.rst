@@ -61,39 +61,17 @@ Missed targets and weaknesses
 =============================
 
 - Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 68 ps (``make synth``), the fabric clock with 106 ps and the
-  sideband clock with 1,820 ps. The bonded top (``make synth-bonded``) meets
-  the link clock with 40 ps, the fabric clock with 98 ps and the sideband
-  clock with 1,838 ps, after the merge-hold count was added (44, 113 and
-  2,028 ps before it; the count adds only registered link-clock logic, and
-  neither worst path passes through it). Synthesis trades slack for area against its own
-  estimate, so these figures move by up to 140 ps between small changes. A
-  change confined to link-clock logic left the bonded fabric clock 28 ps
-  short, on the per-id counters of the subordinate port, which are reached
-  from the merged receive buffers and from the fabric reset port through the
-  buffers' open gating. Neither margin is proven against the next change.
-  The top steps of ``make synth`` and ``make synth-bonded``, run on the
-  tree before the crypto build's sequencer and sideband, gave the link
-  clock +10 ps (x64) and -7 ps (bonded, in the held-entry counter of the
-  register file), so the bonded top of that tree misses 533 MHz. With the
-  crypto build's sequencer and sideband at ``CRYPTO`` of 0 they gave +23 ps
-  and +13 ps, the worst x64 path in the sequencer's step timer and the
-  worst bonded path in the replay buffer's ready flag.
-- The 128-entry W, R and S receive buffers were synthesized in the
-  protocol unit alone, at the slow corner with the unit constraints of
-  ``make synth`` and ``make synth-bonded``, and not in either top, and the
-  unit was not laid out again. The top figures of the README and the
-  protocol units of "Layout and sign-off" are those of 64-entry buffers.
-  The x64 protocol unit met the link clock with 212 ps and the fabric clock
-  with 114 ps (122,775 cells, 53,048 um2), against 148 ps and 115 ps
-  (122,601 cells, 41,197 um2) with 64 entries. The unit with two stacks
-  missed the link clock by 31 ps and the fabric clock by 13 ps (199,817
-  cells, 100,409 um2), against a miss of 91 ps and a margin of 31 ps
-  (196,635 cells, 75,424 um2) with 64 entries. Its worst link path runs
-  from the unit's input ports into the AR buffer, under input delays that
-  hold for the unit alone, and its worst fabric path from the B merge turn
-  to the per-id counters of the subordinate port, the path of the timing
-  item above.
+  corner with 44 ps (``make synth``), the fabric clock with 173 ps and the
+  sideband clock with 2,030 ps. The bonded top (``make synth-bonded``) meets
+  the link clock with 49 ps, the fabric clock with 89 ps and the sideband
+  clock with 1,902 ps. Synthesis trades slack for area against its own
+  estimate, so these figures move by up to 140 ps between small changes, and
+  neither margin is proven against the next change. The protocol unit with
+  two stacks, synthesized alone under the unit constraints, misses the link
+  clock by 31 ps and the fabric clock by 13 ps (199,817 cells), its worst
+  link path from the unit's input ports into the AR buffer and its worst
+  fabric path from the B merge turn to the per-id counters of the
+  subordinate port. In the bonded top both paths meet the clocks.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
