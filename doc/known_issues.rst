@@ -147,14 +147,18 @@ Missed targets and weaknesses
   proofs of ``M82`` and ``M95`` that the final tree adds take about 3
   minutes of one core, so the final tree is estimated at about 95 minutes.
   The other cores of the machine ran simulations and synthesis meanwhile.
-- ``make regress`` was not run as one run on the final tree. Its simulator
-  part ran on a tree of this release in two parts: every test but the crypto
-  two-die tests (245 passed, and the two listed failures
-  ``top_bond_det_latency_4g27`` and ``top_bond_drift``), and the 31 crypto
-  two-die tests with the receive unit's tests after the last RTL fix (23
-  of the 31 passed, and the listed failures, ``top_crypt_every_epoch`` stopped by the
-  processor-time limit). Its coverage part was not run, so the coverage of
-  the crypto benches is not measured.
+- ``make regress`` ran only its simulator part, as one run of every test of
+  ``dv/tests.txt`` (``make test``) on a tree of this release before its last
+  two RTL changes: 292 passed, the listed failures of the bonded crypto
+  link-up time and of ``top_crypt_every_epoch`` (processor-time limit), and
+  two that were fixed afterwards, ``top_crypt_straddle_hold`` (its
+  scoreboard's detection) and ``top_train_reset_attempts1`` (its known-issue
+  item). The last two RTL changes, the register before the training epoch's
+  synchronizer and the held ``EPOCH`` of the packer, were followed by the
+  packer's unit tests and eight crypto and plain two-die tests, and by the
+  simulator subset of continuous integration, not by a whole simulator run.
+  The coverage part was not run, so the coverage of the crypto benches and
+  of the tests outside the coverage subset is not measured.
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
