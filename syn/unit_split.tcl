@@ -3,186 +3,186 @@
 # Split point of the period at each port group of each layout unit, in ps.
 set ::port_split {
   rd2d_bond_xbar {
-    i_mod_rx_flit 222.1
-    i_mod_rx_flit_valid 275.1
-    i_mod_rx_slot 281.4
-    i_mod_tx_flit_en 211.5
-    i_mod_tx_slot 207.6
-    i_rst_n 1585.8
-    i_rx_place 569.6
-    i_stk_tx_flit 481.3
-    i_tx_place 258.6
-    o_mod_tx_flit 1359.4
-    o_stk_flit_en 543.7
-    o_stk_rx_flit 538.1
-    o_stk_rx_flit_valid 768.2
+    i_mod_rx_flit 217.7
+    i_mod_rx_flit_valid 274.2
+    i_mod_rx_slot 273.8
+    i_mod_tx_flit_en 222.6
+    i_mod_tx_slot 207.0
+    i_rst_n 1528.7
+    i_rx_place 564.5
+    i_stk_tx_flit 481.5
+    i_tx_place 1002.8
+    o_mod_tx_flit 1365.3
+    o_stk_flit_en 616.9
+    o_stk_rx_flit 539.3
+    o_stk_rx_flit_valid 749.1
   }
   rd2d_clk_cal {
-    i_hyst 285.5
-    i_rst_n 1301.5
-    i_start 706.3
-    i_step_allow 322.1
+    i_hyst 293.9
+    i_rst_n 1253.0
+    i_start 697.6
+    i_step_allow 222.6
     i_track_data 375.0
     i_track_edge 375.0
-    i_track_enable 235.1
+    i_track_enable 231.8
     o_ccode 1500.0
-    o_done 256.7
-    o_drift_dir 326.8
-    o_drift_retrain 303.4
-    o_drift_step 592.2
-    o_fail 270.9
+    o_done 295.3
+    o_drift_dir 332.8
+    o_drift_retrain 324.6
+    o_drift_step 628.3
+    o_fail 296.0
   }
   rd2d_deskew {
-    i_lane_exclude 803.4
-    i_rst_n 712.8
+    i_lane_exclude 802.4
+    i_rst_n 628.7
     i_rx_data 375.0
-    i_start 412.4
-    o_done 217.7
+    i_start 371.6
+    o_done 272.4
     o_lane_fail 1323.3
-    o_phase 418.4
-    o_word 1287.3
+    o_phase 755.2
+    o_word 1346.7
   }
   rd2d_deskew_x128 {
-    i_lane_exclude 733.4
-    i_rst_n 1118.8
+    i_lane_exclude 728.8
+    i_rst_n 821.3
     i_rx_data 375.0
-    i_start 466.9
-    o_done 271.5
-    o_lane_fail 1389.5
-    o_phase 830.5
-    o_word 1315.8
+    i_start 434.2
+    o_done 248.8
+    o_lane_fail 1378.8
+    o_phase 863.3
+    o_word 1327.6
   }
   rd2d_eye_sweep {
-    i_drift_dir 326.9
-    i_drift_step 592.3
-    i_dwell 285.5
+    i_drift_dir 332.9
+    i_drift_step 628.4
+    i_dwell 293.9
     i_min_eye 801.0
-    i_rst_n 987.6
+    i_rst_n 976.9
     i_rx_data 375.0
-    i_settle 285.5
-    i_start 336.4
-    o_dcode 673.6
-    o_done 256.0
-    o_lane_fail 324.2
+    i_settle 293.9
+    i_start 336.7
+    o_dcode 679.8
+    o_done 305.4
+    o_lane_fail 322.5
     o_window 983.1
   }
   rd2d_flit_rx {
-    i_chk_accept 1056.8
-    i_exp_seq 200.1
-    i_half_rate 691.6
-    i_lat_det 285.5
-    i_ll_ctrl 378.3
-    i_lock_drop 735.1
-    i_mf_cnt 1238.0
-    i_offset 285.5
-    i_rst_n 1150.6
-    i_rx_enable 431.9
-    i_rx_flit 538.2
-    i_rx_flit_valid 768.3
-    i_rxb_rdptr 428.5
-    o_chk_ack 314.6
-    o_chk_crc_ok 496.5
-    o_chk_drop 263.0
-    o_chk_force 934.7
-    o_chk_kind 268.9
+    i_chk_accept 1018.1
+    i_exp_seq 198.9
+    i_half_rate 685.5
+    i_lat_det 293.9
+    i_ll_ctrl 379.5
+    i_lock_drop 767.9
+    i_mf_cnt 1216.8
+    i_offset 293.9
+    i_rst_n 1038.3
+    i_rx_enable 399.1
+    i_rx_flit 539.4
+    i_rx_flit_valid 749.2
+    i_rxb_rdptr 387.0
+    o_chk_ack 317.4
+    o_chk_crc_ok 501.6
+    o_chk_drop 278.4
+    o_chk_force 981.3
+    o_chk_kind 271.2
     o_chk_nak 1094.4
-    o_chk_seq 237.8
-    o_chk_valid 674.7
-    o_credit_ret_ch 366.8
-    o_credit_ret_count 474.1
-    o_credit_ret_valid 626.0
-    o_ev_crc 881.6
-    o_ev_late 1000.6
-    o_lock_drop 735.0
-    o_marker_latency 269.0
-    o_marker_seen 677.6
-    o_offset_small 810.5
-    o_rxb_ar_addr 307.6
-    o_rxb_ar_data 798.6
-    o_rxb_ar_we 285.9
-    o_rxb_aw_addr 348.3
-    o_rxb_aw_data 769.1
-    o_rxb_aw_we 335.4
-    o_rxb_b_addr 286.5
-    o_rxb_b_data 431.4
-    o_rxb_b_we 269.0
-    o_rxb_commit 354.8
-    o_rxb_r_addr 522.1
-    o_rxb_r_data 621.6
-    o_rxb_r_we 337.5
-    o_rxb_s_addr 525.1
-    o_rxb_s_data 612.3
-    o_rxb_s_we 368.4
-    o_rxb_w_addr 516.8
-    o_rxb_w_data 612.4
-    o_rxb_w_we 337.5
+    o_chk_seq 244.8
+    o_chk_valid 698.3
+    o_credit_ret_ch 352.5
+    o_credit_ret_count 440.2
+    o_credit_ret_valid 430.1
+    o_ev_crc 881.0
+    o_ev_late 1001.2
+    o_lock_drop 767.8
+    o_marker_latency 275.8
+    o_marker_seen 791.5
+    o_offset_small 810.3
+    o_rxb_ar_addr 338.2
+    o_rxb_ar_data 719.1
+    o_rxb_ar_we 293.1
+    o_rxb_aw_addr 327.9
+    o_rxb_aw_data 762.0
+    o_rxb_aw_we 338.3
+    o_rxb_b_addr 282.7
+    o_rxb_b_data 416.0
+    o_rxb_b_we 263.6
+    o_rxb_commit 321.3
+    o_rxb_r_addr 572.6
+    o_rxb_r_data 563.4
+    o_rxb_r_we 386.3
+    o_rxb_s_addr 590.2
+    o_rxb_s_data 588.7
+    o_rxb_s_we 377.8
+    o_rxb_w_addr 521.6
+    o_rxb_w_data 594.7
+    o_rxb_w_we 375.4
   }
   rd2d_flit_tx {
-    i_ar 1093.5
-    i_ar_valid 395.6
-    i_aw 1118.7
-    i_aw_valid 415.4
-    i_b 1403.9
-    i_b_age 285.5
-    i_b_valid 524.6
-    i_body_kind 235.0
-    i_body_seq 380.3
-    i_body_slots 678.5
-    i_body_tags 721.3
-    i_credit_init 686.4
-    i_credit_load 571.3
-    i_credit_ret_ch 366.9
-    i_credit_ret_count 474.2
-    i_credit_ret_valid 626.1
-    i_flit_en 543.8
-    i_half_rate 315.1
-    i_hdr_ack 378.5
-    i_hdr_nak 415.0
-    i_ll_ctrl 428.1
+    i_ar 1123.2
+    i_ar_valid 421.3
+    i_aw 1114.3
+    i_aw_valid 416.0
+    i_b 1408.8
+    i_b_age 293.9
+    i_b_valid 729.6
+    i_body_kind 271.9
+    i_body_seq 379.1
+    i_body_slots 641.3
+    i_body_tags 727.8
+    i_credit_init 702.9
+    i_credit_load 545.3
+    i_credit_ret_ch 352.6
+    i_credit_ret_count 440.3
+    i_credit_ret_valid 430.2
+    i_flit_en 617.0
+    i_half_rate 351.8
+    i_hdr_ack 406.5
+    i_hdr_nak 421.1
+    i_ll_ctrl 443.5
     i_marker_req 998.9
-    i_mf_cnt 256.3
-    i_pack_ready 246.8
-    i_r 436.4
-    i_r_valid 344.1
+    i_mf_cnt 274.0
+    i_pack_ready 244.2
+    i_r 457.7
+    i_r_valid 369.8
     i_rst_n 375.0
-    i_rxb_rdptr 428.5
-    i_s 418.8
-    i_s_valid 347.9
-    i_w 420.9
-    i_w_valid 340.4
-    i_weight_axi 285.5
-    i_weight_stream 285.5
-    o_ar_pop 1162.8
-    o_aw_pop 1131.3
-    o_b_pop 1137.9
-    o_marker_sent 745.2
-    o_pack_slots 1008.0
-    o_pack_tags 1008.4
-    o_pack_valid 311.3
-    o_r_pop 1353.6
-    o_s_pop 1352.8
-    o_tx_flit 481.2
-    o_w_pop 1370.9
+    i_rxb_rdptr 387.0
+    i_s 534.0
+    i_s_valid 368.0
+    i_w 436.2
+    i_w_valid 358.8
+    i_weight_axi 293.9
+    i_weight_stream 293.9
+    o_ar_pop 1192.7
+    o_aw_pop 1203.2
+    o_b_pop 1119.4
+    o_marker_sent 914.2
+    o_pack_slots 1008.8
+    o_pack_tags 1009.7
+    o_pack_valid 298.2
+    o_r_pop 1311.0
+    o_s_pop 1355.0
+    o_tx_flit 481.4
+    o_w_pop 1343.1
   }
   rd2d_lane_map {
-    i_rst_n 719.8
-    i_rx_map 360.7
-    i_rx_phase 830.6
-    i_rx_word 1315.9
-    i_tx_flit 1359.5
-    i_tx_map 357.1
-    i_tx_mode 292.0
+    i_rst_n 754.5
+    i_rx_map 353.2
+    i_rx_phase 863.4
+    i_rx_word 1346.8
+    i_tx_flit 1365.4
+    i_tx_map 351.9
+    i_tx_mode 275.3
     o_phy_tx_data 1500.0
-    o_rx_flit 222.0
-    o_rx_flit_valid 275.0
-    o_rx_slot 281.3
-    o_tx_flit_en 211.4
-    o_tx_slot 207.5
+    o_rx_flit 217.6
+    o_rx_flit_valid 274.1
+    o_rx_slot 273.7
+    o_tx_flit_en 222.5
+    o_tx_slot 206.9
   }
   rd2d_proto {
     i_fab_rst_n 450.0
-    i_link_rst_n 980.4
-    i_ll_ctrl 372.9
+    i_link_rst_n 968.7
+    i_ll_ctrl 379.5
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -195,25 +195,25 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 307.7
-    i_rxb_ar_data 798.7
-    i_rxb_ar_we 286.0
-    i_rxb_aw_addr 348.4
-    i_rxb_aw_data 769.2
-    i_rxb_aw_we 335.5
-    i_rxb_b_addr 286.6
-    i_rxb_b_data 431.5
-    i_rxb_b_we 269.1
-    i_rxb_commit 354.9
-    i_rxb_r_addr 522.2
-    i_rxb_r_data 621.7
-    i_rxb_r_we 337.6
-    i_rxb_s_addr 525.2
-    i_rxb_s_data 612.4
-    i_rxb_s_we 368.5
-    i_rxb_w_addr 516.9
-    i_rxb_w_data 612.5
-    i_rxb_w_we 337.6
+    i_rxb_ar_addr 338.3
+    i_rxb_ar_data 719.2
+    i_rxb_ar_we 293.2
+    i_rxb_aw_addr 328.0
+    i_rxb_aw_data 762.1
+    i_rxb_aw_we 338.4
+    i_rxb_b_addr 282.8
+    i_rxb_b_data 416.1
+    i_rxb_b_we 263.7
+    i_rxb_commit 321.4
+    i_rxb_r_addr 572.7
+    i_rxb_r_data 563.5
+    i_rxb_r_we 386.4
+    i_rxb_s_addr 590.3
+    i_rxb_s_data 588.8
+    i_rxb_s_we 377.9
+    i_rxb_w_addr 521.7
+    i_rxb_w_data 594.8
+    i_rxb_w_we 375.5
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
@@ -247,14 +247,14 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1162.9
-    i_txq_aw_pop 1131.4
-    i_txq_b_pop 1138.0
-    i_txq_r_pop 1353.7
-    i_txq_s_pop 1352.9
-    i_txq_w_pop 1371.0
-    o_cnt_stream_drop 993.1
-    o_fab_down 377.3
+    i_txq_ar_pop 1192.8
+    i_txq_aw_pop 1203.3
+    i_txq_b_pop 1119.5
+    i_txq_r_pop 1311.1
+    i_txq_s_pop 1355.1
+    i_txq_w_pop 1343.2
+    o_cnt_stream_drop 988.6
+    o_fab_down 387.9
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -288,7 +288,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 428.4
+    o_rxb_rdptr 386.9
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -301,23 +301,23 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1093.4
-    o_txq_ar_valid 384.5
-    o_txq_aw 1118.6
-    o_txq_aw_valid 381.2
-    o_txq_b 1375.6
-    o_txq_b_valid 513.0
-    o_txq_r 425.2
-    o_txq_r_valid 340.0
-    o_txq_s 394.0
-    o_txq_s_valid 340.9
-    o_txq_w 418.1
-    o_txq_w_valid 340.3
+    o_txq_ar 1123.1
+    o_txq_ar_valid 389.1
+    o_txq_aw 1082.2
+    o_txq_aw_valid 385.4
+    o_txq_b 1408.7
+    o_txq_b_valid 729.5
+    o_txq_r 457.6
+    o_txq_r_valid 332.5
+    o_txq_s 438.4
+    o_txq_s_valid 343.5
+    o_txq_w 436.1
+    o_txq_w_valid 336.3
   }
   rd2d_proto_x128 {
     i_fab_rst_n 450.0
-    i_link_rst_n 1271.2
-    i_ll_ctrl 1190.0
+    i_link_rst_n 1267.9
+    i_ll_ctrl 1181.4
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -330,30 +330,30 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 307.7
-    i_rxb_ar_data 798.7
-    i_rxb_ar_we 286.0
-    i_rxb_aw_addr 348.4
-    i_rxb_aw_data 769.2
-    i_rxb_aw_we 335.5
-    i_rxb_b_addr 286.6
-    i_rxb_b_data 431.5
-    i_rxb_b_we 269.1
-    i_rxb_commit 354.9
-    i_rxb_r_addr 522.2
-    i_rxb_r_data 621.7
-    i_rxb_r_we 337.6
-    i_rxb_s_addr 525.2
-    i_rxb_s_data 612.4
-    i_rxb_s_we 368.5
-    i_rxb_w_addr 516.9
-    i_rxb_w_data 612.5
-    i_rxb_w_we 337.6
+    i_rxb_ar_addr 338.3
+    i_rxb_ar_data 719.2
+    i_rxb_ar_we 293.2
+    i_rxb_aw_addr 328.0
+    i_rxb_aw_data 762.1
+    i_rxb_aw_we 338.4
+    i_rxb_b_addr 282.8
+    i_rxb_b_data 416.1
+    i_rxb_b_we 263.7
+    i_rxb_commit 321.4
+    i_rxb_r_addr 572.7
+    i_rxb_r_data 563.5
+    i_rxb_r_we 386.4
+    i_rxb_s_addr 590.3
+    i_rxb_s_data 588.8
+    i_rxb_s_we 377.9
+    i_rxb_w_addr 521.7
+    i_rxb_w_data 594.8
+    i_rxb_w_we 375.5
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
     i_s_axi_arid 450.0
-    i_s_axi_arlen 1380.9
+    i_s_axi_arlen 450.0
     i_s_axi_arlock 450.0
     i_s_axi_arprot 450.0
     i_s_axi_arqos 450.0
@@ -382,15 +382,15 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1162.9
-    i_txq_aw_pop 1131.4
-    i_txq_b_pop 1138.0
-    i_txq_r_pop 1353.7
-    i_txq_s_pop 1352.9
-    i_txq_w_pop 1371.0
+    i_txq_ar_pop 1192.8
+    i_txq_aw_pop 1203.3
+    i_txq_b_pop 1119.5
+    i_txq_r_pop 1311.1
+    i_txq_s_pop 1355.1
+    i_txq_w_pop 1343.2
     o_cnt_stream_drop 993.1
-    o_ev_held 927.2
-    o_fab_down 374.2
+    o_ev_held 926.2
+    o_fab_down 358.8
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -424,7 +424,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 399.0
+    o_rxb_rdptr 354.5
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -437,365 +437,367 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1076.8
-    o_txq_ar_valid 395.5
-    o_txq_aw 1091.5
-    o_txq_aw_valid 415.3
-    o_txq_b 1403.8
-    o_txq_b_valid 524.5
-    o_txq_r 436.3
-    o_txq_r_valid 344.0
-    o_txq_s 418.7
-    o_txq_s_valid 347.8
-    o_txq_w 420.8
-    o_txq_w_valid 339.2
+    o_txq_ar 1105.3
+    o_txq_ar_valid 421.2
+    o_txq_aw 1114.2
+    o_txq_aw_valid 415.9
+    o_txq_b 1395.1
+    o_txq_b_valid 485.0
+    o_txq_r 424.0
+    o_txq_r_valid 369.7
+    o_txq_s 407.5
+    o_txq_s_valid 367.9
+    o_txq_w 408.4
+    o_txq_w_valid 358.7
   }
   rd2d_regs {
-    i_active 1175.9
+    i_active 1159.6
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 541.8
-    i_cnt_stream_drop 993.2
-    i_ev_crc 881.7
-    i_ev_late 1000.7
-    i_ev_replay 1000.7
-    i_ev_retrain 1001.6
-    i_ev_timer 1000.7
-    i_failed 1109.9
+    i_cnt_sb_retx 540.0
+    i_cnt_stream_drop 988.7
+    i_ev_crc 881.1
+    i_ev_late 1001.3
+    i_ev_replay 1001.3
+    i_ev_retrain 1001.3
+    i_ev_timer 1001.3
+    i_failed 1179.3
     i_lane_stat 1323.4
-    i_latency 269.1
-    i_link_rst_n 775.4
-    i_linkup_cycles 983.8
-    i_offset_small 810.6
-    i_rate 1103.5
-    i_rra_ready 4255.8
-    i_rra_rsp 2601.7
-    i_rra_rsp_valid 2461.6
-    i_rri_req 3969.8
-    i_rri_valid 3157.9
-    i_rx_map 336.0
+    i_latency 275.9
+    i_link_rst_n 873.5
+    i_linkup_cycles 980.3
+    i_offset_small 810.4
+    i_rate 1105.0
+    i_rra_ready 4160.9
+    i_rra_rsp 2088.5
+    i_rra_rsp_valid 1985.8
+    i_rri_req 3924.7
+    i_rri_valid 2771.4
+    i_rx_map 319.5
     i_sb_rst_n 1875.0
-    i_sb_up 813.7
-    i_state 1049.4
-    i_tx_map 334.8
+    i_sb_up 786.6
+    i_state 1037.8
+    i_tx_map 326.0
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 515.5
-    o_cfg_seen 459.9
+    o_cfg_pending 535.0
+    o_cfg_seen 522.2
     o_irq 5625.0
     o_rra_req 3921.0
-    o_rra_valid 1893.6
+    o_rra_valid 1894.1
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1807.8
-    o_sb_timeout 814.0
-    o_sw_retrain 417.0
+    o_rri_rsp_valid 1344.8
+    o_sb_timeout 720.7
+    o_sw_retrain 413.6
   }
   rd2d_regs_x128 {
-    i_active 1081.2
+    i_active 1112.1
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 541.8
+    i_cnt_sb_retx 540.0
     i_cnt_stream_drop 993.2
-    i_ev_crc 881.7
-    i_ev_held 1162.3
-    i_ev_late 1000.7
-    i_ev_replay 1000.7
-    i_ev_retrain 1000.7
-    i_ev_timer 1000.7
-    i_failed 1198.5
-    i_lane_stat 1389.6
-    i_latency 269.1
-    i_link_rst_n 1140.9
-    i_linkup_cycles 1011.1
-    i_offset_small 964.9
+    i_ev_crc 881.1
+    i_ev_held 1215.5
+    i_ev_late 1001.3
+    i_ev_replay 1001.3
+    i_ev_retrain 1001.9
+    i_ev_timer 1001.3
+    i_failed 1182.9
+    i_lane_stat 1378.9
+    i_latency 275.9
+    i_link_rst_n 1088.9
+    i_linkup_cycles 1008.3
+    i_offset_small 964.7
     i_rate 1103.5
-    i_rra_ready 4255.8
-    i_rra_rsp 2601.7
-    i_rra_rsp_valid 2461.6
-    i_rri_req 3969.8
-    i_rri_valid 3157.9
-    i_rx_map 360.7
-    i_rx_place 569.6
+    i_rra_ready 4160.9
+    i_rra_rsp 2088.5
+    i_rra_rsp_valid 1985.8
+    i_rri_req 3924.7
+    i_rri_valid 2771.4
+    i_rx_map 1119.6
+    i_rx_place 564.5
     i_sb_rst_n 1875.0
-    i_sb_up 813.7
-    i_state 1038.2
-    i_tx_map 357.1
-    i_tx_place 258.6
+    i_sb_up 786.6
+    i_state 1048.7
+    i_tx_map 1092.2
+    i_tx_place 999.3
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 597.9
-    o_cfg_seen 559.6
+    o_cfg_pending 573.5
+    o_cfg_seen 601.2
     o_irq 5625.0
-    o_rra_req 3921.0
-    o_rra_valid 1872.2
+    o_rra_req 3760.0
+    o_rra_valid 1990.1
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1441.8
-    o_sb_timeout 780.1
-    o_sw_retrain 440.0
+    o_rri_rsp_valid 1435.3
+    o_sb_timeout 791.0
+    o_sw_retrain 536.3
   }
   rd2d_retry {
-    i_chk_ack 314.7
-    i_chk_crc_ok 496.6
-    i_chk_drop 263.1
-    i_chk_force 934.8
-    i_chk_kind 269.0
+    i_chk_ack 317.5
+    i_chk_crc_ok 501.7
+    i_chk_drop 278.5
+    i_chk_force 981.4
+    i_chk_kind 271.3
     i_chk_nak 1094.5
-    i_chk_seq 237.9
-    i_chk_valid 674.8
-    i_flit_en 651.5
-    i_ll_ctrl 536.3
-    i_pack_slots 1008.1
-    i_pack_tags 1008.5
-    i_pack_valid 311.4
-    i_replay_timer 285.5
-    i_rst_n 1282.7
-    i_timer_retrain 285.5
-    o_body_kind 234.9
-    o_body_seq 380.2
-    o_body_slots 678.4
-    o_body_tags 721.2
-    o_chk_accept 1056.7
-    o_ev_replay 1000.6
-    o_ev_timer 1000.6
-    o_exp_seq 200.0
-    o_hdr_ack 378.4
-    o_hdr_nak 414.9
-    o_pack_ready 246.7
-    o_retrain_req 280.7
+    i_chk_seq 244.9
+    i_chk_valid 698.4
+    i_flit_en 776.3
+    i_ll_ctrl 511.7
+    i_pack_slots 1008.9
+    i_pack_tags 1009.8
+    i_pack_valid 298.3
+    i_replay_timer 293.9
+    i_rst_n 1239.2
+    i_timer_retrain 293.9
+    o_body_kind 271.8
+    o_body_seq 379.0
+    o_body_slots 641.2
+    o_body_tags 727.7
+    o_chk_accept 1018.0
+    o_ev_replay 1001.2
+    o_ev_timer 1001.2
+    o_exp_seq 198.8
+    o_hdr_ack 406.4
+    o_hdr_nak 421.0
+    o_pack_ready 244.1
+    o_retrain_req 300.3
   }
   rd2d_sideband {
-    i_link_rst_n 1507.3
-    i_msg 980.3
-    i_msg_valid 607.4
+    i_link_rst_n 1425.0
+    i_msg 980.8
+    i_msg_valid 607.5
     i_rra_req 3921.1
-    i_rra_valid 1893.7
+    i_rra_valid 1990.2
     i_rri_rdata 3882.9
-    i_rri_rsp_valid 1807.9
+    i_rri_rsp_valid 1435.4
     i_sb_rst_n 1875.0
-    i_timeout 814.1
-    o_cnt_retx 541.7
-    o_link_up 326.4
-    o_msg 320.3
-    o_msg_ready 903.2
-    o_msg_valid 366.0
-    o_partner_new 419.0
-    o_rra_ready 4255.7
-    o_rra_rsp 2601.6
-    o_rra_rsp_valid 2461.5
-    o_rri_req 3969.7
-    o_rri_valid 3157.8
+    i_timeout 791.1
+    o_cnt_retx 539.9
+    o_link_up 369.2
+    o_msg 274.8
+    o_msg_ready 935.3
+    o_msg_valid 369.5
+    o_partner_new 399.6
+    o_rra_ready 4160.8
+    o_rra_rsp 2088.4
+    o_rra_rsp_valid 1985.7
+    o_rri_req 3924.6
+    o_rri_valid 2771.3
     o_sb_tx_clk 5625.0
     o_sb_tx_data 5625.0
-    o_sb_up 813.6
+    o_sb_up 786.5
   }
   rd2d_train_seq {
-    i_cal_done 256.8
-    i_cal_fail 271.0
-    i_cfg_pending 515.6
-    i_cfg_seen 460.0
-    i_drift_retrain 303.5
-    i_dsk_done 217.8
+    i_cal_done 295.4
+    i_cal_fail 296.1
+    i_cfg_pending 535.1
+    i_cfg_seen 522.3
+    i_drift_retrain 324.7
+    i_dsk_done 272.5
     i_dsk_fail 1323.4
-    i_eye_done 256.1
-    i_eye_fail 324.3
-    i_fab_down 377.4
-    i_marker_seen 677.7
-    i_marker_sent 745.3
+    i_epoch_rst_n 645.3
+    i_eye_done 305.5
+    i_eye_fail 322.6
+    i_fab_down 388.0
+    i_marker_seen 791.6
+    i_marker_sent 914.3
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 280.8
-    i_rst_n 794.3
-    i_sb_msg 320.4
-    i_sb_msg_ready 903.3
-    i_sb_msg_valid 366.1
-    i_sb_partner_new 419.1
-    i_sb_up 326.5
-    i_sw_retrain 417.1
-    o_active 1175.8
-    o_cal_start 696.8
-    o_cfg 285.4
-    o_credit_init 630.9
-    o_credit_load 562.5
-    o_dsk_exclude 803.3
-    o_dsk_start 412.3
-    o_ev_retrain 1001.5
-    o_eye_start 316.7
-    o_failed 1109.8
-    o_linkup_cycles 983.7
-    o_ll_ctrl 372.8
-    o_marker_req 993.3
-    o_mf_cnt 222.8
+    i_retry_retrain 300.4
+    i_rst_n 700.9
+    i_sb_msg 274.9
+    i_sb_msg_ready 935.4
+    i_sb_msg_valid 369.6
+    i_sb_partner_new 399.7
+    i_sb_up 369.3
+    i_sw_retrain 413.7
+    o_active 1159.5
+    o_cal_start 686.0
+    o_cfg 293.8
+    o_credit_init 702.8
+    o_credit_load 425.5
+    o_dsk_exclude 802.3
+    o_dsk_start 371.5
+    o_ev_retrain 1001.2
+    o_eye_start 322.5
+    o_failed 1179.2
+    o_linkup_cycles 980.2
+    o_ll_ctrl 379.4
+    o_marker_req 841.0
+    o_mf_cnt 251.2
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
-    o_rate 1103.4
-    o_rx_enable 431.8
-    o_rx_map 335.9
-    o_sb_msg 980.2
-    o_sb_msg_valid 605.4
-    o_state 1049.3
-    o_track_enable 235.0
-    o_tx_map 334.7
-    o_tx_mode 291.9
+    o_rate 1104.9
+    o_rx_enable 376.2
+    o_rx_map 319.4
+    o_sb_msg 980.0
+    o_sb_msg_valid 607.4
+    o_state 1037.7
+    o_track_enable 223.3
+    o_tx_map 325.9
+    o_tx_mode 275.2
   }
   rd2d_train_seq_x128 {
-    i_cal_done 256.8
-    i_cal_fail 271.0
-    i_cfg_pending 598.0
-    i_cfg_seen 559.7
-    i_drift_retrain 303.5
-    i_dsk_done 271.6
-    i_dsk_fail 1389.6
-    i_eye_done 256.1
-    i_eye_fail 324.3
-    i_fab_down 374.3
-    i_marker_latency 269.1
-    i_marker_seen 677.7
-    i_marker_sent 745.3
+    i_cal_done 295.4
+    i_cal_fail 296.1
+    i_cfg_pending 573.6
+    i_cfg_seen 601.3
+    i_drift_retrain 324.7
+    i_dsk_done 248.9
+    i_dsk_fail 1378.9
+    i_epoch_rst_n 645.3
+    i_eye_done 305.5
+    i_eye_fail 322.6
+    i_fab_down 358.9
+    i_marker_latency 275.9
+    i_marker_seen 791.6
+    i_marker_sent 914.3
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 280.8
-    i_rst_n 1034.9
-    i_sb_msg 320.4
-    i_sb_msg_ready 903.3
-    i_sb_msg_valid 366.1
-    i_sb_partner_new 419.1
-    i_sb_up 326.5
-    i_sw_retrain 440.1
-    o_active 1081.1
-    o_cal_start 706.2
-    o_cfg 217.8
-    o_credit_init 686.3
-    o_credit_load 571.2
-    o_dsk_exclude 733.3
-    o_dsk_start 466.8
-    o_ev_retrain 1000.6
-    o_eye_start 336.3
-    o_failed 1198.4
-    o_linkup_cycles 1011.0
-    o_ll_ctrl 297.3
+    i_retry_retrain 300.4
+    i_rst_n 1029.7
+    i_sb_msg 274.9
+    i_sb_msg_ready 935.4
+    i_sb_msg_valid 369.6
+    i_sb_partner_new 399.7
+    i_sb_up 369.3
+    i_sw_retrain 536.4
+    o_active 1112.0
+    o_cal_start 697.5
+    o_cfg 246.9
+    o_credit_init 672.6
+    o_credit_load 545.2
+    o_dsk_exclude 728.7
+    o_dsk_start 434.1
+    o_ev_retrain 1001.8
+    o_eye_start 336.6
+    o_failed 1182.8
+    o_linkup_cycles 1008.2
+    o_ll_ctrl 307.3
     o_marker_req 998.8
-    o_mf_cnt 256.2
+    o_mf_cnt 273.9
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
     o_rate 1103.4
-    o_rx_enable 402.8
-    o_rx_map 360.6
-    o_rx_place 569.5
-    o_sb_msg 980.2
-    o_sb_msg_valid 607.3
-    o_state 1038.1
-    o_track_enable 216.2
-    o_tx_map 357.0
-    o_tx_mode 255.5
-    o_tx_place 258.5
+    o_rx_enable 399.0
+    o_rx_map 353.1
+    o_rx_place 564.4
+    o_sb_msg 980.7
+    o_sb_msg_valid 602.3
+    o_state 1048.6
+    o_track_enable 231.7
+    o_tx_map 351.8
+    o_tx_mode 260.3
+    o_tx_place 290.9
   }
 }
 # Most delay from an input group to an output group without a register, in ps.
 set ::port_through {
   rd2d_bond_xbar {
-    {i_mod_rx_flit o_stk_rx_flit 316.0}
-    {i_mod_rx_flit_valid o_stk_rx_flit_valid 493.2}
-    {i_mod_rx_slot o_stk_rx_flit_valid 486.8}
-    {i_mod_tx_flit_en o_stk_flit_en 332.2}
-    {i_mod_tx_slot o_mod_tx_flit 1151.8}
-    {i_mod_tx_slot o_stk_flit_en 336.1}
-    {i_stk_tx_flit o_mod_tx_flit 878.2}
+    {i_mod_rx_flit o_stk_rx_flit 321.7}
+    {i_mod_rx_flit_valid o_stk_rx_flit_valid 474.9}
+    {i_mod_rx_slot o_stk_rx_flit_valid 475.3}
+    {i_mod_tx_flit_en o_stk_flit_en 394.3}
+    {i_mod_tx_slot o_mod_tx_flit 1158.4}
+    {i_mod_tx_slot o_stk_flit_en 410.0}
+    {i_stk_tx_flit o_mod_tx_flit 883.9}
   }
   rd2d_clk_cal {
-    {i_step_allow o_drift_step 270.1}
-    {i_track_enable o_drift_step 357.2}
+    {i_step_allow o_drift_step 405.7}
+    {i_track_enable o_drift_step 396.5}
   }
   rd2d_deskew {
-    {i_lane_exclude o_lane_fail 520.0}
-    {i_rx_data o_word 912.3}
+    {i_lane_exclude o_lane_fail 521.0}
+    {i_rx_data o_word 971.7}
   }
   rd2d_deskew_x128 {
-    {i_lane_exclude o_lane_fail 656.1}
-    {i_rx_data o_word 940.8}
+    {i_lane_exclude o_lane_fail 650.1}
+    {i_rx_data o_word 952.6}
   }
   rd2d_flit_rx {
-    {i_exp_seq o_lock_drop 534.9}
-    {i_lat_det o_chk_force 716.8}
-    {i_lat_det o_lock_drop 517.1}
-    {i_ll_ctrl o_chk_force 556.4}
-    {i_ll_ctrl o_chk_valid 296.4}
-    {i_ll_ctrl o_lock_drop 356.7}
-    {i_lock_drop o_chk_force 199.7}
+    {i_exp_seq o_lock_drop 569.0}
+    {i_lat_det o_chk_force 734.4}
+    {i_lat_det o_lock_drop 520.9}
+    {i_ll_ctrl o_chk_force 625.6}
+    {i_ll_ctrl o_chk_valid 318.9}
+    {i_ll_ctrl o_lock_drop 412.1}
+    {i_lock_drop o_chk_force 213.4}
   }
   rd2d_flit_tx {
-    {i_ar_valid o_ar_pop 767.3}
-    {i_ar_valid o_aw_pop 735.7}
-    {i_ar_valid o_r_pop 958.0}
-    {i_ar_valid o_s_pop 957.3}
-    {i_ar_valid o_w_pop 975.3}
-    {i_aw_valid o_ar_pop 747.5}
-    {i_aw_valid o_aw_pop 716.0}
-    {i_aw_valid o_r_pop 938.2}
-    {i_aw_valid o_s_pop 937.5}
-    {i_aw_valid o_w_pop 955.6}
-    {i_b_valid o_b_pop 613.3}
-    {i_body_kind o_marker_sent 510.3}
-    {i_flit_en o_ar_pop 619.1}
-    {i_flit_en o_aw_pop 587.6}
-    {i_flit_en o_marker_sent 201.5}
-    {i_flit_en o_r_pop 809.8}
-    {i_flit_en o_s_pop 809.1}
-    {i_flit_en o_w_pop 827.1}
-    {i_half_rate o_marker_sent 430.2}
-    {i_ll_ctrl o_ar_pop 734.7}
-    {i_ll_ctrl o_aw_pop 703.2}
-    {i_ll_ctrl o_b_pop 709.8}
-    {i_ll_ctrl o_r_pop 925.5}
-    {i_ll_ctrl o_s_pop 924.7}
-    {i_ll_ctrl o_w_pop 942.8}
-    {i_mf_cnt o_marker_sent 489.0}
-    {i_pack_ready o_ar_pop 916.0}
-    {i_pack_ready o_aw_pop 884.5}
-    {i_pack_ready o_r_pop 1106.8}
-    {i_pack_ready o_s_pop 1106.0}
-    {i_pack_ready o_w_pop 1124.1}
-    {i_r o_r_pop 917.2}
-    {i_r o_s_pop 916.5}
-    {i_r o_w_pop 934.5}
-    {i_r_valid o_ar_pop 818.7}
-    {i_r_valid o_aw_pop 787.2}
-    {i_r_valid o_r_pop 1009.5}
-    {i_r_valid o_s_pop 1008.7}
-    {i_r_valid o_w_pop 1026.8}
-    {i_rst_n o_ar_pop 787.8}
-    {i_rst_n o_aw_pop 756.3}
-    {i_rst_n o_b_pop 762.9}
-    {i_rst_n o_r_pop 978.6}
-    {i_rst_n o_s_pop 977.8}
-    {i_rst_n o_w_pop 995.9}
-    {i_s o_r_pop 934.9}
-    {i_s o_s_pop 934.1}
-    {i_s o_w_pop 952.2}
-    {i_s_valid o_ar_pop 815.0}
-    {i_s_valid o_aw_pop 783.4}
-    {i_s_valid o_r_pop 1005.7}
-    {i_s_valid o_s_pop 1004.9}
-    {i_s_valid o_w_pop 1023.0}
-    {i_w o_r_pop 932.7}
-    {i_w o_s_pop 931.9}
-    {i_w o_w_pop 950.0}
-    {i_w_valid o_ar_pop 822.4}
-    {i_w_valid o_aw_pop 790.9}
-    {i_w_valid o_r_pop 1013.2}
-    {i_w_valid o_s_pop 1012.4}
-    {i_w_valid o_w_pop 1030.5}
+    {i_ar_valid o_ar_pop 771.4}
+    {i_ar_valid o_aw_pop 782.0}
+    {i_ar_valid o_r_pop 889.8}
+    {i_ar_valid o_s_pop 933.8}
+    {i_ar_valid o_w_pop 921.9}
+    {i_aw_valid o_ar_pop 776.7}
+    {i_aw_valid o_aw_pop 787.2}
+    {i_aw_valid o_r_pop 895.0}
+    {i_aw_valid o_s_pop 939.0}
+    {i_aw_valid o_w_pop 927.2}
+    {i_b_valid o_b_pop 389.8}
+    {i_body_kind o_marker_sent 642.3}
+    {i_flit_en o_ar_pop 575.7}
+    {i_flit_en o_aw_pop 586.2}
+    {i_flit_en o_marker_sent 297.3}
+    {i_flit_en o_r_pop 694.0}
+    {i_flit_en o_s_pop 738.0}
+    {i_flit_en o_w_pop 726.2}
+    {i_half_rate o_marker_sent 562.4}
+    {i_ll_ctrl o_ar_pop 749.2}
+    {i_ll_ctrl o_aw_pop 759.7}
+    {i_ll_ctrl o_b_pop 675.9}
+    {i_ll_ctrl o_r_pop 867.5}
+    {i_ll_ctrl o_s_pop 911.5}
+    {i_ll_ctrl o_w_pop 899.7}
+    {i_mf_cnt o_marker_sent 640.2}
+    {i_pack_ready o_ar_pop 948.5}
+    {i_pack_ready o_aw_pop 959.0}
+    {i_pack_ready o_r_pop 1066.8}
+    {i_pack_ready o_s_pop 1110.8}
+    {i_pack_ready o_w_pop 1099.0}
+    {i_r o_r_pop 853.3}
+    {i_r o_s_pop 897.3}
+    {i_r o_w_pop 885.5}
+    {i_r_valid o_ar_pop 822.9}
+    {i_r_valid o_aw_pop 833.5}
+    {i_r_valid o_r_pop 941.3}
+    {i_r_valid o_s_pop 985.2}
+    {i_r_valid o_w_pop 973.4}
+    {i_rst_n o_ar_pop 817.7}
+    {i_rst_n o_aw_pop 828.2}
+    {i_rst_n o_b_pop 744.4}
+    {i_rst_n o_r_pop 936.0}
+    {i_rst_n o_s_pop 980.0}
+    {i_rst_n o_w_pop 968.1}
+    {i_s o_r_pop 853.8}
+    {i_s o_s_pop 897.7}
+    {i_s o_w_pop 885.9}
+    {i_s_valid o_ar_pop 824.7}
+    {i_s_valid o_aw_pop 835.2}
+    {i_s_valid o_r_pop 943.0}
+    {i_s_valid o_s_pop 987.0}
+    {i_s_valid o_w_pop 975.2}
+    {i_w o_r_pop 874.8}
+    {i_w o_s_pop 918.8}
+    {i_w o_w_pop 907.0}
+    {i_w_valid o_ar_pop 833.9}
+    {i_w_valid o_aw_pop 844.4}
+    {i_w_valid o_r_pop 952.2}
+    {i_w_valid o_s_pop 996.2}
+    {i_w_valid o_w_pop 984.4}
   }
   rd2d_proto {
     {i_fab_rst_n o_m_axi_arvalid 975.0}
@@ -858,9 +860,9 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5083.2}
+    {i_cnt_sb_retx o_apb_prdata 5085.0}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4811.3}
+    {i_sb_up o_apb_prdata 4838.4}
   }
   rd2d_regs_x128 {
     {i_apb_paddr o_apb_prdata 3750.0}
@@ -871,23 +873,23 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5083.2}
+    {i_cnt_sb_retx o_apb_prdata 5085.0}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4811.3}
+    {i_sb_up o_apb_prdata 4838.4}
   }
   rd2d_retry {
-    {i_chk_crc_ok o_chk_accept 560.1}
-    {i_chk_drop o_chk_accept 793.6}
-    {i_chk_force o_chk_accept 122.0}
-    {i_chk_kind o_chk_accept 787.7}
-    {i_chk_seq o_chk_accept 818.8}
-    {i_chk_valid o_chk_accept 382.0}
-    {i_ll_ctrl o_chk_accept 520.4}
+    {i_chk_crc_ok o_chk_accept 516.4}
+    {i_chk_drop o_chk_accept 739.6}
+    {i_chk_force o_chk_accept 36.6}
+    {i_chk_kind o_chk_accept 746.8}
+    {i_chk_seq o_chk_accept 773.2}
+    {i_chk_valid o_chk_accept 319.7}
+    {i_ll_ctrl o_chk_accept 506.4}
   }
   rd2d_train_seq {
-    {i_eye_fail o_dsk_exclude 479.0}
+    {i_eye_fail o_dsk_exclude 479.7}
   }
   rd2d_train_seq_x128 {
-    {i_eye_fail o_dsk_exclude 409.0}
+    {i_eye_fail o_dsk_exclude 406.1}
   }
 }
