@@ -39,6 +39,11 @@ endif
 ifeq ($(DESIGN_NAME),rd2d_proto)
 export CORE_UTILIZATION = 34
 endif
+# At 40% the flit transmitter's die edge had 13,660 pin positions for its
+# 13,726 ports, so its die is larger.
+ifeq ($(DESIGN_NAME),rd2d_flit_tx)
+export CORE_UTILIZATION = 36
+endif
 # With two stacks and its hold repair at 25 ps, 34% left 75 faults on M6 and M5
 # where more edge nets met than there were tracks, so its die is larger again.
 ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
