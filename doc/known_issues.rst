@@ -42,11 +42,9 @@ crypto build that are not built or not run:
   the cipher and GHASH units as black boxes or registers, has been
   synthesized (see Verification). The area and timing of the crypto build
   are therefore not known.
-- The units that the crypto build changed with ``CRYPTO`` of 0 as well
-  (packer, receiver, replay buffer, protocol unit, registers, sequencer and
-  sideband) were not laid out again, and ``make gate`` and ``make xstart``
-  were not run on this tree's netlist. ``make synth`` and ``make
-  synth-bonded`` were (README, Measured results).
+- ``make gate`` and ``make xstart`` were not run on this tree's netlist of
+  the top, which the crypto build changed with ``CRYPTO`` of 0 as well.
+  ``make synth`` and ``make synth-bonded`` were (README, Measured results).
 - The coverage of the new and changed RTL in the two-die crypto benches, the
   formal proof that no entry of an epoch is committed before its MACs check,
   and its concurrent form in the simulator are not done. The crypto benches
@@ -81,9 +79,8 @@ Missed targets and weaknesses
   worst bonded path in the replay buffer's ready flag.
 - The 128-entry W, R and S receive buffers were synthesized in the
   protocol unit alone, at the slow corner with the unit constraints of
-  ``make synth`` and ``make synth-bonded``, and not in either top, and the
-  unit was not laid out again. The top figures of the README and the
-  protocol units of "Layout and sign-off" are those of 64-entry buffers.
+  ``make synth`` and ``make synth-bonded``, and not in either top. The top
+  figures of the README are those of 64-entry buffers.
   The x64 protocol unit met the link clock with 212 ps and the fabric clock
   with 114 ps (122,775 cells, 53,048 um2), against 148 ps and 115 ps
   (122,601 cells, 41,197 um2) with 64 entries. The unit with two stacks
@@ -196,16 +193,33 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
+- Layout: the protocol unit misses setup at WC by 232.7 ps, and with two
+  stacks by 542.6 ps at WC and 95.4 ps at BC (``make pnr``). The failing
+  paths are the send queue's loop through the packer, from the pop input
+  (``i_txq_s_pop`` and ``i_txq_w_pop``) to the read address of the queue's
+  macros, and from the queue's read select to the queue output
+  (``o_txq_s``, 165.1 ps short in the x64 unit). The loop needs a register
+  in the protocol unit or the packer. One layout of each was made.
+- Layout: the routed netlist of the x64 protocol unit was not proved equal
+  to its source. Synthesis removed the two macros of the last column of the
+  W receive buffer, from which the source reads one bit each, and the
+  equivalence checker stopped without a verdict at their boxes.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
-  meet hold. The sequencer, flit transmitter and protocol units, in both
-  builds, were laid out on an earlier tree with a quarter of the period on
-  every port, so their layouts do not bound the paths between units.
-- Layout: ``rd2d_retry`` misses setup at WC by 0.2 ps on the path from
+  meet hold.
+- Layout: eleven units were laid out with the port budgets written before
+  the final RTL of the sequencer, packer and protocol unit, and were not laid
+  out again. The budgets as they stand tighten a limit of six of them by
+  more than their setup slack (``rd2d_regs``, ``rd2d_sideband``,
+  ``rd2d_flit_rx``, ``rd2d_bond_xbar``, ``rd2d_regs_x128`` and
+  ``rd2d_retry``), so their layouts are not shown to meet them ("Layout and
+  sign-off", Results).
+- Layout: ``rd2d_retry`` missed setup at WC by 0.2 ps on the path from
   ``i_chk_force`` straight to ``o_chk_accept``, the middle of the check
-  handshake from the flit receiver through the replay unit and back, which
-  the port budgets leave 122 ps. The handshake needs a register or less logic
-  in one of the two units.
+  handshake from the flit receiver through the replay unit and back, when
+  the port budgets left it 122.0 ps. The budgets as they stand leave it
+  36.6 ps, so it would miss by about 86 ps, which was not measured. The
+  handshake needs a register or less logic in one of the two units.
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
