@@ -135,16 +135,16 @@ Missed targets and weaknesses
   start with both turns at stack 0 and must not span a link reset. It runs
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
-- Continuous integration on two cores: ``.ci/run`` pinned to two cores
-  (``nproc`` gives 2) took 5,484 s (91 minutes), within the 100-minute
-  target but with little margin, on a tree of this release before its last
-  fixes (a receive-unit fix, testbench fixes of the crypto scoreboard, two
-  mutant proofs and relocated mutant rows). That run failed three checks that
-  the final tree passes: a crypto test fixed later, a known-issue item that
-  the runner did not recognize, and mutant rows left on moved lines. The
-  proofs of ``M82`` and ``M95`` that the final tree adds take about 3
-  minutes of one core, so the final tree is estimated at about 95 minutes.
-  The other cores of the machine ran simulations and synthesis meanwhile.
+- Continuous integration on two cores misses its 100 minutes. A run of
+  ``.ci/run`` pinned to two cores (``nproc`` gives 2), on a clean clone of a
+  tree of this release one RTL change before the last, had not finished
+  after 98 minutes: the proofs were done, 85 of the simulator subset's tests
+  and 15 of the coverage subset's 25 had run, and the mutants and Verilator
+  lint had not started. The other six cores ran layouts, simulations and
+  the six-core run meanwhile, so the figure is that of a loaded machine, but
+  the run on a tree of the release before took 91 minutes under similar
+  load, and this tree adds unit tests and wider receive buffers to every
+  coverage build. The subsets were not cut down this time.
 - ``make regress`` ran only its simulator part, as one run of every test of
   ``dv/tests.txt`` (``make test``) on a tree of this release before its last
   two RTL changes: 292 passed, the listed failures of the bonded crypto
