@@ -1655,13 +1655,15 @@ known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
 
-The final ``.ci/run`` of this release ran on a clean clone with six job
-slots (the machine's other two cores ran the two-core run), as root with an
-empty ``HOME`` and ``CI`` set. It passed every step and closed with 187
-passed and 0 failed in 2,305 s. The coverage subset ran 25 tests and reached
-1,864 of 1,976 lines (94.3%, 133 excluded), 1,184 of 1,278 branches (92.6%,
-26 excluded) and all 83 cover points. The mutants took 1,400 s, lint
-777 s and the simulator subset 1,301 s.
+The final ``.ci/run`` of this tree ran on a clean clone pinned to six cores
+(``nproc`` gives 6), as root with an empty ``HOME`` and ``CI`` set, while
+the other two cores ran the two-core run and layouts shared the six. It
+passed every step and closed with 194 passed and 0 failed in 3,563 s. The
+coverage subset ran 25 tests and reached 1,876 of 1,987 lines (94.4%, 133
+excluded), 1,189 of 1,284 branches (92.6%, 26 excluded) and all 83 cover
+points. The simulator subset took 2,039 s, the mutants 2,116 s and
+Verilator lint 1,376 s. The two-core run of the same tree had not finished
+after 98 minutes (Known issues).
 
 The final ``.ci/run`` of the release before the crypto build ran on a clean
 clone with eight job slots on an otherwise idle machine, as root with an
