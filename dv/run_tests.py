@@ -76,6 +76,18 @@ def excused(issues, name, code, log):
     return None
 
 
+def verdict(issues, name, code, log):
+    """The verdict of a finished test and the note printed after it: PASS, FAIL (known issue)
+    when the known issue names every error, else FAIL."""
+    if code == 0:
+        return "PASS", ""
+    other = excused(issues, name, code, log)
+    if other is None:
+        return "FAIL (known issue)", f"  ({code})"
+    note = f"  listed, but failed on: {other[:200]}" if name in issues else ""
+    return "FAIL", f"  ({code})" + note
+
+
 def in_ci(filelist, comment, step):
     """Continuous integration simulates every unit test and the tests marked '# ci:', and runs
     the tests marked '# cov:' in the coverage build. A test marked '# ci cov:' runs in both."""
@@ -195,8 +207,7 @@ def error_in_log(log):
 
     Verilator puts the simulation time in brackets before its messages ("[700] %Error: ...").
     """
-    return re.search(r"^\s*(\[\d+\]\s*)?(%?Error|%?Fatal|\*\* Error|FATAL|ERROR)\b",
-                     log.read_text(errors="replace"), re.M)
+    return ERROR_LINE.search(log.read_text(errors="replace"))
 
 
 def run_one(test, dpi, outdir, cpu_limit, wall_limit):
@@ -279,19 +290,11 @@ def main():
         jobs = [pool.submit(run_one, test, dpi, outdir, args.timeout, args.wall_timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
             name, code, seconds, cpu, log = job.result()
-            other = None if code == 0 else excused(issues, name, code, log)
-            if code == 0:
-                passed += 1
-                verdict = "PASS"
-            elif other is None:
-                known += 1
-                verdict = "FAIL (known issue)"
-            else:
-                failed += 1
-                verdict = "FAIL"
-            print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
-                  + ("" if code == 0 else f"  ({code})")
-                  + (f"  listed, but failed on: {other[:200]}" if other and name in issues else ""),
+            result, note = verdict(issues, name, code, log)
+            passed += result == "PASS"
+            known += result == "FAIL (known issue)"
+            failed += result == "FAIL"
+            print(f"{result:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}{note}",
                   flush=True)
 
     print(f"known issues: {known} listed tests failed, reported above and not counted below")

@@ -71,7 +71,7 @@ module rd2d_flit_tx_epoch
       key_ok_r     <= '0;
       cfg_length_r <= EPOCH_LEN_W'(EPOCH_DEFAULT);
     end else begin
-      crypt_on_r <= !i_bypass;
+      crypt_on_r   <= !i_bypass;
       secure_r     <= secure_nxt;
       cfg_length_r <= length_nxt;
       settle_r     <= !i_bypass && secure_nxt != i_cfg.secure;

@@ -391,19 +391,11 @@ def main():
             name, code, seconds, cpu, log = job.result()
             if not str(code).startswith("timeout"):
                 measured[name] = cpu
-            other = None if code == 0 else run_tests.excused(issues, name, code, log)
-            if code == 0:
-                passed += 1
-                verdict = "PASS"
-            elif other is None:
-                known += 1
-                verdict = "FAIL (known issue)"
-            else:
-                failed += 1
-                verdict = "FAIL"
-            print(f"{verdict:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}"
-                  + ("" if code == 0 else f"  ({code})")
-                  + (f"  listed, but failed on: {other[:200]}" if other and name in issues else ""),
+            result, note = run_tests.verdict(issues, name, code, log)
+            passed += result == "PASS"
+            known += result == "FAIL (known issue)"
+            failed += result == "FAIL"
+            print(f"{result:20} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}{note}",
                   flush=True)
     for name, filelist, *_ in tests:
         if filelist in broken:
