@@ -853,26 +853,32 @@ Either way the attempt goes on and keeps its timer. From ``TS_PHY_RATE`` on,
 every ``SBM_CAPS`` is taken as a restart of the partner, whatever its epoch,
 because the partner sends none in an attempt once the die has left
 ``TS_CAPS``. A lost sideband or a new session restarts the attempt at
-``TS_SB_UP``. The attempt is counted, and new capabilities are used in the
-next one.
+``TS_SB_UP``. Such a restart is counted as a failed attempt, and new
+capabilities are used in the next one. A restart of the partner is not
+counted and never sends the die to ``TS_FAILED``, even on its last attempt,
+because the partner's restarts are bounded by its own count or come from a
+reset of the partner. The die restarts the attempt at ``TS_SB_UP`` with the
+timer of a new attempt, sends no ``SBM_FAIL``, and keeps its count of failed
+attempts.
 
 With timeouts on, training therefore reaches ``TS_ACTIVE`` or ``TS_FAILED``
-whatever the partner does. An attempt has 20 waits: the capabilities
-exchange, four phases of ``TS_PHY_RATE``, one of ``TS_CLK_CAL``, two each of
-``TS_EYE`` and ``TS_DESKEW``, three each of ``TS_REPAIR`` and ``TS_AGREE``, one
-of ``TS_LL_INIT`` and three of ``TS_MARKER``. Training ends within
+whatever the partner does, unless the partner is reset again and again. An
+attempt has 20 waits: the capabilities exchange, four phases of
+``TS_PHY_RATE``, one of ``TS_CLK_CAL``, two each of ``TS_EYE`` and
+``TS_DESKEW``, three each of ``TS_REPAIR`` and ``TS_AGREE``, one of
+``TS_LL_INIT`` and three of ``TS_MARKER``. Training ends within
 
     ``ATTEMPTS`` x 20 x (64 x ``STEP_TIMEOUT`` + 1) link clocks
 
-of its start (see `Settings`_), with ``ATTEMPTS`` of 0 taken as 1. With the
-reset values this is 7,864,380 link clocks. A partner that restarts at every
-capabilities exchange holds each attempt for one step timeout, so the die
-enters ``TS_FAILED`` after ``ATTEMPTS`` x (64 x ``STEP_TIMEOUT`` + 1) link
-clocks. With a partner that sends each attempt's capabilities once, the
-exchange completes within a few sideband round trips, far inside one step
-timeout, so it never makes an attempt fail. After reset a die waits in
-``TS_RESET`` until its settings have arrived and starts training in the next
-clock.
+of its start (see `Settings`_) or of the last restart of the partner, with
+``ATTEMPTS`` of 0 taken as 1. With the reset values this is 7,864,380 link
+clocks. A partner that restarts at every capabilities exchange holds each
+attempt for one step timeout, so the die enters ``TS_FAILED`` after
+``ATTEMPTS`` x (64 x ``STEP_TIMEOUT`` + 1) link clocks. With a partner that
+sends each attempt's capabilities once, the exchange completes within a few
+sideband round trips, far inside one step timeout, so it never makes an
+attempt fail. After reset a die waits in ``TS_RESET`` until its settings have
+arrived and starts training in the next clock.
 
 Settings
 --------
