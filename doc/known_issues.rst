@@ -200,9 +200,10 @@ Missed targets and weaknesses
 - Layout: ``rd2d_retry`` missed setup at WC by 0.2 ps on the path from
   ``i_chk_force`` straight to ``o_chk_accept``, the middle of the check
   handshake from the flit receiver through the replay unit and back, when
-  the port budgets left it 122.0 ps. The budgets as they stand leave it
-  36.6 ps, so it would miss by about 86 ps, which was not measured. The
-  handshake needs a register or less logic in one of the two units.
+  the port budgets left it 122.0 ps. The RTL no longer has that path,
+  because the forced drop is applied by the receiver and kept off the
+  replay unit's accept. The port budgets were not made again since, so
+  they still time the path, and neither unit was laid out again.
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die

@@ -343,8 +343,10 @@ module rd2d_flit_rx
   assign o_lock_drop = lock_on && (own_drop || (behind_r && !chk_in_order));
   assign o_chk_force = force_drop;
 
-  assign accept = c_live && i_chk_accept;
-  assign drop_event = c_live && c_unpacked_r && !i_chk_accept;
+  // The replay unit refuses a forced flit in its own state but leaves the force off its
+  // accept, so the forced drop is applied here as well.
+  assign accept = c_live && i_chk_accept && !force_drop;
+  assign drop_event = c_live && c_unpacked_r && !accept;
   assign state_reload = drop_event && !crypt_path;
 
   // A dropped unpacked flit kills every flit behind it, unpacked or not,
@@ -631,10 +633,10 @@ module rd2d_flit_rx
 `ifndef SYNTHESIS
   // an accepted flit was unpacked and never met the free-space gate
   a_accept_unpacked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept |-> c_valid_r && c_unpacked_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> c_valid_r && c_unpacked_r);
 
   a_accept_not_gated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_accept && !crypt_path |-> !c_gated_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && !crypt_path |-> !c_gated_r);
 
   // every plaintext flit holds credit for its entries
   a_plain_not_gated :
@@ -642,7 +644,7 @@ module rd2d_flit_rx
 
   a_accept_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_accept |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && !o_chk_force && (o_chk_kind == KIND_DATA || o_chk_kind == KIND_REPLAY) && o_chk_seq == i_exp_seq);
+    accept |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && !o_chk_force && (o_chk_kind == KIND_DATA || o_chk_kind == KIND_REPLAY) && o_chk_seq == i_exp_seq);
 
   // a forced flit is one that would have been accepted, and it forces nothing back
   a_force_acceptable :
@@ -650,7 +652,7 @@ module rd2d_flit_rx
     o_chk_force |-> o_chk_valid && o_chk_crc_ok && !o_chk_drop && o_chk_kind == KIND_DATA && o_chk_seq == i_exp_seq && !o_lock_drop);
 
   a_force_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_force |-> !i_chk_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_force |-> !accept);
 
   // the two stacks of a shared module take alternate flits
   a_half_rate_spacing :
@@ -660,7 +662,7 @@ module rd2d_flit_rx
   // no DATA flit is taken on time while the other stack is behind
   a_lock_holds_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lock_on && i_lock_drop && i_chk_accept |-> c_kind_r == KIND_REPLAY);
+    lock_on && i_lock_drop && accept |-> c_kind_r == KIND_REPLAY);
 
   a_behind_after_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear || !i_rx_enable)

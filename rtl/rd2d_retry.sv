@@ -392,6 +392,7 @@ module rd2d_retry
   seq_t chk_ahead;
   logic chk_is_flit;
   logic chk_dup;
+  logic in_order;
   logic accept;
   logic nak_cause;
   logic nak_event;
@@ -400,9 +401,12 @@ module rd2d_retry
   assign chk_is_flit = (i_chk_kind == KIND_DATA) || (i_chk_kind == KIND_REPLAY);
   assign chk_dup = chk_ahead >= DUP_FIRST;
 
-  // a forced drop is refused and answered like a bad crc, but its ack still counts
-  assign accept = i_chk_valid && i_chk_crc_ok && !i_chk_drop && !i_chk_force && chk_is_flit &&
+  // A forced drop is refused and answered like a bad crc, but its ack still counts. The
+  // force is kept off the accept output, which returns to the receiver in the same clock,
+  // because the receiver made the force and refuses the flit itself.
+  assign in_order = i_chk_valid && i_chk_crc_ok && !i_chk_drop && chk_is_flit &&
       (chk_ahead == '0) && !link_reset;
+  assign accept = in_order && !i_chk_force;
   assign nak_cause = i_chk_valid && !i_chk_drop &&
       (!i_chk_crc_ok || i_chk_force || (chk_is_flit && (chk_ahead != '0) && !chk_dup));
   assign nak_event = nak_cause && !nak_sent_r && !link_reset;
@@ -432,7 +436,7 @@ module rd2d_retry
     end
   end
 
-  assign o_chk_accept = accept;
+  assign o_chk_accept = in_order;
   assign o_exp_seq = SEQ_W'(exp_r);
   assign o_hdr_ack = SEQ_W'(hdr_ack_r);
   assign o_hdr_nak = nak_req_r;
@@ -493,7 +497,7 @@ module rd2d_retry
   assert property (o_hdr_nak && i_flit_en |=> !o_hdr_nak || $past(nak_event));
 
   a_accept_once :
-  assert property (o_chk_accept |-> !i_chk_drop && !i_chk_force && i_chk_crc_ok &&
+  assert property (accept |-> !i_chk_drop && !i_chk_force && i_chk_crc_ok &&
       i_chk_seq[SEQ_BITS-1:0] == exp_r);
 `endif
 

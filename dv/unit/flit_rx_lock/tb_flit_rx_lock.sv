@@ -747,8 +747,8 @@ module tb_flit_rx_lock;
         fail($sformatf("stack %0d lock drop %0b, expected %0b", s, lock_drop[s], lock_out[s]));
       if (chk_force[s] !== force_drop[s])
         fail($sformatf("stack %0d forced %0b, expected %0b", s, chk_force[s], force_drop[s]));
-      if (chk_accept[s] !== accept[s])
-        fail($sformatf("stack %0d accept %0b, expected %0b", s, chk_accept[s], accept[s]));
+      if (chk_accept[s] !== in_order[s])
+        fail($sformatf("stack %0d accept %0b, expected %0b", s, chk_accept[s], in_order[s]));
       if (nak_event[s] !== nak[s])
         fail($sformatf("stack %0d nak %0b, expected %0b", s, nak_event[s], nak[s]));
       if (chk_force[s] && lock_drop[s]) fail($sformatf("stack %0d forced and forcing", s));
