@@ -204,6 +204,12 @@ Missed targets and weaknesses
   because the forced drop is applied by the receiver and kept off the
   replay unit's accept. The port budgets were not made again since, so
   they still time the path, and neither unit was laid out again.
+- The replay unit testbench and the replay unit proof hold ``i_chk_force``
+  low, so the replay unit's handling of a forced drop (no accept, a NAK,
+  the ack still taken) is checked only by the ``flit_rx_lock`` tests, which
+  pair it with two receivers, and by the bonded two-die tests in
+  deterministic mode. Those two-die tests do not report how many flits
+  they forced.
 - The training unit testbench checks only that the calibrate request and
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
