@@ -189,13 +189,16 @@ proof-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
 	sby --sequential -f $< --prefix $(BUILD)/formal/$*
 
-# the continuous-integration subset, marked in dv/tests.txt
-.PHONY: ci-test ci-coverage
+# the continuous-integration subsets, marked in dv/tests.txt, and the mutant rows that a test must catch
+.PHONY: ci-test ci-coverage ci-mutants
 ci-test:
 	python3 dv/run_tests.py --ci $(TESTS)
 
 ci-coverage:
 	python3 dv/coverage/run.py --ci $(TESTS)
+
+ci-mutants:
+	python3 dv/mutants/run.py --ci $(MUTANTS)
 
 # Continuous integration and the full regression run their steps side by side under one make
 # jobserver, so that the steps and the tests inside them share nproc job slots.
@@ -203,8 +206,8 @@ ci-coverage:
 PROOFS_FIRST := rd2d_lane_map rd2d_credit rd2d_retry
 PROOF_NAMES := $(PROOFS:formal/%.sby=%)
 PROOF_ORDER := $(filter $(PROOF_NAMES),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(PROOF_NAMES))
-CI_STEPS := ci-coverage $(PROOF_ORDER:%=proof-%) ci-test mutants lint-verilator lint-slang elab
-REGRESS_STEPS := coverage test
+CI_STEPS := ci-coverage $(PROOF_ORDER:%=proof-%) ci-test ci-mutants lint-verilator lint-slang elab
+REGRESS_STEPS := coverage test mutants
 
 .PHONY: ci-steps regress-steps regress
 ci-steps: $(CI_STEPS:%=step-%)

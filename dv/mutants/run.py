@@ -9,7 +9,8 @@ A mutant with an equivalence script (dv/mutants/<id>.eqy) is proved equal to
 the design by eqy instead of being run, and one with a miter (dv/mutants/<id>.sby)
 by SymbiYosys. Both read the design from gold/ and the faulty copy from rtl/.
 Anything but a finished proof fails the run, whether or not the mutant is
-listed as a known issue.
+listed as a known issue. With --ci the rows with a proof are left out, so
+continuous integration runs only the rows that a test must catch.
 """
 import argparse
 import concurrent.futures
@@ -141,13 +142,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--all", action="store_true", help="ignore dv/mutants/enabled.txt")
+    parser.add_argument("--ci", action="store_true",
+                        help="only the rows that a test must catch, as in continuous integration")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
     listed = known_issues()
     rows = [row for row in csv.DictReader(TABLE.open(), delimiter="\t")
-            if ((row["id"] in args.ids) if args.ids else (args.all or row["unit"] in enabled))]
+            if ((row["id"] in args.ids) if args.ids else (args.all or row["unit"] in enabled))
+            and not (args.ci and proof_of(row))]
     killed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(row, args.jobs), rows))
