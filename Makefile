@@ -202,11 +202,12 @@ ci-mutants:
 
 # Continuous integration and the full regression run their steps side by side under one make
 # jobserver, so that the steps and the tests inside them share nproc job slots.
-# The longest proofs start first, so that none of them is left to run alone at the end.
+# The steps start longest first. The coverage bench builds and Verilator lint are long serial
+# jobs, so they start at once and the short jobs of the other steps fill the slots around them.
 PROOFS_FIRST := rd2d_lane_map rd2d_credit rd2d_retry
 PROOF_NAMES := $(PROOFS:formal/%.sby=%)
 PROOF_ORDER := $(filter $(PROOF_NAMES),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(PROOF_NAMES))
-CI_STEPS := ci-coverage $(PROOF_ORDER:%=proof-%) ci-test ci-mutants lint-verilator lint-slang elab
+CI_STEPS := ci-coverage lint-verilator ci-test ci-mutants $(PROOF_ORDER:%=proof-%) lint-slang elab
 REGRESS_STEPS := coverage test mutants
 
 .PHONY: ci-steps regress-steps regress
