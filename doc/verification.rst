@@ -1459,10 +1459,10 @@ mutants`` runs all of them, and one row is waived with its reason in the
 known issues.
 
 The rows of the crypto units (``M54`` to ``M73``, drawn with
-``dv/mutants/units_crypt.txt``) are in ``enabled.txt``, so continuous
-integration runs them. The proof of ``M59`` takes about 12 minutes of one core and that of
-``M58`` a minute and a half. On this tree sixteen were caught by the crypto
-unit tests and four proved equivalent.
+``dv/mutants/units_crypt.txt``) are in ``enabled.txt``. On this tree sixteen
+were caught by the crypto unit tests, which continuous integration runs, and
+four proved equivalent under ``make mutants``. The proof of ``M59`` takes
+about 12 minutes of one core and that of ``M58`` a minute and a half.
 
 Continuous integration
 ======================
@@ -1470,7 +1470,9 @@ Continuous integration
 ``.ci/run`` installs its packages and runs its steps side by side under one
 make jobserver with as many job slots as the machine has cores (``nproc``).
 Each simulation, coverage build, proof and mutant takes a slot while it runs,
-so a machine of two cores runs two jobs. Each step prints its
+so a machine of two cores runs two jobs. The steps start longest first, the
+coverage step and Verilator lint ahead of the rest, because the bench builds
+and the lint runs are long serial jobs. Each step prints its
 result and its time, the failing tests and the coverage figures follow, and
 the run closes with a line of checks passed and failed, in which every test
 counts once and every other step once.
@@ -1485,8 +1487,9 @@ counts once and every other step once.
      - each proof of ``formal/`` on its own
    * - ``lint-verilator``, ``lint-slang``, ``elab``
      - lint and elaboration as under ``make lint`` and ``make elab``
-   * - ``mutants``
-     - ``make mutants``
+   * - ``ci-mutants``
+     - the rows of the enabled units that a test must catch, that is every
+       row of ``make mutants`` without an eqy script or a miter
    * - ``ci-test``
      - the simulator subset of ``dv/tests.txt``
    * - ``ci-coverage``
@@ -1494,106 +1497,78 @@ counts once and every other step once.
        ``make coverage``
 
 The simulator subset holds every unit test (a testbench under ``dv/unit/``)
-and one two-die test for each feature and for each row of the design review
-that a two-die test covers (DR1 to DR15 and the lettered rows). Each is marked
-in ``dv/tests.txt`` with a comment ``# ci:`` (or ``# ci cov:``) and the
-feature or the rows that it stands for, and a test that stands for several names them all. A new
-feature or a new row of the design review gets one marked test. Further
-tests of a feature that is already marked (other rates, widths, seeds,
-workloads and figures) run only under ``make regress``.
-
-The crypto build's two-die tests in the simulator subset are
-``top_crypt_linkup`` (the crypto build), ``top_crypt_bond_linkup`` (its
-bonded form), ``top_crypt_mac_replay`` (DR16), ``top_crypt_retrain_saturated``
-(DR17), ``top_crypt_link_domain_reset`` (DR18) and ``top_crypt_efficiency``
-(DR19). The two-die test of DR20 (``top_crypt_every_epoch``, 32 retrains)
-runs past the processor-time limit of a test, so DR20 is represented in
-continuous integration by the unit tests of the receive path
-(``flit_rx_crypto``, ``flit_rx_crypto_det``), and the other crypto tests run
-under ``make regress``. No crypto bench is in the coverage subset.
-
-The coverage subset holds the two-die tests marked ``# cov:``, each chosen
-for the cover points that it reaches, and a test marked ``# ci cov:`` is in
-both subsets. On its own the coverage subset must reach the targets of the
-full run, which are 90% of the lines and of the branches of ``rtl/`` and every
-cover point. A new two-die test runs only under ``make regress`` until its
-line is marked. ``make ci-test`` and ``make ci-coverage`` run either subset
+and the two-die tests marked ``# ci:`` in ``dv/tests.txt``, at least one for
+each feature. The coverage subset holds the two-die tests marked ``# cov:``,
+which between them hit every cover point. A test is marked in one subset
+only, because a test of the coverage subset already runs in continuous
+integration with its checks, under Verilator. Each mark is followed by the
+feature, the design review rows or the cover point that the test stands for.
+A new two-die test runs only under ``make regress`` until its line is marked.
+``make ci-test``, ``make ci-coverage`` and ``make ci-mutants`` run one step
 alone.
 
-Tests left to the full regression
----------------------------------
+.. list-table:: Two-die tests of continuous integration
+   :header-rows: 1
+   :widths: 22 78
 
-Continuous integration runs none of the two-die tests below, in either
-build. ``make regress`` runs each of them in the simulator and in the
-coverage build.
+   * - Subset
+     - Tests
+   * - simulator, x64 build
+     - ``top_linkup``, ``top_traffic``, ``top_flit_errors``,
+       ``top_rxb_full``, ``top_hdr_change_crc``, ``top_sat_w``,
+       ``top_sat_s``, ``top_sideband_loss``, ``top_latency``,
+       ``top_efficiency``, ``top_drift_headroom``, ``top_repair``,
+       ``top_regs``, ``top_degrade``, ``top_sideband_reset``,
+       ``top_partner_reset``, ``top_remote``, ``top_fabric_reset``,
+       ``top_reset_link_a``, ``top_fail_ports``, ``top_fail_settings``,
+       ``top_det_link_reset`` and ``top_traffic_macros``
+   * - simulator, bonded and crypto builds
+     - ``top_bond_linkup``, ``top_bond_dead_m0``, ``top_bond_regs_x64`` and
+       ``top_crypt_linkup``
+   * - coverage build, x64
+     - ``top_force_x32``, ``top_skew_rates``, ``top_failed_sideband``,
+       ``top_fail_clk_cal``, ``top_fail_lane_map``, ``top_fail_echo``,
+       ``top_b_credit_zero`` and ``top_reset_first_access``
+   * - coverage build, bonded and mixed
+     - ``top_bond_stack_errors_shared``, ``top_bond_module_drop``,
+       ``top_bond_partner_reset``, ``top_bond_other_build``,
+       ``top_bond_shared_x32`` and ``top_bond_d_unequal``
 
-- x64 build: ``top_hdr_change``, ``top_sat_r``, ``top_retrain``,
-  ``top_latency_x32``, ``top_efficiency_err``, ``top_efficiency_err_det``,
-  ``top_classifier``, ``top_halo``, ``top_sat_s_12g8``, ``top_drift_x32``,
-  ``top_drift_hyst_min``, ``top_drift_hyst_max``, ``top_corr_repair``,
-  ``top_nak_replay_ack``, ``top_partner_reset_sat``, ``top_rate_replay``,
-  ``top_x32_errors_degrade``, ``top_x32_errors_forced``,
-  ``top_failed_lanes``, ``top_reset_link_b``, ``top_reset_fabric_a``,
-  ``top_reset_fabric_b``, ``top_reset_sideband_a``,
-  ``top_reset_sideband_b``, ``top_sb_retx_limit``, ``top_corr_shifted``,
-  ``top_det_latency_4g27``, ``top_det_latency_8g53``,
-  ``top_det_latency_12g8``, ``top_det_latency_x32``,
-  ``top_det_offset_small``, ``top_sb_retx_training``,
-  ``top_drop_link_reset``, ``top_drift_x32_halves``, ``top_skew_rates_s2``,
-  ``top_corr_repair_s2``, ``top_rate_replay_s4``, ``top_reset_fabric_a_s4``,
-  ``top_reset_fabric_a_s6``, ``top_reset_fabric_a_s9``,
-  ``top_reset_fabric_b_s5``, ``top_reset_fabric_b_s7``,
-  ``top_reset_fabric_b_s8``, ``top_caps_churn``, ``top_caps_churn_stop``,
-  ``top_reset_first_access_b``, ``top_efficiency_wr_det``,
-  ``top_efficiency_wr_err_det``, ``top_stream_link_loss``,
-  ``top_stream_partner_restart``, ``top_train_reset_phy_rate``,
-  ``top_train_reset_eye``, ``top_train_reset_agree``,
-  ``top_train_reset_marker`` and ``top_train_reset_attempts1`` (55 tests).
-- Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
-  ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
-  ``top_bond_sideband_loss``, ``top_bond_drift``,
-  ``top_bond_efficiency_12g8_err``, ``top_bond_efficiency_12g8_err_det``,
-  ``top_bond_port_rate``, ``top_bond_port_rate_err``, ``top_bond_latency``,
-  ``top_bond_latency_shared``, ``top_bond_det_latency_4g27``,
-  ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
-  ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
-  ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup``,
-  ``top_bond_port_rate_det`` and ``top_bond_stream_link_loss`` (24 tests).
-- Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
-  ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
-  ``top_crypt_det_latency``, ``top_crypt_efficiency``,
-  ``top_crypt_efficiency_det``, ``top_crypt_efficiency_err``,
-  ``top_crypt_efficiency_err_det``, ``top_crypt_switch``,
-  ``top_crypt_switch_det``, ``top_crypt_switch_replay``,
-  ``top_crypt_epoch_early``, ``top_crypt_secure_change``,
-  ``top_crypt_set_held``, ``top_crypt_partner_reset``,
-  ``top_crypt_settings_differ``, ``top_crypt_other_build``,
-  ``top_crypt_bond_traffic``, ``top_crypt_bond_flit_errors``,
-  ``top_crypt_rx_depth`` and ``top_crypt_straddle_hold`` (23 tests).
+Every other two-die test (122 of 163) runs only under ``make regress``, in
+both builds. These are the seed, rate, width and workload variants, the
+figures of the bonded and crypto builds, and most crypto tests. The design
+review rows whose two-die test is among them are DR5 and DR10
+(``top_drift``), DR11 (``top_bond_stack_errors_det``), DR14
+(``top_bond_efficiency_12g8``), DR16 to DR20 (``top_crypt_mac_replay``,
+``top_crypt_retrain_saturated``, ``top_crypt_link_domain_reset``,
+``top_crypt_efficiency``, ``top_crypt_every_epoch``) and G
+(``top_retrain_sb_waiting``). In continuous integration the crypto build is
+run whole by ``top_crypt_linkup`` alone, and its units by their unit tests.
+The bonded crypto build (``top_crypt_bond_linkup``) and the replay timer
+retrain (``top_timer_retrain``) run only under ``make regress`` as well. No
+crypto bench is in the coverage subset, and every unit test is left out of
+it.
 
-Continuous integration also leaves these to ``make regress``:
+The coverage subset must reach the targets of ``make coverage`` on its own,
+so its figures are those of the subset and not of the full run. On the
+databases of the six-core run described below, ``python3 dv/coverage/run.py
+--ci --report`` gave 1,860 of 1,987 lines (93.6%, 133 excluded), 1,187 of
+1,284 branches (92.4%, 26 excluded) and all 83 cover points for the present
+14 tests. That run's own figures are those of the 25 tests of the subset of
+that time. The figures of every test are those of the coverage half of
+``make regress``.
 
-- in the coverage build, every unit test and the two-die tests of the
-  simulator subset that have no ``cov`` mark (``top_linkup``,
-  ``top_traffic``, ``top_rxb_full``, ``top_hdr_change_crc``, ``top_sat_w``,
-  ``top_sat_s``, ``top_sideband_loss``, ``top_latency``, ``top_efficiency``,
-  ``top_drift_headroom``, ``top_repair``, ``top_regs``,
-  ``top_partner_reset``, ``top_remote``, ``top_timer_retrain``,
-  ``top_fail_ports``, ``top_fail_settings``, ``top_det_link_reset``,
-  ``top_retrain_sb_waiting``, ``top_traffic_macros``, ``top_bond_linkup``,
-  ``top_bond_flit_errors``, ``top_bond_skew``, ``top_bond_regs``,
-  ``top_bond_regs_x64``, ``top_bond_efficiency_12g8`` and the ten marked
-  crypto tests), of which ``top_traffic_macros`` is left out of every
-  coverage run;
-- in the simulator, the coverage-subset tests without a ``ci`` mark
-  (``top_force_x32``, ``top_fail_lane_map``, ``top_fail_echo``,
-  ``top_det_latency_17g07``, ``top_reset_first_access``,
-  ``top_bond_x32_x64``, ``top_bond_stack_errors_shared``,
-  ``top_bond_shared_x32`` and ``top_bond_d_unequal``).
+``ci-mutants`` leaves out the thirteen rows of the enabled units that are
+proved equal (``M14``, ``M20``, ``M25``, ``M27``, ``M44``, ``M46``, ``M58``,
+``M59``, ``M72``, ``M73``, ``M80``, ``M82``, ``M88``), because no test
+catches them and their proofs took 1,357 s of processor time in that run,
+``M20`` and ``M59`` about 400 s each. Each of the 75 rows that it runs is
+caught by a unit test or by ``top_drift_headroom`` or ``top_bond_dead_m0``,
+all of which are in the simulator subset.
 
-``make regress`` runs every test of ``dv/tests.txt`` in the simulator and
-the coverage run over every test, in the same way and with the same closing
-line. It is run before every submission.
+``make regress`` runs every test of ``dv/tests.txt`` in the simulator, the
+coverage run over every test and ``make mutants``, in the same way and with
+the same closing line. It is run before every submission.
 
 Run time on two cores
 ---------------------
@@ -1604,13 +1579,57 @@ job slots and a thread per core oversubscribed the machine. On two two-die
 tests this cut the processor time by a third and left the logs unchanged
 (the figures are given with the tool settings).
 
-A run of ``.ci/run`` pinned to two cores (``nproc`` gives 2), on a tree of
-this release before its last fixes, took 5,484 s: ``ci-coverage`` 4,629 s,
-``ci-test`` 2,208 s, ``mutants`` 1,019 s, ``lint-verilator`` 676 s and the
-proofs 15 s to 178 s, side by side on the two job slots. The final tree adds
-the proofs of ``M82`` and ``M95`` (about 3 minutes of one core) and is
-estimated at about 95 minutes. The run's three failed checks are fixed on
-the final tree (see Known issues).
+The present subsets have not been run whole on two cores. Their run time is
+estimated from the processor time of each job in the six-core run below
+(each test's ``cpu`` column, the build times of the coverage benches, the
+reports of the proofs, eqy and Verilator lint, and the wall-clock time of
+each mutant run on its slot). The estimate takes every job to hold one slot
+for its processor time, a coverage test to wait for all three benches, and
+each slot to take the longest job that is ready when it frees.
+
+.. list-table:: Estimated two-core run time, processor seconds
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Work
+     - Subsets of the six-core run
+     - Present subsets
+   * - coverage bench builds (x64, bonded, mixed)
+     - 2,352, 1,783 and 1,238
+     - 2,352, 1,783 and 1,238
+   * - coverage tests
+     - 3,337 (25 tests)
+     - 1,828 (14 tests)
+   * - simulator tests
+     - 3,224 (183 tests)
+     - 1,062 (162 tests)
+   * - mutants
+     - 1,732 (88 rows)
+     - 374 (75 rows)
+   * - proofs
+     - 607 (7 proofs)
+     - 607 (7 proofs)
+   * - Verilator lint, slang and elaboration
+     - 978
+     - 978
+   * - all work
+     - 15,247
+     - 10,218
+   * - estimate on two slots
+     - 7,624 s (127 minutes)
+     - 5,109 s (85 minutes)
+
+Both estimates are half the work, because no chain of jobs is longer. The
+longest is the bonded and the mixed builds on one slot (3,021 s) followed
+by a coverage test. The two-core run of the same tree below finished about 11,100
+processor-seconds of work in its first 6,400 s on its two pinned cores, with
+other work on the machine. At that rate a run of the present subsets would
+take about 98 minutes there.
+Work that no subset can shed takes 79 minutes of the estimate (9,442 s of
+processor time on two slots). It is made up of the three bench builds
+(5,373 s), the coverage tests that between them hit every cover point
+(1,828 s), and lint, elaboration, the proofs, the unit tests and the mutant
+rows that a test must catch (2,241 s).
 
 The figures below were measured by ``.ci/run`` on clean clones of earlier
 trees, as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
@@ -1655,7 +1674,7 @@ known issues). Its coverage subset reached 1,584 of 1,662 lines (95.3%, 101
 excluded) and 1,003 of 1,064 branches (94.3%, 16 excluded), and hit all 62
 cover points.
 
-The final ``.ci/run`` of this tree ran on a clean clone pinned to six cores
+The last ``.ci/run`` of this tree with its earlier subsets ran on a clean clone pinned to six cores
 (``nproc`` gives 6), as root with an empty ``HOME`` and ``CI`` set, while
 the other two cores ran the two-core run and layouts shared the six. It
 passed every step and closed with 194 passed and 0 failed in 3,563 s. The
