@@ -1625,6 +1625,14 @@ by a coverage test. The two-core run of the same tree below finished about 11,10
 processor-seconds of work in its first 6,400 s on its two pinned cores, with
 other work on the machine. At that rate a run of the present subsets would
 take about 98 minutes there.
+The cheap steps of the present run were also timed alone on two pinned cores
+of this machine, each with ``taskset -c 0,1 make -j2 step-NAME``, under
+lighter load than that run. ``lint-verilator`` took 760 s (756 s of
+processor time), ``lint-slang`` 2 s, ``elab`` 4 s, ``ci-mutants`` 163 s
+(319 s, 74 passed and the one listed row) and the seven proofs 224 s
+together (425 s). With these in place of the six-core figures the work is
+9,772 s and the estimate 4,886 s (81 minutes).
+
 Work that no subset can shed takes 79 minutes of the estimate (9,442 s of
 processor time on two slots). It is made up of the three bench builds
 (5,373 s), the coverage tests that between them hit every cover point
