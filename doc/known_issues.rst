@@ -386,16 +386,6 @@ Missed targets and weaknesses
 Failing tests
 =============
 
-- ``top_train_reset_attempts1``: with ``ATTEMPTS`` of 1, a link-domain reset
-  of die A while die B is in ``TS_EYE`` (seed 230) ends with both dies in
-  ``TS_FAILED``. Die B takes die A's new capabilities as a restart at once,
-  but Attempts and failure of the interface counts that restart as an
-  attempt, so die B has none left and its final ``SBM_FAIL`` sends die A to
-  ``TS_FAILED`` too. The count keeps the bound on the end of training
-  whatever the partner does. The test fails with the message ``both dies
-  expected in TS_ACTIVE within 90000 link cycles`` and, for each die, the
-  message ``expected to fail no attempt``.
-
 The crypto tests below fail on the tree that wires the crypto units into
 ``rd2d_top``, each run once on its listed seed (``make test``).
 

@@ -134,21 +134,23 @@ step is one less than the depth.
      - bounded, 5, as two tasks (transmit, receive)
      - passes (264 s and 259 s)
    * - ``rd2d_train_seq``
-     - no training step outlives its step timeout (every input free), and
-       training reaches ``TS_ACTIVE`` or ``TS_FAILED`` within ATTEMPTS x 20 x
-       (64 x STEP_TIMEOUT + 1) link clocks of its start whatever the partner
-       does (step timeout 1 to 31)
+     - no training step outlives its step timeout and a restart of the
+       partner starts a new attempt at ``TS_SB_UP`` with its count of failed
+       attempts kept (every input free), and training reaches ``TS_ACTIVE``
+       or ``TS_FAILED`` within ATTEMPTS x 20 x (64 x STEP_TIMEOUT + 1) link
+       clocks of its start or of the last restart of the partner whatever the
+       partner does (step timeout 1 to 31)
      - unbounded (induction, 4 steps)
-     - passes (36 to 46 s)
+     - passes (33 s)
    * - ``rd2d_train_seq_x128``
-     - the same two properties in the bonded build (``MODULES`` of 2)
+     - the same properties in the bonded build (``MODULES`` of 2)
      - unbounded (induction, 4 steps)
-     - passes (39 to 50 s)
+     - passes (38 s)
    * - ``rd2d_train_seq_crypto``
-     - the same two properties in the crypto build (``CRYPTO`` of 1), with
+     - the same properties in the crypto build (``CRYPTO`` of 1), with
        every crypto input free, integrity failures included
      - unbounded (induction, 4 steps)
-     - passes (23 s)
+     - passes (41 s)
    * - ``rd2d_bond_turns``
      - deal and merge turns of an entry channel and a beat channel, each over
        two stacks with send queues, links and receive buffers of 2 entries,

@@ -1,8 +1,10 @@
 # Unbounded, by induction over 4 steps, with the full-size 22-bit step timer.
-# u_seq has every input free and shows that no step outlives its timeout.
+# u_seq has every input free and shows that no step outlives its timeout and that a
+# restart of the partner is not counted.
 # u_fair has every input free except a step timeout of 1 to 31 (x 64 clocks), with
 # any attempt count, and shows that training reaches TS_ACTIVE or TS_FAILED within
-# ATTEMPTS x 20 x (64 x STEP_TIMEOUT + 1) clocks of its start, counted in 24 bits.
+# ATTEMPTS x 20 x (64 x STEP_TIMEOUT + 1) clocks of its start or of the last restart
+# of the partner, counted in 24 bits.
 # Yices did not decide the induction step in 5 minutes, bitwuzla takes under one.
 [options]
 mode prove

@@ -163,6 +163,25 @@ module rd2d_train_seq_props
     end
   end
 
+  // A restart of the partner is not counted. It starts a new attempt at TS_SB_UP with the
+  // failed attempts kept, unless a fabric reset or an integrity failure starts training again.
+  // A die that reaches TS_ACTIVE in the same clock has no failed attempts left to keep.
+  logic       partner_restart_r = 1'b0;
+  logic [3:0] attempts_before_r;
+
+  always_ff @(posedge i_clk) begin
+    partner_restart_r <= started_r && u_seq.u_fsm.partner_restart;
+    attempts_before_r <= u_seq.u_fsm.i_step.enter_active ? 4'd0 : u_seq.u_fsm.attempts_r;
+  end
+
+  always @(posedge i_clk) begin
+    if (partner_restart_r && !u_seq.u_fsm.cfg_load_r) begin
+      assert (u_seq.u_fsm.state_r == TS_SB_UP);
+      assert (u_seq.u_fsm.attempts_r == attempts_before_r);
+      assert (u_seq.u_fsm.timer_r == '0);
+    end
+  end
+
   // A second sequencer shows that training ends. Its step timeout is kept below
   // TIMEOUT_LIMIT so that the clock counts below stay narrow enough to prove.
   localparam int unsigned TIMEOUT_LIMIT = 32;
@@ -256,22 +275,6 @@ module rd2d_train_seq_props
   end
 
 
-  // clocks since training started, after reset, a retrain, a fabric reset or TS_FAILED
-  logic [COUNT_W-1:0] since_start_r;
-  logic [COUNT_W-1:0] since_start;
-  logic               reset_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    reset_wait_r <= started_r && u_fair.u_fsm.state_r == TS_RESET && i_fair_cfg_seen;
-    if (u_fair.u_fsm.cfg_load_r) begin
-      since_start_r <= COUNT_W'(1);
-    end else if (since_start_r != '1) begin
-      since_start_r <= since_start_r + 1'b1;
-    end
-  end
-
-  assign since_start = u_fair.u_fsm.cfg_load_r ? '0 : since_start_r;
-
   // one step timeout in clocks, a whole attempt, and the bound of a training
   logic [COUNT_W-1:0] step_clocks;
   logic [COUNT_W-1:0] attempt_clocks;
@@ -291,6 +294,28 @@ module rd2d_train_seq_props
                      + COUNT_W'(u_fair.u_fsm.timer_r);
   assign attempts = (u_fair.u_fsm.cfg_r.attempts == '0) ? 4'd1 : u_fair.u_fsm.cfg_r.attempts;
   assign train_bound = COUNT_W'(attempts) * attempt_clocks;
+
+  // Clocks since training started, after reset, a retrain, a fabric reset or TS_FAILED, or
+  // since the last restart of the partner. The count after a restart of the partner starts
+  // with the attempts that have already failed, which still count against the bound, and
+  // with none if the die reaches TS_ACTIVE in the same clock.
+  logic [COUNT_W-1:0] since_start_r;
+  logic [COUNT_W-1:0] since_start;
+  logic               reset_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_wait_r <= started_r && u_fair.u_fsm.state_r == TS_RESET && i_fair_cfg_seen;
+    if (u_fair.u_fsm.cfg_load_r) begin
+      since_start_r <= COUNT_W'(1);
+    end else if (u_fair.u_fsm.partner_restart) begin
+      since_start_r <= COUNT_W'(u_fair.u_fsm.i_step.enter_active ? 4'd0 : u_fair.u_fsm.attempts_r)
+                     * attempt_clocks;
+    end else if (since_start_r != '1) begin
+      since_start_r <= since_start_r + 1'b1;
+    end
+  end
+
+  assign since_start = u_fair.u_fsm.cfg_load_r ? '0 : since_start_r;
 
   // Training ends within the bound, whatever the partner, the PHY and the units do.
   // A zero step timeout disables the timeouts, and with them this bound. The clock

@@ -11,6 +11,8 @@ module rd2d_train_seq_sva
     input logic         [21:0] timer_r,
     input logic         [ 3:0] attempts_r,
     input logic                cfg_load_r,
+    input logic                partner_restart,
+    input step_cmd_t           i_step,
     input link_cfg_t           cfg_r
 );
 
@@ -41,11 +43,15 @@ module rd2d_train_seq_sva
   logic [        3:0] attempts;
   logic               counted;
 
+  // A restart of the partner starts the count again, with the failed attempts already
+  // counted against the bound. Reaching TS_ACTIVE in the same clock leaves none.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       since_start_r <= '0;
     end else if (cfg_load_r) begin
       since_start_r <= COUNT_W'(1);
+    end else if (partner_restart) begin
+      since_start_r <= COUNT_W'(i_step.enter_active ? 4'd0 : attempts_r) * attempt_clocks;
     end else if (since_start_r != '1) begin
       since_start_r <= since_start_r + 1'b1;
     end
@@ -59,6 +65,12 @@ module rd2d_train_seq_sva
   assign attempts = (cfg_r.attempts == '0) ? 4'd1 : cfg_r.attempts;
   assign train_bound = COUNT_W'(attempts) * attempt_clocks;
   assign counted = training && !cfg_load_r && cfg_r.step_timeout != '0;
+
+  // a restart of the partner keeps the failed attempts, of which there are none on reaching TS_ACTIVE
+  a_partner_restart_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      partner_restart |=> cfg_load_r || (state_r == TS_SB_UP && timer_r == '0
+      && attempts_r == ($past(i_step.enter_active) ? 4'd0 : $past(attempts_r))));
 
   a_reset_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

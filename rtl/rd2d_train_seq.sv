@@ -90,7 +90,6 @@ module rd2d_train_seq
   logic                          training;
   logic                          cfg_load;
   logic                          tx_free;
-  logic                          last_attempt;
   logic       [     PHASE_W-1:0] phase;
   logic       [     TIMER_W-1:0] timer;
   logic       [     EPOCH_W-1:0] epoch;
@@ -124,7 +123,6 @@ module rd2d_train_seq
       .i_sb_msg_valid    (i_sb_msg_valid),
       .i_sb_msg          (i_sb_msg),
       .i_state           (o_state),
-      .i_last_attempt    (last_attempt),
       .i_peer_epoch_valid(peer_epoch_valid),
       .i_epoch           (epoch),
       .i_fresh           (fresh),
@@ -335,7 +333,6 @@ module rd2d_train_seq
       .o_training        (training),
       .o_cfg_load        (cfg_load),
       .o_tx_free         (tx_free),
-      .o_last_attempt    (last_attempt),
       .o_phase           (phase),
       .o_timer           (timer),
       .o_epoch           (epoch),

@@ -41,7 +41,6 @@ module rd2d_train_seq_fsm
     output logic                            o_training,
     output logic                            o_cfg_load,
     output logic                            o_tx_free,
-    output logic                            o_last_attempt,
     output logic         [     PHASE_W-1:0] o_phase,
     output logic         [     TIMER_W-1:0] o_timer,
     output logic         [     EPOCH_W-1:0] o_epoch,
@@ -132,6 +131,8 @@ module rd2d_train_seq_fsm
   logic                       sb_lost;
   logic         [        3:0] attempts_limit;
   logic                       last_attempt;
+  logic                       own_restart;
+  logic                       partner_restart;
 
   assign training = (state_r != TS_RESET) && (state_r != TS_ACTIVE) && (state_r != TS_FAILED);
   assign caps_phase = (state_r == TS_SB_UP) || (state_r == TS_CAPS);
@@ -147,6 +148,12 @@ module rd2d_train_seq_fsm
   assign last_attempt = ({1'b0, attempts_r} + 5'd1) >= {1'b0, attempts_limit};
   assign sb_lost = training && (state_r != TS_SB_UP) && !i_sb_up;
   assign caps_start = (state_r == TS_SB_UP) && i_sb_up && tx_free && !cfg_load_r;
+
+  // From TS_PHY_RATE on every CAPS is a restart of the partner, which is not counted. A
+  // restart of the die's own in the same clock is counted as usual and takes precedence.
+  assign own_restart = timed_out || sb_lost || (i_sb_partner_new && training)
+                    || (training && !caps_phase && i_step.fail);
+  assign partner_restart = i_rx.caps && training && !caps_phase && !own_restart;
 
   // The epoch outlives a link-domain reset, because the sideband may still deliver
   // messages of the abandoned attempt. It restarts with the sideband session.
@@ -487,6 +494,13 @@ module rd2d_train_seq_fsm
     end
   endtask
 
+  // the partner's restarts are bounded by its own count, so the die keeps its count
+  task automatic restart_for_partner();
+    clear_attempt();
+    tx_idle();
+    go(TS_SB_UP);
+  endtask
+
   task automatic fail_attempt(input fail_reason_e reason);
     if (!last_attempt) begin
       fail_pend_r   <= 1'b1;
@@ -531,11 +545,11 @@ module rd2d_train_seq_fsm
       end else if (state_r == TS_FAILED) begin
         begin_training(1'b0);
         take_caps();
-      end else if (training) begin
-        restart_attempt();
-        if (!last_attempt) begin
-          take_caps();
-        end
+      end else if (partner_restart) begin
+        restart_for_partner();
+        take_caps();
+      end else if (training && !last_attempt) begin
+        take_caps();
       end
       peer_epoch_valid_r <= 1'b1;
     end else if (i_rx.fail) begin
@@ -589,7 +603,6 @@ module rd2d_train_seq_fsm
   assign o_training = training;
   assign o_cfg_load = cfg_load_r;
   assign o_tx_free = tx_free;
-  assign o_last_attempt = last_attempt;
   assign o_phase = phase_r;
   assign o_timer = timer_r;
   assign o_epoch = epoch_r;

@@ -10,7 +10,6 @@ module rd2d_train_seq_msg
     input  logic                            i_sb_msg_valid,
     input  sb_msg_t                         i_sb_msg,
     input  train_state_e                    i_state,
-    input  logic                            i_last_attempt,
     input  logic                            i_peer_epoch_valid,
     input  logic         [     EPOCH_W-1:0] i_epoch,
     input  logic                            i_fresh,
@@ -71,8 +70,6 @@ module rd2d_train_seq_msg
   logic [EPOCH_W-1:0] caps_epoch;
   logic [EPOCH_W-1:0] caps_seen;
   logic caps_seen_valid;
-  logic training;
-  logic caps_phase;
   logic other;
   logic take_caps;
 
@@ -85,8 +82,6 @@ module rd2d_train_seq_msg
   assign caps_epoch = payload.caps.epoch;
   assign caps_seen = payload.caps.seen_epoch;
   assign caps_seen_valid = payload.caps.seen_valid;
-  assign training = (i_state != TS_RESET) && (i_state != TS_ACTIVE) && (i_state != TS_FAILED);
-  assign caps_phase = (i_state == TS_SB_UP) || (i_state == TS_CAPS);
 
   // The mailbox never delivers a partner restart and a message in one clock, so the
   // restart is kept out of this decode, which drives the sequencer's widest enables.
@@ -113,10 +108,8 @@ module rd2d_train_seq_msg
   assign rx_echo1 = (MODULES > 1) && other && (code == SBM_MAP1_ECHO);
 
   // Once this die has left TS_CAPS the partner sends no CAPS until it restarts, so from
-  // TS_PHY_RATE on every CAPS is a restart, whatever its epoch. On the last attempt the
-  // restart goes to FAILED and drops the capabilities.
-  assign take_caps = rx_caps && (caps_phase || (i_state == TS_ACTIVE) || (i_state == TS_FAILED)
-                                || (training && !i_last_attempt));
+  // TS_PHY_RATE on every CAPS is a restart, whatever its epoch, and its capabilities are used.
+  assign take_caps = rx_caps && (i_state != TS_RESET);
 
   // partner record
   always_ff @(posedge i_clk) begin

@@ -1003,6 +1003,104 @@ module tb_train_seq;
              same_epoch ? "same epoch" : "epoch kept", worst, drops);
   endtask
 
+  // Die 1's link domain is reset while die 0 is in TS_EYE, so that die 0 takes die 1's next
+  // SBM_CAPS as a restart of the partner. With ATTEMPTS of 1 this is die 0's last attempt, and
+  // both must train again without SBM_FAIL or TS_FAILED. With ATTEMPTS of 2 die 0's receiver
+  // has no clean half, so its own first attempt fails before the restart, the restart keeps
+  // that count, and the next failure of its own is the final one.
+  task automatic partner_restart_count_test(input int attempts);
+    int cycles;
+    int fails_before;
+    train_state_e taken_in;
+
+    fork
+      watch_die0();
+    join_none
+    attempts_fail = 1;
+    cfg_pending[0].attempts = 4'(attempts);
+    cfg_pending[1].attempts = 4'd8;
+    if (attempts > 1) begin
+      for (int m = 0; m < DIE_MODULES[0]; m++) sweep_fail_plan[0][m] = (68'h7 << 1) | (68'h7 << 33);
+    end
+    sb_rst_n = '0;
+    link_rst_n = '0;
+    repeat (20) @(posedge sb_clk[0]);
+    sb_rst_n   = '1;
+    link_rst_n = '1;
+
+    // die 0's own failures before the restart
+    if (attempts > 1) begin
+      for (cycles = 0; fail_sent.size() < attempts - 1; cycles++) begin
+        @(posedge link_clk[0]);
+        if (cycles > 200000) $fatal(1, "die 0 sent no SBM_FAIL, state %s", state[0].name());
+      end
+      foreach (fail_sent[i]) begin
+        if (fail_sent[i].last || fail_sent[i].reason != FAIL_LANE_MAP)
+          $error("die 0 attempt %0d failed with reason %0d, last %0d, expected a lane map failure",
+                 i, fail_sent[i].reason, fail_sent[i].last);
+      end
+    end
+
+    // die 1's link domain alone, for 20 sideband clocks, once die 0 sweeps
+    @(posedge link_clk[0] iff state[0] == TS_EYE);
+    fails_before = fail_sent.size();
+    @(posedge sb_clk[1]);
+    link_rst_n[1] = 1'b0;
+    repeat (20) @(posedge sb_clk[1]);
+    link_rst_n[1] = 1'b1;
+
+    // die 0 restarts on die 1's next SBM_CAPS
+    @(posedge link_clk[0] iff msg_rx_valid[0] && msg_rx_ready[0] && msg_rx[0].code == SBM_CAPS);
+    taken_in = state[0];
+    if (!(taken_in inside {TS_PHY_RATE, TS_CLK_CAL, TS_EYE, TS_DESKEW, TS_REPAIR, TS_AGREE,
+                           TS_LL_INIT, TS_MARKER}))
+      $error("die 0 gets the partner's new capabilities in %s", taken_in.name());
+    repeat (2) @(posedge link_clk[0]);
+    if (!(state[0] inside {TS_SB_UP, TS_CAPS}))
+      $error("die 0 in %s after a partner restart in %s, expected TS_SB_UP or TS_CAPS",
+             state[0].name(), taken_in.name());
+    repeat (200) @(posedge link_clk[0]);
+    if (failed_seen) $error("die 0 entered TS_FAILED on a partner restart with %0d attempts", attempts);
+    if (fail_sent.size() != fails_before)
+      $error("die 0 sent %0d SBM_FAIL on a partner restart", fail_sent.size() - fails_before);
+
+    if (attempts == 1) begin
+      wait_active("partner restart on the last attempt", 300000);
+      attempts_fail = 0;
+      if (failed_seen) $error("die 0 passed TS_FAILED");
+      if (fail_sent.size() != 0) $error("die 0 sent %0d SBM_FAIL", fail_sent.size());
+    end else begin
+      // the next failure of die 0's own uses its last attempt
+      for (cycles = 0; !failed[0]; cycles++) begin
+        @(posedge link_clk[0]);
+        if (cycles > 200000)
+          $fatal(1, "die 0 not in TS_FAILED after the partner restart, state %s", state[0].name());
+      end
+      // the final SBM_FAIL goes out a few clocks after TS_FAILED is entered
+      repeat (20) @(posedge link_clk[0]);
+      if (fail_sent.size() != fails_before + 1 || !fail_sent[fail_sent.size()-1].last)
+        $error("die 0 sent %0d SBM_FAIL after the partner restart, expected one final",
+               fail_sent.size() - fails_before);
+      for (int i = 0; i < fail_sent.size() - 1; i++) begin
+        if (fail_sent[i].last) $error("die 0 SBM_FAIL %0d is final before its last attempt", i);
+      end
+
+      // a software request brings both out of TS_FAILED
+      sweep_fail_plan = '0;
+      repeat (2000) @(posedge link_clk[0]);
+      attempts_fail = 0;
+      @(posedge link_clk[0]);
+      sw_retrain[0] = 1'b1;
+      @(posedge link_clk[0]);
+      sw_retrain[0] = 1'b0;
+      wait_active("after the final failure", 300000);
+    end
+    if (deskew_errors != 0) $error("deskew pattern errors %0d", deskew_errors);
+    if (barrier_errors != 0) $error("barriers passed early %0d", barrier_errors);
+    $display("tb_train_seq: PASS partner restart in %s with ATTEMPTS %0d, SBM_FAIL sent %0d, frame drops %0d",
+             taken_in.name(), attempts, fail_sent.size(), drops);
+  endtask
+
   `include "tb_train_seq_bond.svh"
   `include "tb_train_seq_crypto.svh"
 
@@ -1072,6 +1170,11 @@ module tb_train_seq;
 
     if ($test$plusargs("link_reset_restart")) begin
       link_reset_restart_test();
+      $finish;
+    end
+
+    if ($value$plusargs("restart_attempts=%d", restart_count)) begin
+      partner_restart_count_test(restart_count);
       $finish;
     end
 
