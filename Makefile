@@ -151,6 +151,7 @@ model: $(MODELS:model/%.m=$(BUILD)/model/%.done)
 
 $(BUILD)/model/%.done: model/%.m
 	@mkdir -p $(BUILD)/model
+	@command -v rumur >/dev/null || { echo "rumur not found, the models cannot run (Debian package rumur)"; exit 1; }
 	rumur $< --output $(BUILD)/model/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	timeout 300 $(BUILD)/model/$* | tee $(BUILD)/model/$*.log

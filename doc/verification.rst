@@ -45,9 +45,9 @@ integration. Each was run on this design and finished with no error.
    * - ``model/train_hs.m``
      - two dies' sideband engines and sequencers, sessions, epochs and
        request identity modulo 2, one frame in flight each way, one fault per
-       run (a full or sideband-only reset, a timeout, a unit failure, a lost
-       marker or a retrain), unbounded frame loss
-     - 2,262,086 states, 69 to 136 s on 8 threads
+       run (a full, sideband-only or link-domain reset, a timeout, a unit
+       failure, a lost marker or a retrain), unbounded frame loss
+     - 2,861,643 states, 99 s on 8 threads sharing 2 cores
      - the mailbox crossings, remote register access, timing, the PHY units,
        rate and capability values other than fresh
    * - ``model/bond.m``
@@ -87,7 +87,9 @@ The training handshake model checks that no die takes a stale reply, that
 both dies hold the same lane maps when active, that link-layer state agrees,
 that the partner sends the deskew pattern while a die correlates, that a
 single fault never ends in FAILED, and that both dies can always reach
-ACTIVE. It led to the quiet time after a sideband reset, the attempt epochs,
+ACTIVE. Every ``SBM_CAPS`` that reaches a die past its capabilities exchange
+is taken as a restart of the partner, which is not counted, and the epoch
+is kept over a link-domain reset and reset with the sideband. It led to the quiet time after a sideband reset, the attempt epochs,
 and the final FAIL message.
 
 The bonded model checks delivery once and in order per channel, that W

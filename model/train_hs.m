@@ -290,6 +290,13 @@ begin
   end;
 end;
 
+-- a restart of the partner is not counted, and never ends in FAILED
+procedure restart_for_partner(d: die_t);
+begin
+  clear_attempt(d);
+  ts[d].st := T_SBUP;
+end;
+
 procedure begin_training(d: die_t);
 begin
   ts[d].final_pend := false;
@@ -299,9 +306,9 @@ begin
   ts[d].st := T_SBUP;
 end;
 
+-- the epoch belongs to the sideband domain, so a link-domain reset keeps it
 procedure seq_reset(d: die_t);
 begin
-  ts[d].my_ep := 0;
   begin_training(d);
   ts[d].fresh := true;
   ts[d].sq := 0;
@@ -368,14 +375,11 @@ begin
       begin_training(d);
       ts[d].fresh := true;
       take_caps(d, pay);
-    elsif new_ep then
-      -- the partner started a new attempt
-      restart(d);
-      if ts[d].st != T_FAILED then
-        take_caps(d, pay);
-      end;
     else
-      -- a repeat that only updates the seen epoch
+      -- the partner sends no CAPS once this die has left T_CAPS, so this is a restart,
+      -- whatever its epoch
+      restart_for_partner(d);
+      take_caps(d, pay);
     end;
     ts[d].peer_ep := (pay / 2) % 4;
     ts[d].peer_ep_valid := true;
@@ -583,6 +587,7 @@ ruleset d: die_t do
   begin
     faults := faults + 1;
     sb_reset(d);
+    ts[d].my_ep := 0;
     seq_reset(d);
   end;
 
@@ -593,6 +598,16 @@ ruleset d: die_t do
   begin
     faults := faults + 1;
     sb_reset(d);
+    ts[d].my_ep := 0;
+  end;
+
+  rule "link-domain reset"
+    true
+    & faults < FAULTS
+  ==>
+  begin
+    faults := faults + 1;
+    seq_reset(d);
   end;
 
 end;
@@ -831,6 +846,7 @@ startstate
 begin
   for d: die_t do
     sb_reset(d);
+    ts[d].my_ep := 0;
     seq_reset(d);
     chan[d].full := false;
     undefine chan[d].frame;
