@@ -6,6 +6,7 @@ module async_fifo_harness #(
     parameter realtime WR_PERIOD = 4.0ns,
     parameter realtime RD_PERIOD = 5.3ns,
     parameter int unsigned CYCLES = 20000,
+    parameter int unsigned PUSH_MAX = PORTS,
     parameter string NAME = "fifo"
 ) (
     output logic o_done,
@@ -44,6 +45,8 @@ module async_fifo_harness #(
   int unsigned rd_burst = 0;
   int unsigned wr_after_reset = 0;
   int unsigned rd_after_reset = 0;
+  int unsigned pop_sizes[PORTS+1];
+  int unsigned port_checks = 0;
 
   always #(WR_PERIOD / 2) wr_clk = !wr_clk;
   always #(RD_PERIOD / 2) rd_clk = !rd_clk;
@@ -88,14 +91,14 @@ module async_fifo_harness #(
     rd_cleared = 1'b0;
   endtask
 
-  // write side, bursts of 0 to PORTS entries per clock
+  // write side, bursts of 0 to PUSH_MAX entries per clock
   always @(negedge wr_clk) begin
     int unsigned want;
     #10ps;
     if (wr_burst == 0) wr_burst = $urandom_range(1, 40) | ($urandom_range(0, 1) << 8);
     wr_burst--;
-    want = (wr_burst & 32'h100) ? 0 : $urandom_range(0, PORTS);
-    if ($urandom_range(0, 3) == 0) want = PORTS;
+    want = (wr_burst & 32'h100) ? 0 : $urandom_range(0, PUSH_MAX);
+    if ($urandom_range(0, 3) == 0) want = PUSH_MAX;
     if (stop_push) want = 0;
     for (int k = 0; k < PORTS; k++) begin
       wr_push[k] = (k < want) && wr_ready[k];
@@ -139,10 +142,48 @@ module async_fifo_harness #(
       if (rd_valid != '0) $error("%s: read side valid in the first cycle after its reset", NAME);
     end
     if (rd_after_reset != 0) rd_after_reset--;
+    check_ports();
+    if (rd_rst_n) pop_sizes[rd_pop]++;
     for (int k = 0; k < 32'(rd_pop); k++) begin
       check_pop(rd_data[k]);
     end
   end
+
+  // Every valid port must show the entry that the model holds at its place behind the
+  // head. Entries from before a reset may have been dropped, so the head is looked up.
+  task automatic check_ports();
+    int unsigned seq;
+    int head;
+    if (!rd_valid[0]) return;
+    head = -1;
+    for (int k = 0; k < PORTS; k++) begin
+      if (!rd_valid[k]) break;
+      seq = rd_data[k][31:0];
+      if (rd_data[k] != payload(seq)) begin
+        $error("%s: corrupted entry %h at port %0d", NAME, rd_data[k], k);
+        return;
+      end
+      if (k == 0) begin
+        foreach (queue[i]) begin
+          if (queue[i].seq == seq) begin
+            head = i;
+            break;
+          end
+        end
+        if (head < 0) begin
+          $error("%s: port 0 shows entry %0d, which is not in the queue", NAME, seq);
+          return;
+        end
+        for (int i = 0; i < head; i++) begin
+          if (!queue[i].maybe_lost)
+            $error("%s: port 0 shows entry %0d ahead of entry %0d", NAME, seq, queue[i].seq);
+        end
+      end else if (head + k >= queue.size() || queue[head+k].seq != seq) begin
+        $error("%s: port %0d shows entry %0d behind entry %0d", NAME, k, seq, queue[head].seq);
+      end
+      port_checks++;
+    end
+  endtask
 
   task automatic check_pop(logic [WIDTH-1:0] data);
     int unsigned seq;
@@ -196,7 +237,12 @@ module async_fifo_harness #(
       if (!queue[i].maybe_lost) $error("%s: entry %0d never delivered", NAME, queue[i].seq);
     end
     if (pops < CYCLES / 4) $error("%s: only %0d entries delivered", NAME, pops);
-    $display("%s: %0d pushed, %0d popped, %0d lost to resets", NAME, next_seq, pops, lost);
+    foreach (pop_sizes[n]) begin
+      if (pop_sizes[n] < 100) $error("%s: only %0d pops of %0d entries", NAME, pop_sizes[n], n);
+    end
+    $display("%s: %0d pushed, %0d popped, %0d lost to resets, %0d port checks", NAME, next_seq,
+             pops, lost, port_checks);
+    $display("%s: link clocks with pops of 0 to %0d entries: %p", NAME, PORTS, pop_sizes);
     o_pops = pops;
     o_done = 1'b1;
   end

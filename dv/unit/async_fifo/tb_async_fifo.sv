@@ -1,8 +1,8 @@
 `timescale 1ns / 1ps
 module tb_async_fifo;
 
-  logic [2:0] done;
-  int unsigned pops[3];
+  logic [3:0] done;
+  int unsigned pops[4];
 
   async_fifo_harness #(
       .BANKS(1),
@@ -17,6 +17,7 @@ module tb_async_fifo;
       .o_pops(pops[0])
   );
 
+  // send queues of W, R and S, one push per fabric clock
   async_fifo_harness #(
       .BANKS(2),
       .PORTS(2),
@@ -24,10 +25,25 @@ module tb_async_fifo;
       .DEPTH(16),
       .WR_PERIOD(5.1ns),
       .RD_PERIOD(3.3ns),
+      .PUSH_MAX(1),
       .NAME("banked")
   ) u_banked (
       .o_done(done[1]),
       .o_pops(pops[1])
+  );
+
+  async_fifo_harness #(
+      .BANKS(2),
+      .PORTS(2),
+      .CHASE(1'b0),
+      .DEPTH(16),
+      .WR_PERIOD(3.1ns),
+      .RD_PERIOD(4.7ns),
+      .PUSH_MAX(1),
+      .NAME("banked_slow_link")
+  ) u_banked_slow_link (
+      .o_done(done[3]),
+      .o_pops(pops[3])
   );
 
   async_fifo_harness #(
@@ -46,8 +62,9 @@ module tb_async_fifo;
   initial begin
     fork
       begin
-        wait (done == 3'b111);
-        $display("tb_async_fifo: PASS, %0d + %0d + %0d entries checked", pops[0], pops[1], pops[2]);
+        wait (done == 4'b1111);
+        $display("tb_async_fifo: PASS, %0d + %0d + %0d + %0d entries checked", pops[0], pops[1],
+                 pops[2], pops[3]);
         $finish;
       end
       begin
