@@ -27,3 +27,6 @@ lint_off -rule TICKCOUNT -file "*rtl/rd2d_crypt_aes.sv"
 
 // the key engine takes the set and flags of a counter exchange, the receive side only its counter
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_crypt_rx.sv" -match "*'i_exchange'*"
+
+// the send queues take one push per fabric clock, so their rams store the first port's data
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'i_wr_data'*"

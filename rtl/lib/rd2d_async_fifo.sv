@@ -71,29 +71,35 @@ module rd2d_async_fifo #(
   end
 
   if (BANKS == PORTS) begin : g_banked
-    // one ram per bank, banks by entry parity
+    // Pointers are kept per bank, banks by entry parity, so that no Gray code moves by
+    // more than one step per clock. Each read port has a full-depth ram of its own,
+    // written with every push and read at the head plus the port number, so that the
+    // ram's output register drives the port with no select behind it.
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned STEPS = 2 * PORTS;
+
     logic [BANKS-1:0][PTR_W-1:0] wr_ptr_r;
     logic [BANKS-1:0][PTR_W-1:0] wr_ptr_nxt;
     logic [BANKS-1:0][PTR_W-1:0] wr_seen_rd;
     logic [BANKS-1:0][PTR_W-1:0] wr_seen_gray;
     logic [BANKS-1:0][PTR_W-1:0] wr_gray_r;
+    logic [ADDR_W-1:0] wr_addr_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_ptr_nxt;
     logic [BANKS-1:0][PTR_W-1:0] rd_after_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_seen_wr;
     logic [BANKS-1:0][PTR_W-1:0] rd_seen_gray;
     logic [BANKS-1:0] bank_we;
-    logic [BANKS-1:0][WIDTH-1:0] bank_wdata;
     logic [BANKS-1:0] bank_not_full;
     logic [BANKS-1:0] bank_pop;
     logic [BANKS-1:0] bank_avail;
-    logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
     logic wr_sel_r;
     logic rd_sel_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_gray_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_gray_nxt;
-    logic [PORTS-1:0][BANKS-1:0] rd_pick_r;
-    logic [PORTS-1:0][BANKS-1:0] rd_pick_nxt;
+    logic [PORTS:0] rd_pop_hot;
+    logic [STEPS-1:0][ADDR_W-1:0] rd_addr_r;
+    logic [STEPS-1:0][ADDR_W-1:0] rd_addr_nxt;
 
     // Full is tested on Gray codes, the read pointer one lap behind, so that the
     // Gray-to-binary chain stays off the fabric's ready paths.
@@ -104,7 +110,6 @@ module rd2d_async_fifo #(
       for (int b = 0; b < BANKS; b++) begin
         bank_not_full[b] = wr_gray_r[b] != (wr_seen_gray[b] ^ LAP_GRAY);
         bank_we[b] = 1'b0;
-        bank_wdata[b] = i_wr_data[0];
       end
       for (int k = 0; k < PORTS; k++) begin
         o_wr_ready[k] = wr_open;
@@ -113,7 +118,6 @@ module rd2d_async_fifo #(
         end
         if (i_wr_push[k]) begin
           bank_we[(32'(wr_sel_r)+k)%BANKS] = 1'b1;
-          bank_wdata[(32'(wr_sel_r)+k)%BANKS] = i_wr_data[k];
         end
       end
       for (int b = 0; b < BANKS; b++) begin
@@ -126,12 +130,14 @@ module rd2d_async_fifo #(
       if (wr_clear) begin
         wr_ptr_r  <= '0;
         wr_gray_r <= '0;
+        wr_addr_r <= '0;
         wr_sel_r  <= 1'b0;
       end else begin
         wr_ptr_r <= wr_ptr_nxt;
         for (int b = 0; b < BANKS; b++) begin
           wr_gray_r[b] <= wr_ptr_nxt[b] ^ (wr_ptr_nxt[b] >> 1);
         end
+        wr_addr_r <= wr_addr_r + ADDR_W'(i_wr_push[0]);
         if (BANKS > 1 && push_count[0]) begin
           wr_sel_r <= !wr_sel_r;
         end
@@ -149,10 +155,6 @@ module rd2d_async_fifo #(
         for (int j = 0; j <= k; j++) begin
           o_rd_valid[k] = o_rd_valid[k] && bank_avail[(32'(rd_sel_r)+j)%BANKS];
         end
-        o_rd_data[k] = '0;
-        for (int b = 0; b < BANKS; b++) begin
-          o_rd_data[k] = o_rd_data[k] | (bank_rdata[b] & {WIDTH{rd_pick_r[k][b]}});
-        end
         if (32'(i_rd_pop) > k) begin
           bank_pop[(32'(rd_sel_r)+k)%BANKS] = 1'b1;
         end
@@ -164,18 +166,20 @@ module rd2d_async_fifo #(
       end
     end
 
-    // The data select is taken from the parity of the bank pointers rather than from
-    // rd_sel_r, so that synthesis keeps it apart from the select of the valids. Its
-    // fan-out spans every data bit and would otherwise sit in front of the packer.
+    // Each ram is read every cycle at its entry after this cycle's pop. rd_addr_r holds
+    // the head and the entries behind it, and the pop only selects among these and among
+    // sums of the head, which keeps adders off the pop's path to the macros.
     always_comb begin
-      logic parity;
-      parity = 1'b0;
-      for (int b = 0; b < BANKS; b++) begin
-        parity = parity ^ rd_ptr_nxt[b][0];
+      // A pop of three never comes (a_rd_pop_range), so each pop bit selects on its own.
+      rd_pop_hot[0] = i_rd_pop == '0;
+      for (int p = 1; p <= PORTS; p++) begin
+        rd_pop_hot[p] = i_rd_pop[p-1];
       end
-      for (int k = 0; k < PORTS; k++) begin
-        for (int b = 0; b < BANKS; b++) begin
-          rd_pick_nxt[k][b] = BANKS == 1 || (32'(parity) + k) % BANKS == b;
+      for (int i = 0; i < STEPS; i++) begin
+        rd_addr_nxt[i] = '0;
+        for (int p = 0; p <= PORTS; p++) begin
+          rd_addr_nxt[i] = rd_addr_nxt[i]
+              | ((rd_addr_r[0] + ADDR_W'(i + p)) & {ADDR_W{rd_pop_hot[p]}});
         end
       end
     end
@@ -188,16 +192,14 @@ module rd2d_async_fifo #(
         for (int b = 0; b < BANKS; b++) begin
           rd_after_r[b] <= PTR_W'(1);
         end
-        for (int k = 0; k < PORTS; k++) begin
-          for (int b = 0; b < BANKS; b++) begin
-            rd_pick_r[k][b] <= k % BANKS == b;
-          end
+        for (int i = 0; i < STEPS; i++) begin
+          rd_addr_r[i] <= ADDR_W'(i);
         end
         rd_sel_r <= 1'b0;
       end else begin
         rd_ptr_r  <= rd_ptr_nxt;
         rd_gray_r <= rd_gray_nxt;
-        rd_pick_r <= rd_pick_nxt;
+        rd_addr_r <= rd_addr_nxt;
         for (int b = 0; b < BANKS; b++) begin
           rd_after_r[b] <= rd_after_r[b] + PTR_W'(bank_pop[b]);
         end
@@ -207,29 +209,32 @@ module rd2d_async_fifo #(
       end
     end
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic [ROW_W-1:0] raddr;
+    for (genvar k = 0; k < PORTS; k++) begin : g_port
+      logic [ADDR_W-1:0] raddr;
 
-      // The ram is read every cycle at the head after this cycle's pop, so the head is
-      // always present in the ram's output register. The pop selects the read address
-      // from its own registers rather than from rd_ptr_nxt, which keeps the heavy address
-      // load of the macros off the pointer and its Gray code.
-      assign raddr = bank_pop[b] ? rd_after_r[b][ROW_W-1:0] : rd_ptr_r[b][ROW_W-1:0];
+      always_comb begin
+        raddr = '0;
+        for (int p = 0; p <= PORTS; p++) begin
+          raddr = raddr | (rd_addr_r[k+p] & {ADDR_W{rd_pop_hot[p]}});
+        end
+      end
 
       rd2d_ram_2c #(
-          .DEPTH(BANK_DEPTH),
+          .DEPTH(DEPTH),
           .WIDTH(WIDTH)
       ) u_ram (
           .i_wr_clk(i_wr_clk),
-          .i_we    (bank_we[b]),
-          .i_waddr (wr_ptr_r[b][ROW_W-1:0]),
-          .i_wdata (bank_wdata[b]),
+          .i_we    (i_wr_push[0]),
+          .i_waddr (wr_addr_r),
+          .i_wdata (i_wr_data[0]),
           .i_rd_clk(i_rd_clk),
           .i_re    (1'b1),
           .i_raddr (raddr),
-          .o_rdata (bank_rdata[b])
+          .o_rdata (o_rd_data[k])
       );
+    end
 
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
       rd2d_async_fifo_ptr #(
           .PTR_W(PTR_W),
           .CHASE(CHASE)
@@ -260,6 +265,23 @@ module rd2d_async_fifo #(
     end
 
 `ifndef SYNTHESIS
+    // global entry numbers of the write row and of the head, from the bank pointers
+    logic [ADDR_W-1:0] wr_entry;
+    logic [ADDR_W-1:0] rd_entry;
+
+    assign wr_entry = ADDR_W'(32'(wr_ptr_r[wr_sel_r][ROW_W-1:0]) * BANKS + 32'(wr_sel_r));
+    assign rd_entry = ADDR_W'(32'(rd_ptr_r[rd_sel_r][ROW_W-1:0]) * BANKS + 32'(rd_sel_r));
+
+    a_wr_one_push :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      push_count <= COUNT_W'(1));
+    a_wr_addr_entry :
+    assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
+      wr_up |-> wr_addr_r == wr_entry);
+    a_rd_pop_range :
+    assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
+      32'(i_rd_pop) <= PORTS);
+
     for (genvar b = 0; b < BANKS; b++) begin : g_rd_checks
       a_wr_full_binary :
       assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_reset_seen)
@@ -275,10 +297,10 @@ module rd2d_async_fifo #(
         rd_up |-> bank_avail[b] == (rd_seen_wr[b] != rd_ptr_r[b]));
     end
 
-    for (genvar k = 0; k < PORTS; k++) begin : g_pick_checks
-      a_rd_pick_sel :
+    for (genvar i = 0; i < STEPS; i++) begin : g_addr_checks
+      a_rd_addr_step :
       assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
-        rd_up |-> rd_pick_r[k] == BANKS'(1) << ((32'(rd_sel_r) + k) % BANKS));
+        rd_up |-> rd_addr_r[i] == rd_entry + ADDR_W'(i));
     end
 `endif
   end else begin : g_flops
