@@ -150,10 +150,12 @@ module rd2d_async_fifo #(
         bank_avail[b] = rd_seen_gray[b] != rd_gray_r[b];
         bank_pop[b]   = 1'b0;
       end
+      // the last port needs every bank, whichever is at the head
       for (int k = 0; k < PORTS; k++) begin
         o_rd_valid[k] = rd_open;
         for (int j = 0; j <= k; j++) begin
-          o_rd_valid[k] = o_rd_valid[k] && bank_avail[(32'(rd_sel_r)+j)%BANKS];
+          o_rd_valid[k] = o_rd_valid[k]
+              && (k == BANKS - 1 ? bank_avail[j] : bank_avail[(32'(rd_sel_r)+j)%BANKS]);
         end
         if (32'(i_rd_pop) > k) begin
           bank_pop[(32'(rd_sel_r)+k)%BANKS] = 1'b1;
