@@ -42,8 +42,9 @@ under ``make model``.
        B can step by many entries per flit.
      - corruption, loss
      - No Gray pointer moves more than one step per clock. W, R and stream
-       buffers and send FIFOs are split into two banks by entry parity. AW,
-       AR and B publish a pointer that chases the real one.
+       buffers are split into two banks by entry parity, and their send
+       FIFOs publish one pointer for each parity. AW, AR and B publish a
+       pointer that chases the real one.
      - Gray-step assertion on every asynchronous FIFO (``async_fifo`` and
        every top-level test), ``top_sat_w``, ``top_sat_r`` and ``top_sat_s``
    * - DR3

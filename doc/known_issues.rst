@@ -176,13 +176,25 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
-- Layout: the protocol unit misses setup at WC by 232.7 ps, and with two
-  stacks by 542.6 ps at WC and 95.4 ps at BC (``make pnr``). The failing
-  paths are the send queue's loop through the packer, from the pop input
-  (``i_txq_s_pop`` and ``i_txq_w_pop``) to the read address of the queue's
-  macros, and from the queue's read select to the queue output
-  (``o_txq_s``, 165.1 ps short in the x64 unit). The loop needs a register
-  in the protocol unit or the packer. One layout of each was made.
+- Layout: the protocol unit has not been laid out with the present send
+  queues of W, R and S, which read each output port from a RAM of its own.
+  Its last layout missed setup at WC by 232.7 ps, and with two stacks by
+  542.6 ps at WC and 95.4 ps at BC (``make pnr``), on the send queue's loop
+  through the packer: from the pop input (``i_txq_s_pop`` and
+  ``i_txq_w_pop``) to the read address of the queue's macros, and from the
+  read select of the queue's two banks to the queue output (``o_txq_s``,
+  165.1 ps short in the x64 unit). The present queues have no read select,
+  and the pop reaches the read address through one select per port. Whether
+  the unit now meets timing after layout is not known.
+- Synthesis of ``rd2d_proto`` alone (its step of ``make synth``) misses the
+  link clock by 41.0 ps, from the pop input of the AR send queue
+  (``i_txq_ar_pop``) to its published Gray pointer, and the fabric clock by
+  4.4 ps, from the B receive buffer's read pointer to the subordinate's
+  pending flags. With two stacks (its step of ``make synth-bonded``) it
+  misses the link clock by 38.0 ps, on the write of stack 1's B receive
+  buffer. None of these paths passes through the W, R or S send queues. The
+  slack of such paths moves by up to about 100 ps when logic elsewhere in
+  the unit changes, because synthesis maps the unit anew.
 - Layout: the routed netlist of the x64 protocol unit was not proved equal
   to its source. Synthesis removed the two macros of the last column of the
   W receive buffer, from which the source reads one bit each, and the
