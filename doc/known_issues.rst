@@ -184,8 +184,12 @@ Missed targets and weaknesses
   ``i_txq_w_pop``) to the read address of the queue's macros, and from the
   read select of the queue's two banks to the queue output (``o_txq_s``,
   165.1 ps short in the x64 unit). The present queues have no read select,
-  and the pop reaches the read address through one select per port. Whether
-  the unit now meets timing after layout is not known.
+  and the pop reaches the read address through one select per port. In the
+  unit's synthesis (its step of ``make synth``) the path from the pop to the
+  macros' read address is only 27 to 29 ps shorter than with the earlier
+  queues, most of it being the pop's own load and the drive of the address
+  to the 24 to 26 macros of a port, so the pop's half of the loop can be
+  expected to miss again after layout.
 - Synthesis of ``rd2d_proto`` alone (its step of ``make synth``) misses the
   link clock by 41.0 ps, from the pop input of the AR send queue
   (``i_txq_ar_pop``) to its published Gray pointer, and the fabric clock by
