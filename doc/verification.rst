@@ -240,6 +240,17 @@ saturation, workload and retrain tests, the two-die suite covers:
   ``OFFSET``, and a link-domain reset in deterministic mode;
 * the low-latency adapter latency at forced x32, held to the specification's
   bound for that width;
+* the low-latency adapter latency of the first beat of W, R and S each way,
+  one channel at a time on an idle link, at x64 and at forced x32
+  (``top_latency_channels``). A write is one AW and one W beat, and the R
+  beat of a read is timed from its handshake at the partner's manager port.
+  Each channel takes 20 transfers at free-running fabric clocks, whose phase
+  to the link clock drifts between transfers, and 20 at each of two fixed
+  phases, with both fabric clocks locked to the link clock and every transfer
+  offered at the same link slot of the requesting die. Every figure must be
+  within the bound of its width, and the 20 figures of one fixed phase must
+  be identical. On seed 401 they were 14.5 to 15.5 link cycles at x64 and
+  18.4 to 20.7 at x32, and every fixed phase gave one figure;
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed

@@ -1041,24 +1041,7 @@ module tb_top;
     bring_up();
 
     // forced x32 from a retrain, lanes 0 to 31 both ways
-    if (x32) begin
-      logic [31:0] value;
-      read_reg(0, RI_CFG_LINK, value);
-      env.apb[0].write(RI_CFG_LINK, value | (32'h1 << rd2d_reg_map::field[RF_CFG_LINK_FORCE_X32]));
-      env.apb[0].write(RI_CTRL, 32'h1 << rd2d_reg_map::field[RF_CTRL_RETRAIN]);
-      expect_within("die A to leave TS_ACTIVE after REG_CTRL.RETRAIN", 20000);
-      env.wait_not_active(0);
-      expect_within("both dies back in TS_ACTIVE after the retrain", 2 * LINKUP_LIMIT);
-      env.wait_active();
-      for (int d = 0; d < DIES; d++) begin
-        read_reg(d, RI_STATUS, value);
-        if (value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2] != WIDTH_X32_LO ||
-            value[rd2d_reg_map::field[RF_STATUS_TX_WIDTH]+:2] != WIDTH_X32_LO)
-          fail($sformatf("%s: die %s widths expected x32 on lanes 0 to 31 both ways, seen receive %0d transmit %0d",
-                         test_name, dies[d], value[rd2d_reg_map::field[RF_STATUS_RX_WIDTH]+:2],
-                         value[rd2d_reg_map::field[RF_STATUS_TX_WIDTH]+:2]));
-      end
-    end
+    if (x32) force_x32_retrain();
 
     repeat (2000) @(posedge link_clk[0]);
     measure_single_transfers();
@@ -1497,6 +1480,7 @@ module tb_top;
   `include "top_tests_bond_targets.svh"
   `include "top_tests_link_loss.svh"
   `include "top_tests_train_reset.svh"
+  `include "top_tests_txq.svh"
 `ifdef RD2D_CRYPTO
   `include "top_tests_crypt.svh"
 `endif
@@ -1560,6 +1544,7 @@ module tb_top;
         if (!found) run_bond_target_test(test_name, found);
         if (!found) run_link_loss_test(test_name, found);
         if (!found) run_train_reset_test(test_name, found);
+        if (!found) run_txq_test(test_name, found);
 `ifdef RD2D_CRYPTO
         if (!found) run_crypt_test(test_name, found);
 `endif
