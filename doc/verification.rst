@@ -251,6 +251,20 @@ saturation, workload and retrain tests, the two-die suite covers:
   within the bound of its width, and the 20 figures of one fixed phase must
   be identical. On seed 401 they were 14.5 to 15.5 link cycles at x64 and
   18.4 to 20.7 at x32, and every fixed phase gave one figure;
+* the send queues of W, R and S filled and drained again and again
+  (``top_txq_stress``, and ``top_txq_stress_x128`` on the bonded build).
+  Both dies saturate all three channels with reads and writes of 1 to 32
+  beats and stream packets of 1 to 32 beats, while the receiving die's
+  outputs are stalled at random, for 1 to 8 or 600 to 3,000 fabric clocks,
+  on the stream output, on the manager port, on the B and R outputs of the
+  subordinate port, or on all of them at once. Each die runs 40,000 link
+  cycles in low-latency mode and 40,000 in deterministic mode at ``OFFSET``
+  64, entered by a retrain under that traffic. In each mode every channel's
+  sending port of each die must hold a beat untaken for 16 fabric clocks or
+  more at least twice. The scoreboard must see every transfer once and in
+  order, nothing may be lost or completed, and ``REG_CNT_DROP`` must stay 0
+  on both dies. On seeds 402 and 403 each port held a beat so 6 to 11 times
+  per mode;
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed

@@ -3,7 +3,17 @@
 localparam int TXQ_REPEATS = 20;
 // link cycles from one offer at a fixed phase to the next, even so that the x32 flit phase repeats
 localparam int TXQ_SLOT = 64;
+localparam int TXQ_WINDOW = 40000;
+// fabric clocks of a beat offered and not taken that count as a full send queue
+localparam int TXQ_FULL_CLOCKS = 16;
+localparam int TXQ_MIN_SPELLS = 2;
 localparam model_chan_e TXQ_CHANNELS[3] = '{MC_W, MC_R, MC_S};
+localparam string TXQ_STALL_KINDS[4] = '{"stream output", "manager port", "subordinate responses", "all outputs"};
+
+bit txq_stalling = 1'b0;
+bit txq_watching = 1'b0;
+int unsigned txq_stalls[DIES][4][2];
+int unsigned txq_spells[DIES][3];
 
 // die whose port starts the transfer that carries a beat of chan from source
 function automatic int txq_requester(model_chan_e chan, int source);
@@ -158,10 +168,150 @@ task automatic test_latency_channels();
   txq_measure_channels(LATENCY_LIMIT_HALF_RATE, " at x32");
 endtask
 
+// ready of the receiving die's output ports: the stream output, the manager port's AW, W and AR,
+// the subordinate port's B and R, or all of them
+function automatic void txq_hold(int die, int kind, bit on);
+  int unsigned pct = on ? 0 : 100;
+  if (kind == 0 || kind == 3) env.sink[die].ready_pct = pct;
+  if (kind == 1 || kind == 3) env.mem[die].ready_pct = pct;
+  if (kind == 2 || kind == 3) env.mgr[die].ready_pct = pct;
+endfunction
+
+// Every kind of stall comes once in each pass of four, in random order, so that each output
+// meets long stalls in every window. A stall starts after a fabric falling edge, so the agents
+// drive ready low from the next rising edge.
+task automatic txq_stall_loop(int die);
+  int kinds[$];
+  while (txq_stalling) begin
+    int kind;
+    bit long_stall = chance(667);
+    int length = long_stall ? $urandom_range(3000, 600) : $urandom_range(8, 1);
+    if (kinds.size() == 0) begin
+      kinds = '{0, 1, 2, 3};
+      kinds.shuffle();
+    end
+    kind = kinds.pop_front();
+    die_edges("fab_fall", die, $urandom_range(800, 50));
+    if (!txq_stalling) break;
+    txq_hold(die, kind, 1'b1);
+    die_edges("fab_fall", die, length);
+    txq_hold(die, kind, 1'b0);
+    txq_stalls[die][kind][long_stall]++;
+  end
+endtask
+
+// spells of a full send queue at the sending ports of die: W at the subordinate port, R at the
+// manager port and the stream input
+task automatic txq_watch_inputs(int die);
+  int waiting[3] = '{0, 0, 0};
+  forever begin
+    @(posedge env.mgr[die].vif.clk);
+    for (int c = 0; c < 3; c++) begin
+      logic offered = c == 0 ? env.mgr[die].vif.wvalid : c == 1 ? env.mem[die].vif.rvalid : env.src[die].vif.tvalid;
+      logic taken = c == 0 ? env.mgr[die].vif.wready : c == 1 ? env.mem[die].vif.rready : env.src[die].vif.tready;
+      if (txq_watching && offered === 1'b1 && taken !== 1'b1) begin
+        if (++waiting[c] == TXQ_FULL_CLOCKS) txq_spells[die][c]++;
+      end else waiting[c] = 0;
+    end
+  end
+endtask
+
+task automatic txq_start_watch();
+  for (int d = 0; d < DIES; d++) begin
+    automatic int die = d;
+    fork
+      txq_watch_inputs(die);
+    join_none
+  end
+endtask
+
+task automatic txq_check_spells(string phase);
+  for (int d = 0; d < DIES; d++)
+    for (int c = 0; c < 3; c++) begin
+      $display("%s: %s %s send queue full for %0d clocks or more %0d times in %s", test_name, route[d],
+               txq_name(TXQ_CHANNELS[c]), TXQ_FULL_CLOCKS, txq_spells[d][c], phase);
+      if (txq_spells[d][c] < TXQ_MIN_SPELLS)
+        fail($sformatf("%s: %s %s send queue expected full at least %0d times in %s, seen %0d", test_name, route[d],
+                       txq_name(TXQ_CHANNELS[c]), TXQ_MIN_SPELLS, phase, txq_spells[d][c]));
+      txq_spells[d][c] = 0;
+    end
+endtask
+
+// nothing lost, completed or dropped without a link reset
+task automatic txq_check_nothing_lost();
+  for (int d = 0; d < DIES; d++) begin
+    logic [31:0] value;
+    for (int c = 0; c < MC_COUNT; c++)
+      if (env.sb.lost[c][d] != 0 || env.sb.completions[c][d] != 0)
+        fail($sformatf("%s: %s %s expected nothing lost or completed, seen %0d lost and %0d completed", test_name,
+                       route[d], model_chan_e'(c), env.sb.lost[c][d], env.sb.completions[c][d]));
+    read_reg(d, RI_CNT_DROP, value);
+    $display("%s: die %s REG_CNT_DROP %0d", test_name, dies[d], value);
+    if (value != 0) fail($sformatf("%s: die %s REG_CNT_DROP expected 0, seen %0d", test_name, dies[d], value));
+  end
+endtask
+
+task automatic txq_stop_traffic();
+  for (int d = 0; d < DIES; d++) begin
+    env.mgr[d].writes_left  = 0;
+    env.mgr[d].reads_left   = 0;
+    env.src[d].packets_left = 0;
+  end
+endtask
+
+// saturated W, R and S with random stalls at the receiving ports, first in low-latency mode,
+// then in deterministic mode from a retrain taken under that traffic
+task automatic test_txq_stress();
+  expect_clean = 1'b0;
+  randomize_modules();
+  for (int d = 0; d < DIES; d++) begin
+    rd2d_random_workload workload = new(d);
+    workload.min_beats = 1;
+    workload.max_beats = 32;
+    env.src[d].workload = workload;
+    env.mgr[d].item.min_beats = 1;
+    env.mgr[d].item.max_beats = 32;
+  end
+  bring_up();
+  txq_start_watch();
+  txq_stalling = 1'b1;
+  for (int d = 0; d < DIES; d++) begin
+    automatic int die = d;
+    fork
+      txq_stall_loop(die);
+    join_none
+  end
+  traffic(100000, 100000, 100000);
+
+  expect_within("stalled traffic in low-latency mode", 2 * TXQ_WINDOW);
+  txq_watching = 1'b1;
+  repeat (TXQ_WINDOW) @(posedge link_clk[0]);
+  txq_watching = 1'b0;
+  txq_check_spells("low-latency mode");
+
+  det_mode(RATE_17G07);
+  expect_within("stalled traffic in deterministic mode", 2 * TXQ_WINDOW);
+  txq_watching = 1'b1;
+  repeat (TXQ_WINDOW) @(posedge link_clk[0]);
+  txq_watching = 1'b0;
+  txq_check_spells("deterministic mode");
+
+  txq_stalling = 1'b0;
+  txq_stop_traffic();
+  for (int d = 0; d < DIES; d++) txq_hold(d, 3, 1'b0);
+  drain(400000);
+  for (int d = 0; d < DIES; d++)
+    for (int k = 0; k < 4; k++)
+      $display("%s: die %s %s stalled %0d times short and %0d times long", test_name, dies[d], TXQ_STALL_KINDS[k],
+               txq_stalls[d][k][0], txq_stalls[d][k][1]);
+  txq_check_nothing_lost();
+endtask
+
 task automatic run_txq_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "latency_channels": test_latency_channels();
+    "txq_stress": test_txq_stress();
     default: found = 1'b0;
   endcase
 endtask
