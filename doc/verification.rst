@@ -265,6 +265,17 @@ saturation, workload and retrain tests, the two-die suite covers:
   order, nothing may be lost or completed, and ``REG_CNT_DROP`` must stay 0
   on both dies. On seeds 402 and 403 each port held a beat so 6 to 11 times
   per mode;
+* two beats of one channel in one flit (``top_txq_pairs``). Both dies send
+  single-beat writes and stream packets of one or two beats back to back
+  for 15,000 link cycles, then single-beat reads and the same packets, while
+  the receiving die drops ready for exactly one fabric clock at random on
+  one group of outputs or on all of them. A flit carries two beats of a
+  channel when a data slot of that channel follows the last slot of a beat,
+  or when it holds more data slots than a beat has. Each direction must
+  carry such flits of W and S in the first phase and of R and S in the
+  second, and the scoreboard checks are those of the stress test. On seed
+  404 the two directions (A to B, then B to A) carried 3,526 and 3,557 such
+  flits of W, 2,801 and 2,051 of R, and 6,831 to 8,437 of S per phase.
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed

@@ -4,6 +4,7 @@ localparam int TXQ_REPEATS = 20;
 // link cycles from one offer at a fixed phase to the next, even so that the x32 flit phase repeats
 localparam int TXQ_SLOT = 64;
 localparam int TXQ_WINDOW = 40000;
+localparam int TXQ_PAIR_WINDOW = 15000;
 // fabric clocks of a beat offered and not taken that count as a full send queue
 localparam int TXQ_FULL_CLOCKS = 16;
 localparam int TXQ_MIN_SPELLS = 2;
@@ -11,9 +12,12 @@ localparam model_chan_e TXQ_CHANNELS[3] = '{MC_W, MC_R, MC_S};
 localparam string TXQ_STALL_KINDS[4] = '{"stream output", "manager port", "subordinate responses", "all outputs"};
 
 bit txq_stalling = 1'b0;
+bit txq_blipping = 1'b0;
 bit txq_watching = 1'b0;
 int unsigned txq_stalls[DIES][4][2];
+int unsigned txq_blips[DIES];
 int unsigned txq_spells[DIES][3];
+longint unsigned txq_pairs[DIES][3];
 
 // die whose port starts the transfer that carries a beat of chan from source
 function automatic int txq_requester(model_chan_e chan, int source);
@@ -200,6 +204,19 @@ task automatic txq_stall_loop(int die);
   end
 endtask
 
+// one clock without ready on some outputs, then at least one clock with it
+task automatic txq_blip_loop(int die);
+  while (txq_blipping) begin
+    int kind = $urandom_range(3, 0);
+    die_edges("fab_fall", die, $urandom_range(12, 1));
+    if (!txq_blipping) break;
+    txq_hold(die, kind, 1'b1);
+    die_edges("fab_fall", die);
+    txq_hold(die, kind, 1'b0);
+    txq_blips[die]++;
+  end
+endtask
+
 // spells of a full send queue at the sending ports of die: W at the subordinate port, R at the
 // manager port and the stream input
 task automatic txq_watch_inputs(int die);
@@ -307,11 +324,88 @@ task automatic test_txq_stress();
   txq_check_nothing_lost();
 endtask
 
+// flits into die that carry parts of two beats of one channel: a data slot after the last slot of
+// a beat, or more data slots than one beat has
+task automatic txq_count_pairs(int die);
+  slot_tag_e data[3] = '{TAG_W_DATA, TAG_R_DATA, TAG_S_DATA};
+  slot_tag_e last[3] = '{TAG_W_DATA_LAST, TAG_R_DATA_LAST, TAG_S_DATA_LAST};
+  foreach (env.phy[die].launches[i]) begin
+    flit_hdr_t hdr = env.phy[die].launches[i].content[HDR_W-1:0];
+    if (env.phy[die].launches[i].kind != KIND_DATA) continue;
+    for (int c = 0; c < 3; c++) begin
+      int slots = 0;
+      bit ended = 1'b0;
+      bit pair = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (hdr.tags[s] == data[c] || hdr.tags[s] == last[c]) begin
+          if (ended) pair = 1'b1;
+          slots++;
+        end
+        if (hdr.tags[s] == last[c]) ended = 1'b1;
+      end
+      if (pair || slots > DATA_W / SLOT_W) txq_pairs[1-die][c]++;
+    end
+  end
+  env.phy[die].launches.delete();
+endtask
+
+task automatic txq_pair_phase(string phase, int unsigned writes, int unsigned reads, model_chan_e paired);
+  traffic(writes, reads, 100000);
+  expect_within($sformatf("back-to-back single beats, %s", phase), 2 * TXQ_PAIR_WINDOW);
+  repeat (TXQ_PAIR_WINDOW) @(posedge link_clk[0]);
+  txq_stop_traffic();
+  drain(200000);
+  for (int d = 0; d < DIES; d++) begin
+    txq_count_pairs(1 - d);
+    for (int c = 0; c < 3; c++)
+      $display("%s: %s %s flits with two beats of %s: %0d", test_name, route[d], phase, txq_name(TXQ_CHANNELS[c]),
+               txq_pairs[d][c]);
+    foreach (TXQ_CHANNELS[c])
+      if ((TXQ_CHANNELS[c] == paired || TXQ_CHANNELS[c] == MC_S) && txq_pairs[d][c] == 0)
+        fail($sformatf("%s: %s %s expected flits with two beats of %s, seen none", test_name, route[d], phase,
+                       txq_name(TXQ_CHANNELS[c])));
+    for (int c = 0; c < 3; c++) txq_pairs[d][c] = 0;
+  end
+endtask
+
+// single W beats, single R beats and stream packets of one or two beats back to back, with
+// one-clock stalls at the receiving ports
+task automatic test_txq_pairs();
+  randomize_modules();
+  for (int d = 0; d < DIES; d++) begin
+    rd2d_random_workload workload = new(d);
+    workload.min_beats = 1;
+    workload.max_beats = 2;
+    env.src[d].workload = workload;
+    env.mgr[d].item.min_beats = 1;
+    env.mgr[d].item.max_beats = 1;
+  end
+  bring_up();
+  for (int d = 0; d < DIES; d++) env.phy[d].launch_log = 1'b1;
+  txq_blipping = 1'b1;
+  for (int d = 0; d < DIES; d++) begin
+    automatic int die = d;
+    fork
+      txq_blip_loop(die);
+    join_none
+  end
+  txq_pair_phase("writes and stream", 100000, 0, MC_W);
+  txq_pair_phase("reads and stream", 0, 100000, MC_R);
+  txq_blipping = 1'b0;
+  for (int d = 0; d < DIES; d++) txq_hold(d, 3, 1'b0);
+  for (int d = 0; d < DIES; d++) begin
+    env.phy[d].launch_log = 1'b0;
+    $display("%s: die %s one-clock stalls %0d", test_name, dies[d], txq_blips[d]);
+  end
+  txq_check_nothing_lost();
+endtask
+
 task automatic run_txq_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "latency_channels": test_latency_channels();
     "txq_stress": test_txq_stress();
+    "txq_pairs": test_txq_pairs();
     default: found = 1'b0;
   endcase
 endtask
