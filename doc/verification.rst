@@ -249,8 +249,17 @@ saturation, workload and retrain tests, the two-die suite covers:
   phases, with both fabric clocks locked to the link clock and every transfer
   offered at the same link slot of the requesting die. Every figure must be
   within the bound of its width, and the 20 figures of one fixed phase must
-  be identical. On seed 401 they were 14.5 to 15.5 link cycles at x64 and
-  18.4 to 20.7 at x32, and every fixed phase gave one figure;
+  be identical. Every delivery must also fall on the fabric edge that the
+  stages of Low-latency mode give. The packer can pop in the cycle that
+  starts at the first link edge after the handshake (at x32, from there the
+  first cycle of even multiframe count), the first word is driven 5 link
+  clocks after the pop (8 at x32), and the entry is taken at the third
+  fabric edge after the end of cycle L + D + 3, with D read from
+  ``REG_LATENCY``. A W beat is taken no earlier than the fabric clock after
+  the predicted AW handshake. The simulator has no metastable samples, so
+  the prediction is exact. On seed 401 the figures were 14.5 to 15.5 link
+  cycles at x64 and 18.3 to 20.7 at x32, every fixed phase gave one figure,
+  and all 720 deliveries fell on the predicted edge;
 * the send queues of W, R and S filled and drained again and again
   (``top_txq_stress``, and ``top_txq_stress_x128`` on the bonded build).
   Both dies saturate all three channels with reads and writes of 1 to 32

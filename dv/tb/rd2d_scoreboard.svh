@@ -39,6 +39,7 @@ class rd2d_scoreboard;
   // latency of every delivery by channel and sending die, in time units
   bit channel_latency_on = 1'b0;
   realtime channel_latency[MC_COUNT][DIES][$];
+  realtime channel_sent[MC_COUNT][DIES][$];
 
   // subordinate port of each die, in issue order
   sb_txn_t writes[DIES][$];
@@ -345,7 +346,10 @@ class rd2d_scoreboard;
     entry = model.take(chan, source, index);
     count[chan][source]++;
     if (latency_on && (chan == MC_S || chan == MC_AW)) latency(source, entry.at);
-    if (channel_latency_on) channel_latency[chan][source].push_back($realtime - entry.at);
+    if (channel_latency_on) begin
+      channel_latency[chan][source].push_back($realtime - entry.at);
+      channel_sent[chan][source].push_back(entry.at);
+    end
     return 1'b1;
   endfunction
 

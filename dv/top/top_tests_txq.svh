@@ -38,6 +38,70 @@ function automatic void txq_offer(model_chan_e chan, int source);
   endcase
 endfunction
 
+// rising fabric edges of each die while the latency is measured
+realtime txq_fab_edges[DIES][$];
+int txq_latency_d[DIES];
+bit txq_x32 = 1'b0;
+
+task automatic txq_log_edges(int die);
+  forever begin
+    die_edges("fab", die);
+    if (env.sb.channel_latency_on) txq_fab_edges[die].push_back($realtime);
+  end
+endtask
+
+// the count-th rising fabric edge of die strictly after at, or 0 when the log does not reach it
+function automatic realtime txq_fab_edge(int die, realtime at, int count);
+  int low = 0;
+  int high = txq_fab_edges[die].size();
+  while (low < high) begin
+    int middle = (low + high) / 2;
+    if (txq_fab_edges[die][middle] <= at) low = middle + 1;
+    else high = middle;
+  end
+  return low + count - 1 < txq_fab_edges[die].size() ? txq_fab_edges[die][low+count-1] : 0.0;
+endfunction
+
+// Delivery time of a beat handshaken at sent, from the stages of Low-latency mode. The multiframe
+// count of the cycle that starts at link edge k of either die is k modulo 256, and D counts
+// from the sender's edge to the receiver's edge of the same index. The first cycle in which the
+// packer can pop starts at the first link edge after the handshake. At x32 the pop waits for an
+// even count, where the flit enable falls.
+function automatic realtime txq_predicted(int source, realtime sent);
+  longint period = LINK_PERIOD_PS[RATE_17G07];
+  longint offset = source == 0 ? 0 : link_phase_ps;
+  longint partner_offset = source == 0 ? link_phase_ps : 0;
+  longint first_edge = (longint'(sent) - offset) / period + 1;
+  longint pop = first_edge + 1;
+  longint launch;
+  if (txq_x32 && pop % 2 != 0) pop++;
+  launch = pop + (txq_x32 ? 8 : 5);
+  return txq_fab_edge(1 - source, real'(partner_offset + (launch + txq_latency_d[1-source] + 4) * period), 3);
+endfunction
+
+// every latency taken since index first against the stage table's prediction
+function automatic void txq_check_predicted(model_chan_e chan, int source, int first, string where);
+  int misses = 0;
+  for (int i = first; i < env.sb.channel_latency[chan][source].size(); i++) begin
+    realtime sent = env.sb.channel_sent[chan][source][i];
+    realtime seen = sent + env.sb.channel_latency[chan][source][i];
+    realtime expected = txq_predicted(source, sent);
+    // the manager port presents a W beat only from the fabric clock after its AW handshake
+    if (chan == MC_W) begin
+      realtime after_aw = txq_fab_edge(1 - source, txq_predicted(source, env.sb.channel_sent[MC_AW][source][i]), 1);
+      if (after_aw > expected) expected = after_aw;
+    end
+    if (seen == expected) continue;
+    if (misses++ == 0)
+      fail($sformatf("%s: %s %s%s handshaken at %0t expected delivered at %0t from the stages of Low-latency mode (D %0d), seen at %0t, %.2f link cycles off",
+                     test_name, route[source], txq_name(chan), where, sent, expected, txq_latency_d[1-source], seen,
+                     (seen - expected) / real'(LINK_PERIOD_PS[RATE_17G07])));
+  end
+  $display("%s: %s %s%s %0d of %0d deliveries at the time the stages of Low-latency mode predict", test_name,
+           route[source], txq_name(chan), where, env.sb.channel_latency[chan][source].size() - first - misses,
+           env.sb.channel_latency[chan][source].size() - first);
+endfunction
+
 function automatic real txq_adapter_cycles(int source, realtime delta);
   real period = link_period_ps();
   real phy_ps = PHY_LAT_WORDS * period + (source == 0 ? real'(link_phase_ps) : period - real'(link_phase_ps));
@@ -101,6 +165,7 @@ task automatic txq_free_phase(model_chan_e chan, int source, int limit, string w
     repeat ($urandom_range(40, 20)) @(posedge link_clk[0]);
   end
   txq_range(chan, source, first, low, high, samples);
+  txq_check_predicted(chan, source, first, where);
   $display("%s: adapter latency %s %s %.1f to %.1f link cycles over %0d transfers%s at free-running fabric clocks, PHY model excluded, %s (make test)",
            test_name, route[source], txq_name(chan), low, high, samples, where, txq_bound(limit));
   if (samples != TXQ_REPEATS || high > real'(limit))
@@ -122,6 +187,7 @@ task automatic txq_fixed_phase(model_chan_e chan, int source, int limit, string 
     drain(5000);
   end
   txq_range(chan, source, first, low, high, samples);
+  txq_check_predicted(chan, source, first, where);
   $display("%s: adapter latency %s %s %.2f to %.2f link cycles over %0d transfers%s at fixed phase %0d, PHY model excluded, %s (make test)",
            test_name, route[source], txq_name(chan), low, high, samples, where, phase, txq_bound(limit));
   if (samples != TXQ_REPEATS || high > real'(limit))
@@ -133,6 +199,12 @@ task automatic txq_fixed_phase(model_chan_e chan, int source, int limit, string 
 endtask
 
 task automatic txq_measure_channels(int limit, string where);
+  for (int d = 0; d < DIES; d++) begin
+    logic [31:0] value;
+    read_reg(d, RI_LATENCY, value);
+    txq_latency_d[d] = int'(value[LATENCY_D_W-1:0]);
+    $display("%s: die %s REG_LATENCY D %0d%s", test_name, dies[d], txq_latency_d[d], where);
+  end
   env.sb.channel_latency_on = 1'b1;
   txq_free_fabric();
   for (int source = 0; source < DIES; source++)
@@ -165,9 +237,16 @@ task automatic test_latency_channels();
     env.mem[d].error_pct = 0;
   end
   bring_up();
+  for (int d = 0; d < DIES; d++) begin
+    automatic int die = d;
+    fork
+      txq_log_edges(die);
+    join_none
+  end
   repeat (2000) @(posedge link_clk[0]);
   txq_measure_channels(LATENCY_LIMIT, "");
   force_x32_retrain();
+  txq_x32 = 1'b1;
   repeat (2000) @(posedge link_clk[0]);
   txq_measure_channels(LATENCY_LIMIT_HALF_RATE, " at x32");
 endtask
