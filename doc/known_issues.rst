@@ -94,6 +94,13 @@ Missed targets and weaknesses
   x64), and a stack on a shared x32 module that of 31. ``top_latency_x32``
   and ``top_bond_latency_shared`` measure the first two cases. No test
   measures the shared x32 module or split stacks at x32 in the bonded build.
+- The delivery time of a W, R or stream beat is predicted to the fabric
+  edge only for single transfers on an idle link of the x64 build at
+  17.07 GT/s in low-latency mode (``top_latency_channels``). Under load, in
+  deterministic mode, at other rates and in the bonded build, the send-queue
+  tests (``top_txq_stress``, ``top_txq_stress_x128``, ``top_txq_pairs``)
+  check order, content, loss, duplication and ``REG_CNT_DROP``, but no
+  latency.
 - Tests not covered: continuous integration runs every unit test but only a
   marked subset of the two-die tests (in the simulator and, a smaller one, in
   the coverage build), and each error-path test on one seed. Every test runs
