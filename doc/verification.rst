@@ -244,6 +244,51 @@ saturation, workload and retrain tests, the two-die suite covers:
   ``OFFSET``, and a link-domain reset in deterministic mode;
 * the low-latency adapter latency at forced x32, held to the specification's
   bound for that width;
+* the low-latency adapter latency of the first beat of W, R and S each way,
+  one channel at a time on an idle link, at x64 and at forced x32
+  (``top_latency_channels``). A write is one AW and one W beat, and the R
+  beat of a read is timed from its handshake at the partner's manager port.
+  Each channel takes 20 transfers at free-running fabric clocks, whose phase
+  to the link clock drifts between transfers, and 20 at each of two fixed
+  phases, with both fabric clocks locked to the link clock and every transfer
+  offered at the same link slot of the requesting die. Every figure must be
+  within the bound of its width, and the 20 figures of one fixed phase must
+  be identical. Every delivery must also fall on the fabric edge that the
+  stages of Low-latency mode give. The packer can pop in the cycle that
+  starts at the first link edge after the handshake (at x32, from there the
+  first cycle of even multiframe count), the first word is driven 5 link
+  clocks after the pop (8 at x32), and the entry is taken at the third
+  fabric edge after the end of cycle L + D + 3, with D read from
+  ``REG_LATENCY``. A W beat is taken no earlier than the fabric clock after
+  the predicted AW handshake. The simulator has no metastable samples, so
+  the prediction is exact. On seed 401 the figures were 14.5 to 15.5 link
+  cycles at x64 and 18.3 to 20.7 at x32, every fixed phase gave one figure,
+  and all 720 deliveries fell on the predicted edge;
+* the send queues of W, R and S filled and drained again and again
+  (``top_txq_stress``, and ``top_txq_stress_x128`` on the bonded build).
+  Both dies saturate all three channels with reads and writes of 1 to 32
+  beats and stream packets of 1 to 32 beats, while the receiving die's
+  outputs are stalled at random, for 1 to 8 or 600 to 3,000 fabric clocks,
+  on the stream output, on the manager port, on the B and R outputs of the
+  subordinate port, or on all of them at once. Each die runs 40,000 link
+  cycles in low-latency mode and 40,000 in deterministic mode at ``OFFSET``
+  64, entered by a retrain under that traffic. In each mode every channel's
+  sending port of each die must hold a beat untaken for 16 fabric clocks or
+  more at least twice. The scoreboard must see every transfer once and in
+  order, nothing may be lost or completed, and ``REG_CNT_DROP`` must stay 0
+  on both dies. On seeds 402 and 403 each port held a beat so 6 to 11 times
+  per mode;
+* two beats of one channel in one flit (``top_txq_pairs``). Both dies send
+  single-beat writes and stream packets of one or two beats back to back
+  for 15,000 link cycles, then single-beat reads and the same packets, while
+  the receiving die drops ready for exactly one fabric clock at random on
+  one group of outputs or on all of them. A flit carries two beats of a
+  channel when a data slot of that channel follows the last slot of a beat,
+  or when it holds more data slots than a beat has. Each direction must
+  carry such flits of W and S in the first phase and of R and S in the
+  second, and the scoreboard checks are those of the stress test. On seed
+  404 the two directions (A to B, then B to A) carried 3,526 and 3,557 such
+  flits of W, 2,801 and 2,051 of R, and 6,831 to 8,437 of S per phase.
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
