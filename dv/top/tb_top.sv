@@ -1497,6 +1497,7 @@ module tb_top;
   `include "top_tests_bond_targets.svh"
   `include "top_tests_link_loss.svh"
   `include "top_tests_train_reset.svh"
+  `include "top_tests_restart.svh"
 `ifdef RD2D_CRYPTO
   `include "top_tests_crypt.svh"
 `endif
@@ -1560,6 +1561,7 @@ module tb_top;
         if (!found) run_bond_target_test(test_name, found);
         if (!found) run_link_loss_test(test_name, found);
         if (!found) run_train_reset_test(test_name, found);
+        if (!found) run_restart_test(test_name, found);
 `ifdef RD2D_CRYPTO
         if (!found) run_crypt_test(test_name, found);
 `endif
