@@ -231,6 +231,28 @@ saturation, workload and retrain tests, the two-die suite covers:
   one. The link must come up within the link-up requirement of the reset's
   release, no ``SBM_FAIL`` may be sent and no die may enter ``TS_FAILED``,
   and traffic is then checked;
+* restarts of the partner with ``ATTEMPTS`` of 1 on both dies
+  (``top_restart_*``): a link-domain reset of die A while die B is in
+  ``TS_PHY_RATE``, ``TS_CLK_CAL``, ``TS_DESKEW``, ``TS_AGREE``,
+  ``TS_LL_INIT`` or ``TS_MARKER``, and three resets in one training, each
+  once die B has restarted from the previous one and reached ``TS_CLK_CAL``,
+  ``TS_DESKEW`` or ``TS_AGREE`` (``top_restart_thrice``). The
+  ``TS_DESKEW`` case also runs in the bonded build. Die B leaves
+  ``TS_LL_INIT`` before its status reads can show it, so that reset is
+  asserted at the last bit of die A's ``SBM_MAP_ECHO`` on the wire, and die
+  B enters ``TS_LL_INIT`` with die A in reset. Both dies must reach
+  ``TS_ACTIVE`` within the link-up requirement of the last release, no
+  ``SBM_FAIL`` may cross the sideband, ``REG_STATUS.FAILED`` and the
+  ``FAILED`` interrupt cause must stay clear on both dies, and traffic is
+  then checked;
+* the count of failed attempts over a restart of the partner
+  (``top_restart_count``): with ``ATTEMPTS`` of 2 on die B, the track lane
+  into die B is held low so that its clock calibration finds no edge, die
+  A is reset in die B's second attempt, and the track lane is held low again
+  once die B has restarted. Die B must send ``SBM_FAIL`` with reason 2, then
+  no ``SBM_FAIL`` for the restart, and then the final one, and end in
+  ``TS_FAILED`` with ``REG_STATUS.FAILED`` and the ``FAILED`` cause set, and
+  die A must follow it into ``TS_FAILED``;
 * software retrains in ``TS_ACTIVE`` while the sequencer's last ``SBM_STEP``
   is unanswered and while a remote read holds the sideband;
 * drift in both signs, at x32, at the smallest and largest hysteresis and up
@@ -1548,7 +1570,11 @@ coverage build.
   ``top_efficiency_wr_err_det``, ``top_stream_link_loss``,
   ``top_stream_partner_restart``, ``top_train_reset_phy_rate``,
   ``top_train_reset_eye``, ``top_train_reset_agree``,
-  ``top_train_reset_marker`` and ``top_train_reset_attempts1`` (55 tests).
+  ``top_train_reset_marker``, ``top_train_reset_attempts1``,
+  ``top_restart_phy_rate``, ``top_restart_clk_cal``,
+  ``top_restart_deskew``, ``top_restart_agree``, ``top_restart_ll_init``,
+  ``top_restart_marker``, ``top_restart_thrice`` and ``top_restart_count``
+  (63 tests).
 - Bonded build: ``top_bond_rates``, ``top_bond_retrain``,
   ``top_bond_dead_m1``, ``top_bond_stack_errors``, ``top_bond_link_reset``,
   ``top_bond_sideband_loss``, ``top_bond_drift``,
@@ -1558,7 +1584,8 @@ coverage build.
   ``top_bond_det_latency_8g53``, ``top_bond_det_latency_12g8``,
   ``top_bond_det_latency_17g07``, ``top_bond_dr12``, ``top_bond_dr13``,
   ``top_bond_dr15_m0``, ``top_bond_dr15_m1``, ``top_bond_sweep_linkup``,
-  ``top_bond_port_rate_det`` and ``top_bond_stream_link_loss`` (24 tests).
+  ``top_bond_port_rate_det``, ``top_bond_stream_link_loss`` and
+  ``top_bond_restart_deskew`` (25 tests).
 - Crypto build: ``top_crypt_traffic``, ``top_crypt_flit_errors``,
   ``top_crypt_retrain``, ``top_crypt_latency``, ``top_crypt_latency_bypass``,
   ``top_crypt_det_latency``, ``top_crypt_efficiency``,
