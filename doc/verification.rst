@@ -45,9 +45,9 @@ integration. Each was run on this design and finished with no error.
    * - ``model/train_hs.m``
      - two dies' sideband engines and sequencers, sessions, epochs and
        request identity modulo 2, one frame in flight each way, one fault per
-       run (a full or sideband-only reset, a timeout, a unit failure, a lost
-       marker or a retrain), unbounded frame loss
-     - 2,262,086 states, 69 to 136 s on 8 threads
+       run (a full, sideband-only or link-domain reset, a timeout, a unit
+       failure, a lost marker or a retrain), unbounded frame loss
+     - 2,861,643 states, 99 s on 8 threads sharing 2 cores
      - the mailbox crossings, remote register access, timing, the PHY units,
        rate and capability values other than fresh
    * - ``model/bond.m``
@@ -87,7 +87,9 @@ The training handshake model checks that no die takes a stale reply, that
 both dies hold the same lane maps when active, that link-layer state agrees,
 that the partner sends the deskew pattern while a die correlates, that a
 single fault never ends in FAILED, and that both dies can always reach
-ACTIVE. It led to the quiet time after a sideband reset, the attempt epochs,
+ACTIVE. Every ``SBM_CAPS`` that reaches a die past its capabilities exchange
+is taken as a restart of the partner, which is not counted, and the epoch
+is kept over a link-domain reset and reset with the sideband. It led to the quiet time after a sideband reset, the attempt epochs,
 and the final FAIL message.
 
 The bonded model checks delivery once and in order per channel, that W
@@ -134,21 +136,23 @@ step is one less than the depth.
      - bounded, 5, as two tasks (transmit, receive)
      - passes (264 s and 259 s)
    * - ``rd2d_train_seq``
-     - no training step outlives its step timeout (every input free), and
-       training reaches ``TS_ACTIVE`` or ``TS_FAILED`` within ATTEMPTS x 20 x
-       (64 x STEP_TIMEOUT + 1) link clocks of its start whatever the partner
-       does (step timeout 1 to 31)
+     - no training step outlives its step timeout and a restart of the
+       partner starts a new attempt at ``TS_SB_UP`` with its count of failed
+       attempts kept (every input free), and training reaches ``TS_ACTIVE``
+       or ``TS_FAILED`` within ATTEMPTS x 20 x (64 x STEP_TIMEOUT + 1) link
+       clocks of its start or of the last restart of the partner whatever the
+       partner does (step timeout 1 to 31)
      - unbounded (induction, 4 steps)
-     - passes (36 to 46 s)
+     - passes (33 s)
    * - ``rd2d_train_seq_x128``
-     - the same two properties in the bonded build (``MODULES`` of 2)
+     - the same properties in the bonded build (``MODULES`` of 2)
      - unbounded (induction, 4 steps)
-     - passes (39 to 50 s)
+     - passes (38 s)
    * - ``rd2d_train_seq_crypto``
-     - the same two properties in the crypto build (``CRYPTO`` of 1), with
+     - the same properties in the crypto build (``CRYPTO`` of 1), with
        every crypto input free, integrity failures included
      - unbounded (induction, 4 steps)
-     - passes (23 s)
+     - passes (41 s)
    * - ``rd2d_bond_turns``
      - deal and merge turns of an entry channel and a beat channel, each over
        two stacks with send queues, links and receive buffers of 2 entries,
