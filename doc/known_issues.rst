@@ -176,13 +176,13 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
-- Layout: the protocol unit misses setup at WC by 232.7 ps, and with two
+- Layout: the protocol unit misses setup at WC by 84.7 ps, and with two
   stacks by 542.6 ps at WC and 95.4 ps at BC (``make pnr``). The failing
-  paths are the send queue's loop through the packer, from the pop input
-  (``i_txq_s_pop`` and ``i_txq_w_pop``) to the read address of the queue's
-  macros, and from the queue's read select to the queue output
-  (``o_txq_s``, 165.1 ps short in the x64 unit). The loop needs a register
-  in the protocol unit or the packer. One layout of each was made.
+  paths are the send queue's loop through the packer. In the x64 unit they
+  run from the queue's read select to the queue output (``o_txq_s``), and in
+  the two-stack unit from the pop input (``i_txq_w_pop``) to the read address
+  of the queue's macros, whose clock tree reaches the macros early. The loop
+  needs a register in the protocol unit or the packer.
 - Layout: the routed netlist of the x64 protocol unit was not proved equal
   to its source. Synthesis removed the two macros of the last column of the
   W receive buffer, from which the source reads one bit each, and the

@@ -79,3 +79,9 @@ export TNS_END_PERCENT = 100
 # before the port delays are moved to the tree. The hook repairs instead.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_ports.tcl
+# With its port delays still on the ideal edge, the tree of rd2d_proto reached
+# every macro about 250 ps ahead of the registers, and the pop inputs then
+# missed the macro addresses, so that unit's tree is built without them.
+ifeq ($(DESIGN_NICKNAME),rd2d_proto)
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/pnr/cts_hide_ports.tcl
+endif
