@@ -24,6 +24,7 @@ COVER_FILE = "dv/coverage/rd2d_cov.sv"
 TWO_DIE_BENCH = "dv/top/tb_top.sv"
 TARGET = 90.0
 DURATIONS = HERE / "durations.txt"
+LEFT_TO_REGRESS = HERE / "left_to_regress.txt"
 PLURAL = {"line": "lines", "branch": "branches", "cover point": "cover points"}
 
 VERILATOR = [
@@ -256,6 +257,27 @@ def load_exclusions():
     return excluded
 
 
+def load_left_to_regress():
+    """Benches that the continuous-integration subset does not build, and the cover points that
+    only their tests hit, each with its reason."""
+    benches, cover_points = {}, {}
+    labels = set(re.findall(r"^\s*(\w+)\s*:", (ROOT / COVER_FILE).read_text(), re.M))
+    for number, line in enumerate(LEFT_TO_REGRESS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split(None, 2)
+        where = f"dv/coverage/{LEFT_TO_REGRESS.name}:{number}"
+        if len(words) < 3 or words[0] not in ("bench", "point"):
+            sys.exit(f"{where}: expected 'bench FILELIST reason' or 'point NAME reason'")
+        kind, name, reason = words
+        if kind == "bench" and not (ROOT / name).exists():
+            sys.exit(f"{where}: no file {name}")
+        if kind == "point" and name not in labels:
+            sys.exit(f"{where}: {COVER_FILE} has no cover point {name}")
+        (benches if kind == "bench" else cover_points)[name] = reason.strip()
+    return benches, cover_points
+
+
 def changed_lines(revision):
     """Lines of rtl/ that differ from revision, by file; a new file counts whole."""
     diff = subprocess.run(["git", "diff", "--unified=0", "--no-renames", revision, "--", "rtl/"], cwd=ROOT,
@@ -326,7 +348,7 @@ def main():
     parser.add_argument("--list", default="dv/tests.txt", help="test list, relative to the root")
     parser.add_argument("--report", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--all", action="store_true", help="run the tests of skipped_tests.txt too")
-    parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# cov:' or '# ci cov:'")
+    parser.add_argument("--ci", action="store_const", const="coverage", help="only the tests marked '# cov:' or '# ci cov:', less the benches of left_to_regress.txt")
     parser.add_argument("--record", action="store_true",
                         help="write the processor times of the tests that ran to their end to dv/coverage/durations.txt")
     parser.add_argument("--reuse", action="store_true", help="keep the benches already built in --out")
@@ -354,6 +376,13 @@ def main():
             print(f"{'SKIPPED':20} {name}: {skipped[name]}")
     if not args.all:
         tests = [test for test in tests if test[0] not in skipped]
+
+    # benches and cover points that the subset leaves to make regress
+    left_benches, left_points = load_left_to_regress() if args.ci else ({}, {})
+    for name, filelist, *_ in tests:
+        if filelist in left_benches:
+            print(f"{'LEFT TO REGRESS':20} {name}: {left_benches[filelist]}")
+    tests = [test for test in tests if test[1] not in left_benches]
 
     # The two-die benches are built first, each on every build job and split finer, because a
     # few of their default groups take most of the time. The bonded one is the largest.
@@ -438,8 +467,10 @@ def main():
         changed_figures, changed_missed = tally(lines, branches, excluded, changed_lines(args.changed))
         missed.update(changed_missed)
 
-    # cover points of the test plan; a missed one listed in the known issues is reported, not counted
+    # cover points of the test plan; a missed one listed in the known issues or left to make
+    # regress is reported, not counted
     cover_total = cover_hit = cover_known = 0
+    cover_left = []
     for (path, line, column, page, comment, span), count in sorted(merged.items()):
         if path != COVER_FILE or page.startswith(("v_line/", "v_branch/")):
             continue
@@ -449,6 +480,10 @@ def main():
         elif comment in issues:
             cover_known += 1
             missed["cover point"].append(f"{path}:{line} {page} {comment} (known issue)")
+        elif comment.rsplit(".", 1)[-1] in left_points:
+            label = comment.rsplit(".", 1)[-1]
+            cover_left.append(f"{label} ({left_points[label]})")
+            missed["cover point"].append(f"{path}:{line} {page} {comment} (left to make regress)")
         else:
             missed["cover point"].append(f"{path}:{line} {page} {comment}")
 
@@ -474,7 +509,9 @@ def main():
     if args.by_file:
         print_by_file(lines, branches, excluded, changed_lines(args.changed) if args.changed else None)
     print(f"cover points: {cover_hit}/{cover_total} hit, {cover_known} missed and listed as known issues")
-    short |= cover_total == 0 or cover_hit + cover_known < cover_total
+    if args.ci:
+        print(f"cover points left to make regress: {', '.join(cover_left) or 'none'}")
+    short |= cover_total == 0 or cover_hit + cover_known + len(cover_left) < cover_total
     print("coverage " + ("short" if short else "met"))
     return 1 if short else 0
 
