@@ -17,13 +17,13 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage model clean
+.PHONY: all ci lint lint-verilator lint-verilator-bonded-crypto lint-slang test elab mutants coverage model clean
 
 all: lint test elab
 
 ci: lint elab mutants test coverage formal
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-verilator-bonded-crypto lint-slang
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -31,9 +31,13 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -DRD2D_MACROS rtl/lint.vlt -f $(FLIST) -f rtl/rd2d_macros.f
 	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 rtl/lint.vlt -f $(FLIST)
 	verilator --lint-only -Wall --top-module $(TOP) -GCRYPTO=1 rtl/lint.vlt -f $(FLIST)
-	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 -GCRYPTO=1 rtl/lint.vlt -f $(FLIST)
 	$(foreach unit,$(CRYPT_UNITS),verilator --lint-only -Wall --top-module $(unit) rtl/lint.vlt -f $(CRYPT_FLIST) &&) true
 	$(foreach unit,$(CRYPT_LINK_UNITS),verilator --lint-only -Wall --top-module $(unit) -GCRYPTO=1 rtl/lint.vlt -f $(FLIST) &&) true
+
+# Verilator takes about half of its lint time on this one build, so continuous integration leaves
+# it to make regress and has slang alone read it
+lint-verilator-bonded-crypto:
+	verilator --lint-only -Wall --top-module $(TOP) -GMODULES=2 -GCRYPTO=1 rtl/lint.vlt -f $(FLIST)
 
 lint-slang:
 	slang --top $(TOP) -f $(FLIST)
@@ -208,7 +212,7 @@ PROOFS_FIRST := rd2d_lane_map rd2d_credit rd2d_retry
 PROOF_NAMES := $(PROOFS:formal/%.sby=%)
 PROOF_ORDER := $(filter $(PROOF_NAMES),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(PROOF_NAMES))
 CI_STEPS := ci-coverage lint-verilator ci-test ci-mutants $(PROOF_ORDER:%=proof-%) lint-slang elab
-REGRESS_STEPS := coverage test mutants
+REGRESS_STEPS := coverage lint-verilator-bonded-crypto test mutants
 
 .PHONY: ci-steps regress-steps regress
 ci-steps: $(CI_STEPS:%=step-%)
