@@ -1486,7 +1486,8 @@ counts once and every other step once.
    * - ``proof-NAME``
      - each proof of ``formal/`` on its own
    * - ``lint-verilator``, ``lint-slang``, ``elab``
-     - lint and elaboration as under ``make lint`` and ``make elab``
+     - lint and elaboration as under ``make lint`` and ``make elab``, less
+       ``make lint-verilator-bonded-crypto``
    * - ``ci-mutants``
      - the rows of the enabled units that a test must catch, that is every
        row of ``make mutants`` without an eqy script or a miter
@@ -1494,15 +1495,25 @@ counts once and every other step once.
      - the simulator subset of ``dv/tests.txt``
    * - ``ci-coverage``
      - the coverage subset in the coverage build, against the targets of
-       ``make coverage``
+       ``make coverage`` less the cover points of
+       ``dv/coverage/left_to_regress.txt``
 
 The simulator subset holds every unit test (a testbench under ``dv/unit/``)
 and the two-die tests marked ``# ci:`` in ``dv/tests.txt``, at least one for
-each feature. The coverage subset holds the two-die tests marked ``# cov:``,
-which between them hit every cover point. A test is marked in one subset
-only, because a test of the coverage subset already runs in continuous
-integration with its checks, under Verilator. Each mark is followed by the
-feature, the design review rows or the cover point that the test stands for.
+each feature. The coverage subset holds the two-die tests marked ``# cov:``
+whose bench is not named in ``dv/coverage/left_to_regress.txt``, and between
+them they hit every cover point but those that the same list names. The list
+holds the mixed-build bench of a bonded and an x64 die, whose build took
+1,238 s of processor time in the six-core run below for one test
+(``top_bond_other_build``, 228 s), and ``c_fail_build``, the one cover point
+that only that test hits. The coverage step prints the missed points of the
+list as left to ``make regress`` and fails on any other missed cover point.
+Under ``make coverage`` and ``make regress`` the list does not apply, so
+every bench is built and every cover point must be hit. A test is marked in
+one subset only, because a test of the coverage subset already runs in
+continuous integration with its checks, under Verilator. Each mark is
+followed by the feature, the design review rows or the cover point that the
+test stands for.
 A new two-die test runs only under ``make regress`` until its line is marked.
 ``make ci-test``, ``make ci-coverage`` and ``make ci-mutants`` run one step
 alone.
@@ -1529,12 +1540,12 @@ alone.
      - ``top_force_x32``, ``top_skew_rates``, ``top_failed_sideband``,
        ``top_fail_clk_cal``, ``top_fail_lane_map``, ``top_fail_echo``,
        ``top_b_credit_zero`` and ``top_reset_first_access``
-   * - coverage build, bonded and mixed
+   * - coverage build, bonded
      - ``top_bond_stack_errors_shared``, ``top_bond_module_drop``,
-       ``top_bond_partner_reset``, ``top_bond_other_build``,
-       ``top_bond_shared_x32`` and ``top_bond_d_unequal``
+       ``top_bond_partner_reset``, ``top_bond_shared_x32`` and
+       ``top_bond_d_unequal``
 
-Every other two-die test (122 of 163) runs only under ``make regress``, in
+Every other two-die test (123 of 163) runs only under ``make regress``, in
 both builds. These are the seed, rate, width and workload variants, the
 figures of the bonded and crypto builds, and most crypto tests. The design
 review rows whose two-die test is among them are DR5 and DR10
@@ -1544,19 +1555,22 @@ review rows whose two-die test is among them are DR5 and DR10
 ``top_crypt_efficiency``, ``top_crypt_every_epoch``) and G
 (``top_retrain_sb_waiting``). In continuous integration the crypto build is
 run whole by ``top_crypt_linkup`` alone, and its units by their unit tests.
-The bonded crypto build (``top_crypt_bond_linkup``) and the replay timer
-retrain (``top_timer_retrain``) run only under ``make regress`` as well. No
+The bonded crypto build (``top_crypt_bond_linkup``), the replay timer
+retrain (``top_timer_retrain``) and the partner of the other build
+(``top_bond_other_build``) run only under ``make regress`` as well. No
 crypto bench is in the coverage subset, and every unit test is left out of
 it.
 
 The coverage subset must reach the targets of ``make coverage`` on its own,
-so its figures are those of the subset and not of the full run. On the
-databases of the six-core run described below, ``python3 dv/coverage/run.py
---ci --report`` gave 1,860 of 1,987 lines (93.6%, 133 excluded), 1,187 of
-1,284 branches (92.4%, 26 excluded) and all 83 cover points for the present
-14 tests. That run's own figures are those of the 25 tests of the subset of
-that time. The figures of every test are those of the coverage half of
-``make regress``.
+so its figures are those of the subset and not of the full run. Its line and
+branch figures are those of the x64 and bonded benches, the two that it
+builds. On the databases of the six-core run described below,
+``python3 dv/coverage/run.py --ci --report`` gave 1,860 of 1,987 lines
+(93.6%, 133 excluded), 1,183 of 1,284 branches (92.1%, 26 excluded) and 82
+of the 83 cover points for the present 13 tests, and printed
+``c_fail_build`` as left to ``make regress``. That run's own figures are
+those of the 25 tests of the subset of that time, on all three benches. The
+figures of every test are those of the coverage half of ``make regress``.
 
 ``ci-mutants`` leaves out the thirteen rows of the enabled units that are
 proved equal (``M14``, ``M20``, ``M25``, ``M27``, ``M44``, ``M46``, ``M58``,
@@ -1566,9 +1580,15 @@ catches them and their proofs took 1,357 s of processor time in that run,
 caught by a unit test or by ``top_drift_headroom`` or ``top_bond_dead_m0``,
 all of which are in the simulator subset.
 
+Verilator lint of the bonded build with ``CRYPTO`` of 1 took 487 s of the
+961 s of processor time that Verilator reported for lint in the six-core run.
+It runs under ``make regress`` as ``make lint-verilator-bonded-crypto``, and
+in continuous integration slang alone lints that build.
+
 ``make regress`` runs every test of ``dv/tests.txt`` in the simulator, the
-coverage run over every test and ``make mutants``, in the same way and with
-the same closing line. It is run before every submission.
+coverage run over every test, ``make mutants`` and
+``make lint-verilator-bonded-crypto``, in the same way and with the same
+closing line. It is run before every submission.
 
 Run time on two cores
 ---------------------
@@ -1584,8 +1604,8 @@ estimated from the processor time of each job in the six-core run below
 (each test's ``cpu`` column, the build times of the coverage benches, the
 reports of the proofs, eqy and Verilator lint, and the wall-clock time of
 each mutant run on its slot). The estimate takes every job to hold one slot
-for its processor time, a coverage test to wait for all three benches, and
-each slot to take the longest job that is ready when it frees.
+for its processor time, a coverage test to wait for every bench of its run,
+and each slot to take the longest job that is ready when it frees.
 
 .. list-table:: Estimated two-core run time, processor seconds
    :header-rows: 1
@@ -1594,12 +1614,12 @@ each slot to take the longest job that is ready when it frees.
    * - Work
      - Subsets of the six-core run
      - Present subsets
-   * - coverage bench builds (x64, bonded, mixed)
-     - 2,352, 1,783 and 1,238
-     - 2,352, 1,783 and 1,238
+   * - coverage bench builds
+     - 2,352, 1,783 and 1,238 (x64, bonded, mixed)
+     - 2,352 and 1,783 (x64, bonded)
    * - coverage tests
      - 3,337 (25 tests)
-     - 1,828 (14 tests)
+     - 1,600 (13 tests)
    * - simulator tests
      - 3,224 (183 tests)
      - 1,062 (162 tests)
@@ -1611,33 +1631,41 @@ each slot to take the longest job that is ready when it frees.
      - 607 (7 proofs)
    * - Verilator lint, slang and elaboration
      - 978
-     - 978
+     - 491 (978 less the 487 of the bonded crypto build)
    * - all work
      - 15,247
-     - 10,218
+     - 8,265
    * - estimate on two slots
      - 7,624 s (127 minutes)
-     - 5,109 s (85 minutes)
+     - 4,133 s (69 minutes)
 
-Both estimates are half the work, because no chain of jobs is longer. The
-longest is the bonded and the mixed builds on one slot (3,021 s) followed
-by a coverage test. The two-core run of the same tree below finished about 11,100
-processor-seconds of work in its first 6,400 s on its two pinned cores, with
-other work on the machine. At that rate a run of the present subsets would
-take about 98 minutes there.
+Both estimates are half the work, because no chain of jobs is longer. In
+the subsets of the six-core run the longest chain was the bonded and the
+mixed builds on one slot (3,021 s) followed by a coverage test. In the
+present subsets it is the x64 build (2,352 s) followed by its longest
+coverage test (``top_skew_rates``, 169 s). The two-core run of the same tree
+below finished about 11,100 processor-seconds of work in its first 6,400 s on
+its two pinned cores, with other work on the machine. At that rate a run of
+the present subsets would take about 79 minutes there.
 The cheap steps of the present run were also timed alone on two pinned cores
 of this machine, each with ``taskset -c 0,1 make -j2 step-NAME``, under
 lighter load than that run. ``lint-verilator`` took 760 s (756 s of
-processor time), ``lint-slang`` 2 s, ``elab`` 4 s, ``ci-mutants`` 163 s
-(319 s, 74 passed and the one listed row) and the seven proofs 224 s
-together (425 s). With these in place of the six-core figures the work is
-9,772 s and the estimate 4,886 s (81 minutes).
+processor time) while it still held the bonded crypto build, ``lint-slang``
+2 s, ``elab`` 4 s, ``ci-mutants`` 163 s (319 s, 74 passed and the one listed
+row) and the seven proofs 224 s together (425 s). Once the bonded crypto
+build was taken out of it, ``make lint-verilator`` used 392 s of processor
+time and ``make lint-verilator-bonded-crypto`` 408 s, run side by side
+without pinning while other work held the machine's load average between 3.7
+and 9.6.
+With these in place of the six-core figures the work is 7,939 s and the
+estimate 3,970 s (66 minutes).
 
-Work that no subset can shed takes 79 minutes of the estimate (9,442 s of
-processor time on two slots). It is made up of the three bench builds
-(5,373 s), the coverage tests that between them hit every cover point
-(1,828 s), and lint, elaboration, the proofs, the unit tests and the mutant
-rows that a test must catch (2,241 s).
+Work that no smaller subset can shed takes 62 minutes of the estimate
+(7,489 s of processor time on two slots). It is made up of the two bench
+builds (4,135 s), the coverage tests that between them hit every cover point
+but ``c_fail_build`` (1,600 s), and lint, elaboration, the proofs, the unit
+tests and the mutant rows that a test must catch (1,754 s). The rest is the
+two-die tests of the simulator subset (780 s).
 
 The figures below were measured by ``.ci/run`` on clean clones of earlier
 trees, as root with an empty ``HOME`` and ``CI`` set. The two-core run was pinned to
