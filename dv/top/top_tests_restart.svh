@@ -1,16 +1,27 @@
 // restarts of the partner during training, which the die must not count as failed attempts
 
+// last bit of a training request of die A on the wire into die B
+task automatic wait_request_sent(logic [SB_CODE_W-1:0] code, int step = -1);
+  while (!(g_die[1].u_sb.rises == SB_FRAME_W && !g_die[1].u_sb.shift[0] && frame_code(g_die[1].u_sb.shift) == code &&
+           (step < 0 || int'(g_die[1].u_sb.shift[10:8]) == step)) && !failed_seen[0] && !failed_seen[1])
+    @(posedge sb_clk[0]);
+endtask
+
 // Die B passes TS_LL_INIT faster than the status mirror shows, so for that target die A is reset at the last
 // bit of its SBM_MAP_ECHO on the wire, and die B enters TS_LL_INIT with die A in reset.
-task automatic wait_echo_sent();
-  while (!(g_die[1].u_sb.rises == SB_FRAME_W && !g_die[1].u_sb.shift[0] &&
-           frame_code(g_die[1].u_sb.shift) == SBM_MAP_ECHO) && !failed_seen[0] && !failed_seen[1])
+// For TS_DESKEW die A is reset as its SBM_STEP 2 starts on the wire, so that die B enters TS_DESKEW with die A
+// in reset. A SBM_STEP 3 that die A has already handed to the sideband is still delivered, with the epoch that
+// die B holds, and die B then correlates lanes that carry die A's reset PRBS, which fails die B's own attempt.
+task automatic wait_deskew_entry();
+  while (!(g_die[1].u_sb.rises == 12 && !g_die[1].u_sb.shift[0] && frame_code(g_die[1].u_sb.shift) == SBM_STEP &&
+           g_die[1].u_sb.shift[10:8] == 3'd2) && !failed_seen[0] && !failed_seen[1])
     @(posedge sb_clk[0]);
 endtask
 
 // die A's link domain reset once die B is at the target step
 task automatic reset_a_at(train_state_e target, output string seen, output longint unsigned released);
-  if (target == TS_LL_INIT) wait_echo_sent();
+  if (target == TS_LL_INIT) wait_request_sent(SBM_MAP_ECHO);
+  else if (target == TS_DESKEW) wait_deskew_entry();
   else begin
     while (training_step(env.status[1][rd2d_reg_map::field[RF_STATUS_STATE]+:5]) < training_step(target) &&
            !failed_seen[0] && !failed_seen[1]) begin
@@ -104,9 +115,23 @@ task automatic test_partner_restarts(train_state_e targets[$]);
     if (failed_seen[0] || failed_seen[1]) break;
     if (targets[i] == TS_LL_INIT)
       $display("%s: die A reset at the last bit of its SBM_MAP_ECHO", test_name);
+    else if (targets[i] == TS_DESKEW)
+      $display("%s: die A reset as its SBM_STEP 2 starts on the wire", test_name);
     else if (seen != targets[i].name())
       fail($sformatf("%s: die B expected in %s at reset %0d of die A, seen %s", test_name, targets[i].name(), i + 1,
                      seen));
+
+    // die B must wait in TS_DESKEW for the step that die A lost with its reset
+    if (targets[i] == TS_DESKEW) begin
+      expect_within("die B in TS_DESKEW after die A's reset", 20000);
+      while (env.state_text(1) != "TS_DESKEW" && env.link_cycle() - released < 20000 && !failed_seen[1])
+        @(posedge sb_clk[0]);
+      $display("%s: die B in %s after die A's reset, link cycle %0d", test_name, env.state_text(1),
+               env.link_cycle());
+      if (env.state_text(1) != "TS_DESKEW")
+        fail($sformatf("%s: die B expected in TS_DESKEW after die A's reset, seen %s", test_name,
+                       env.state_text(1)));
+    end
     if (i == targets.size() - 1) break;
 
     // the next reset only once die B has taken the new capabilities
@@ -259,7 +284,7 @@ task automatic run_restart_test(string name, output bit found);
     "restart_agree": targets = '{TS_AGREE};
     "restart_ll_init": targets = '{TS_LL_INIT};
     "restart_marker": targets = '{TS_MARKER};
-    "restart_thrice": targets = '{TS_CLK_CAL, TS_DESKEW, TS_AGREE};
+    "restart_thrice": targets = '{TS_CLK_CAL, TS_EYE, TS_AGREE};
     "restart_count": begin
       test_partner_restart_count();
       return;
