@@ -237,18 +237,24 @@ saturation, workload and retrain tests, the two-die suite covers:
   and traffic is then checked;
 * restarts of the partner with ``ATTEMPTS`` of 1 on both dies
   (``top_restart_*``): a link-domain reset of die A while die B is in
-  ``TS_PHY_RATE``, ``TS_CLK_CAL``, ``TS_DESKEW``, ``TS_AGREE``,
-  ``TS_LL_INIT`` or ``TS_MARKER``, and three resets in one training, each
-  once die B has restarted from the previous one and reached ``TS_CLK_CAL``,
-  ``TS_DESKEW`` or ``TS_AGREE`` (``top_restart_thrice``). The
-  ``TS_DESKEW`` case also runs in the bonded build. Die B leaves
-  ``TS_LL_INIT`` before its status reads can show it, so that reset is
-  asserted at the last bit of die A's ``SBM_MAP_ECHO`` on the wire, and die
-  B enters ``TS_LL_INIT`` with die A in reset. Both dies must reach
-  ``TS_ACTIVE`` within the link-up requirement of the last release, no
-  ``SBM_FAIL`` may cross the sideband, ``REG_STATUS.FAILED`` and the
-  ``FAILED`` interrupt cause must stay clear on both dies, and traffic is
-  then checked;
+  ``TS_PHY_RATE``, ``TS_CLK_CAL``, ``TS_AGREE`` or ``TS_MARKER``, a restart
+  that reaches die B in ``TS_DESKEW`` or ``TS_LL_INIT``, and three resets in
+  one training, each once die B has restarted from the previous one and
+  reached ``TS_CLK_CAL``, ``TS_EYE`` or ``TS_AGREE``
+  (``top_restart_thrice``). The ``TS_DESKEW`` case also runs in the bonded
+  build. Die B's step is taken from its status reads except in two cases.
+  Die B leaves ``TS_LL_INIT`` before its status reads can show it, so that
+  reset is asserted at the last bit of die A's ``SBM_MAP_ECHO`` on the wire,
+  and die B passes ``TS_LL_INIT`` with die A in reset and takes the new
+  capabilities in ``TS_MARKER``. For ``TS_DESKEW`` the reset is asserted as
+  die A's ``SBM_STEP`` 2 starts on the wire, so that die A loses its
+  ``SBM_STEP`` 3 with the reset and die B waits in ``TS_DESKEW``, which its
+  status reads must show, until the new capabilities arrive. A later reset
+  lets the sideband deliver that step (see the Known issues document). Both
+  dies must reach ``TS_ACTIVE`` within the link-up requirement of the last
+  release, no ``SBM_FAIL`` may cross the sideband, ``REG_STATUS.FAILED``
+  and the ``FAILED`` interrupt cause must stay clear on both dies, and
+  traffic is then checked;
 * the count of failed attempts over a restart of the partner
   (``top_restart_count``): with ``ATTEMPTS`` of 2 on die B, the track lane
   into die B is held low so that its clock calibration finds no edge, die
