@@ -7,18 +7,19 @@ task automatic wait_request_sent(logic [SB_CODE_W-1:0] code, int step = -1);
     @(posedge sb_clk[0]);
 endtask
 
-// Die B passes TS_LL_INIT faster than the status mirror shows, so for that target die A is reset at the last
-// bit of its SBM_MAP_ECHO on the wire, and die B enters TS_LL_INIT with die A in reset.
-// For TS_DESKEW die A is reset as its SBM_STEP 2 starts on the wire, so that die B enters TS_DESKEW with die A
-// in reset. A SBM_STEP 3 that die A has already handed to the sideband is still delivered, with the epoch that
-// die B holds, and die B then correlates lanes that carry die A's reset PRBS, which fails die B's own attempt.
+// For TS_DESKEW die A is reset once the step number of its SBM_STEP 2 is on the wire, so that die B enters
+// TS_DESKEW with die A in reset. A SBM_STEP 3 that die A has already handed to the sideband is still delivered,
+// with the epoch that die B holds, and die B then correlates lanes that carry die A's reset PRBS, which fails
+// die B's own attempt.
 task automatic wait_deskew_entry();
   while (!(g_die[1].u_sb.rises == 12 && !g_die[1].u_sb.shift[0] && frame_code(g_die[1].u_sb.shift) == SBM_STEP &&
            g_die[1].u_sb.shift[10:8] == 3'd2) && !failed_seen[0] && !failed_seen[1])
     @(posedge sb_clk[0]);
 endtask
 
-// die A's link domain reset once die B is at the target step
+// Die A's link domain is reset once die B is at the target step. Die B passes TS_LL_INIT faster than the
+// status mirror shows, so for that target die A is reset at the last bit of its SBM_MAP_ECHO on the wire, and
+// die B enters TS_LL_INIT with die A in reset.
 task automatic reset_a_at(train_state_e target, output string seen, output longint unsigned released);
   if (target == TS_LL_INIT) wait_request_sent(SBM_MAP_ECHO);
   else if (target == TS_DESKEW) wait_deskew_entry();
