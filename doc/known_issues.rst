@@ -455,10 +455,10 @@ No test is listed as failing in the coverage build.
 Mutants that cannot be caught
 =============================
 
-Seventeen rows of the mutant table change no behaviour at the ports of the
-top or of their unit, so no test can catch them. Fifteen were proved
+Twenty rows of the mutant table change no behaviour at the ports of the
+top or of their unit, so no test can catch them. Seventeen were proved
 equivalent, one is caught by a unit test since the specification defines the
-routing that it changes, and one is waived.
+routing that it changes, and two are waived.
 
 - ``M80``: proved equivalent by ``dv/mutants/M80.eqy``, which ``make
   mutants`` runs. The fault replaces the decrement ``1'b1`` of the due count
@@ -550,6 +550,18 @@ routing that it changes, and one is waived.
   counterexamples came from the stage registers and the release buffer,
   which no reset sets and which start from different values in the two
   copies, and not from the faulty flag.
+- ``M105``: proved equivalent by ``dv/mutants/M105.eqy``, which ``make
+  mutants`` runs. The fault compares the credit of a depth field with the
+  largest credit by ``>=`` instead of ``>``, which gives the largest credit
+  in both arms when the two are equal.
+- ``M106``: proved equivalent by ``dv/mutants/M106.eqy``, which ``make
+  mutants`` runs. The fault replaces the ``1'b1`` added to a depth field
+  with ``2'b1``, which is the same value.
+- ``M111``: waived as equivalent. The fault sets the settle flag of the
+  packer's epoch unit at reset, which blocks the packer for the first clock
+  after a reset of the link domain or of the link layer. The packer loads a
+  flit only while the link is active, and every such reset comes before
+  ``TS_ACTIVE``, so that clock never packs a flit.
 - ``M27``: proved equivalent by ``dv/mutants/M27.sby``, which ``make
   mutants`` runs. The fault changes the reset value of the sequencer's
   capabilities-resend flag, which is read only in ``TS_CAPS``. Every path
