@@ -46,6 +46,91 @@ done
   --findings "$work/in/ref.findings" "${list_args[@]}" > "$work/ref.log" 2>&1 \
   || fail 4 "reference not written, see $work/ref.log"
 
+# Synthesis removes a macro whose read data reach nothing (the W receive
+# buffer's column that holds only the last bit, in the single-stack protocol
+# unit). Each macro of the reference that the routed netlist lacks is taken out
+# of the reference, and its read data become an input of both designs that the
+# routed netlist leaves unread. The check then holds for every value of that
+# data, so it proves that nothing reads it rather than assuming so.
+python3 - "$work/in/ref.v" "$work/in/routed.v" "${libs[@]}" > "$work/freed.txt" <<'PYTHON' \
+  || fail 4 "unread macros not freed, see $work/freed.txt"
+import re
+import sys
+
+ref_path, routed_path, *lib_paths = sys.argv[1:]
+
+# output buses of each macro and their widths
+outputs = {}
+for path in lib_paths:
+    if path.endswith(".gz"):
+        continue
+    text = open(path).read()
+    cell = re.search(r"\bcell\s*\(\s*(\w+)\s*\)", text)
+    if not cell:
+        continue
+    widths = dict(re.findall(r"type\s*\(\s*(\w+)\s*\)\s*\{[^}]*?bit_width\s*:\s*(\d+)", text))
+    pins = {}
+    for match in re.finditer(r"\b(bus|pin)\s*\(\s*(\w+)\s*\)\s*\{", text):
+        head = text[match.end():match.end() + 400]
+        direction = re.search(r"direction\s*:\s*(\w+)", head)
+        if not direction or direction[1] != "output":
+            continue
+        bus_type = re.search(r"bus_type\s*:\s*(\w+)", head)
+        pins[match[2]] = int(widths[bus_type[1]]) if match[1] == "bus" else 1
+    outputs[cell[1]] = pins
+
+instance = re.compile(r"^\s*(" + "|".join(map(re.escape, outputs)) + r")\s+(\\\S+|[\w$]+)\s*\(")
+
+def instances(lines):
+    return {match[2]: number for number, line in enumerate(lines) if (match := instance.match(line))}
+
+ref_lines = open(ref_path).read().split("\n")
+routed_lines = open(routed_path).read().split("\n")
+kept = set(instances(routed_lines))
+strays = kept - set(instances(ref_lines))
+if strays:
+    sys.exit(f"macros of the routed netlist that the reference lacks: {' '.join(sorted(strays))}")
+freed = []
+for name, start in sorted(instances(ref_lines).items(), key=lambda item: item[1], reverse=True):
+    if name in kept:
+        continue
+    cell = instance.match(ref_lines[start])[1]
+    end = start
+    while ref_lines[end].strip() != ");":
+        end += 1
+    body = " ".join(ref_lines[start + 1:end])
+    assigns = []
+    for pin, width in outputs[cell].items():
+        connection = re.search(r"\." + pin + r"\((.*?)\)\s*(,|$)", body)
+        if not connection or not connection[1].strip():
+            continue
+        port = f"free_{len(freed)}_{pin}"
+        freed.append((port, width, name, pin))
+        assigns.append(f"  assign {connection[1].strip()} = {port};")
+    ref_lines[start:end + 1] = assigns
+
+def add_ports(lines, ports):
+    for number, line in enumerate(lines):
+        if line.startswith("module "):
+            names = ", ".join(port for port, *_ in ports)
+            lines[number] = re.sub(r"\(", f"({names}, ", line, count=1)
+            end = number
+            while not lines[end].rstrip().endswith(");"):
+                end += 1
+            declarations = [f"  input [{width - 1}:0] {port};" for port, width, *_ in ports]
+            lines[end + 1:end + 1] = declarations
+            return
+    sys.exit("no module line")
+
+if freed:
+    add_ports(ref_lines, freed)
+    add_ports(routed_lines, freed)
+    open(ref_path, "w").write("\n".join(ref_lines))
+    open(routed_path, "w").write("\n".join(routed_lines))
+for port, width, name, pin in freed:
+    print(f"{name} {pin} -> {port}")
+PYTHON
+
 # Where the reference holds an x (a default arm, a read past an end), the
 # netlist may take any value there, so the job must say dont_care.
 golden_x=free
@@ -91,5 +176,6 @@ status=$?
 if [ $status -ne 0 ]; then
   fail $status "not proved equal (exit $status), see $work/run.log"
 fi
-echo "equivalence pass x=$x_policy" > "$result"
+unread=$(wc -l < "$work/freed.txt")
+echo "equivalence pass x=$x_policy unread=$unread" > "$result"
 grep -m1 -E 'Verdict' "$work/run.log" | sed "s/^.*Verdict/$unit: verdict/"
