@@ -65,10 +65,14 @@ def read_equivalence(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     text = path.read_text().strip()
-    match = re.fullmatch(r"equivalence pass x=(strict|any)", text)
+    match = re.fullmatch(r"equivalence pass x=(strict|any) unread=(\d+)", text)
     if match:
-        # under x=any an unknown value of the source may be matched by any value
-        return "pass" if match[1] == "strict" else "pass (x any)"
+        # under x=any an unknown value of the source may be matched by any value,
+        # and unread counts the macro outputs of the source proved to reach nothing
+        notes = [] if match[1] == "strict" else ["x any"]
+        if int(match[2]):
+            notes.append(f"{match[2]} unread macros")
+        return "pass" + (f" ({', '.join(notes)})" if notes else "")
     match = re.fullmatch(r"equivalence fail (\d+)", text)
     if not match:
         raise ReportError(f"{path}: unparsed line: {text!r}")
