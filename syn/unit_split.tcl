@@ -3,186 +3,186 @@
 # Split point of the period at each port group of each layout unit, in ps.
 set ::port_split {
   rd2d_bond_xbar {
-    i_mod_rx_flit 217.7
-    i_mod_rx_flit_valid 274.2
-    i_mod_rx_slot 273.8
-    i_mod_tx_flit_en 222.6
-    i_mod_tx_slot 207.0
-    i_rst_n 1528.7
-    i_rx_place 564.5
-    i_stk_tx_flit 481.5
-    i_tx_place 1002.8
-    o_mod_tx_flit 1365.3
-    o_stk_flit_en 616.9
-    o_stk_rx_flit 539.3
-    o_stk_rx_flit_valid 749.1
+    i_mod_rx_flit 222.3
+    i_mod_rx_flit_valid 286.5
+    i_mod_rx_slot 289.2
+    i_mod_tx_flit_en 201.2
+    i_mod_tx_slot 182.8
+    i_rst_n 1522.2
+    i_rx_place 569.3
+    i_stk_tx_flit 481.0
+    i_tx_place 262.6
+    o_mod_tx_flit 1303.6
+    o_stk_flit_en 670.0
+    o_stk_rx_flit 534.5
+    o_stk_rx_flit_valid 796.3
   }
   rd2d_clk_cal {
-    i_hyst 293.9
-    i_rst_n 1253.0
-    i_start 697.6
-    i_step_allow 222.6
+    i_hyst 287.3
+    i_rst_n 1254.6
+    i_start 693.2
+    i_step_allow 201.2
     i_track_data 375.0
     i_track_edge 375.0
-    i_track_enable 231.8
+    i_track_enable 232.6
     o_ccode 1500.0
-    o_done 295.3
-    o_drift_dir 332.8
-    o_drift_retrain 324.6
-    o_drift_step 628.3
-    o_fail 296.0
+    o_done 299.0
+    o_drift_dir 338.1
+    o_drift_retrain 353.2
+    o_drift_step 620.7
+    o_fail 308.6
   }
   rd2d_deskew {
-    i_lane_exclude 802.4
-    i_rst_n 628.7
+    i_lane_exclude 788.2
+    i_rst_n 637.3
     i_rx_data 375.0
-    i_start 371.6
-    o_done 272.4
-    o_lane_fail 1323.3
-    o_phase 755.2
-    o_word 1346.7
+    i_start 374.9
+    o_done 247.8
+    o_lane_fail 1325.6
+    o_phase 755.0
+    o_word 1335.6
   }
   rd2d_deskew_x128 {
-    i_lane_exclude 728.8
-    i_rst_n 821.3
+    i_lane_exclude 730.3
+    i_rst_n 375.0
     i_rx_data 375.0
-    i_start 434.2
-    o_done 248.8
-    o_lane_fail 1378.8
-    o_phase 863.3
-    o_word 1327.6
+    i_start 427.6
+    o_done 240.8
+    o_lane_fail 1387.4
+    o_phase 775.5
+    o_word 1347.4
   }
   rd2d_eye_sweep {
-    i_drift_dir 332.9
-    i_drift_step 628.4
-    i_dwell 293.9
-    i_min_eye 801.0
-    i_rst_n 976.9
+    i_drift_dir 338.2
+    i_drift_step 620.8
+    i_dwell 287.3
+    i_min_eye 801.3
+    i_rst_n 1045.4
     i_rx_data 375.0
-    i_settle 293.9
-    i_start 336.7
-    o_dcode 679.8
-    o_done 305.4
-    o_lane_fail 322.5
-    o_window 983.1
+    i_settle 287.3
+    i_start 292.8
+    o_dcode 681.2
+    o_done 291.6
+    o_lane_fail 321.7
+    o_window 980.2
   }
   rd2d_flit_rx {
-    i_chk_accept 1018.1
-    i_exp_seq 198.9
-    i_half_rate 685.5
-    i_lat_det 293.9
-    i_ll_ctrl 379.5
-    i_lock_drop 767.9
-    i_mf_cnt 1216.8
-    i_offset 293.9
-    i_rst_n 1038.3
-    i_rx_enable 399.1
-    i_rx_flit 539.4
-    i_rx_flit_valid 749.2
-    i_rxb_rdptr 387.0
-    o_chk_ack 317.4
-    o_chk_crc_ok 501.6
-    o_chk_drop 278.4
-    o_chk_force 981.3
-    o_chk_kind 271.2
+    i_chk_accept 1014.2
+    i_exp_seq 232.5
+    i_half_rate 691.4
+    i_lat_det 287.3
+    i_ll_ctrl 410.4
+    i_lock_drop 928.5
+    i_mf_cnt 256.9
+    i_offset 287.3
+    i_rst_n 1086.7
+    i_rx_enable 448.6
+    i_rx_flit 534.6
+    i_rx_flit_valid 796.4
+    i_rxb_rdptr 376.7
+    o_chk_ack 321.2
+    o_chk_crc_ok 493.2
+    o_chk_drop 283.9
+    o_chk_force 1422.3
+    o_chk_kind 282.3
     o_chk_nak 1094.4
-    o_chk_seq 244.8
-    o_chk_valid 698.3
-    o_credit_ret_ch 352.5
-    o_credit_ret_count 440.2
-    o_credit_ret_valid 430.1
-    o_ev_crc 881.0
-    o_ev_late 1001.2
-    o_lock_drop 767.8
-    o_marker_latency 275.8
-    o_marker_seen 791.5
-    o_offset_small 810.3
-    o_rxb_ar_addr 338.2
-    o_rxb_ar_data 719.1
-    o_rxb_ar_we 293.1
-    o_rxb_aw_addr 327.9
-    o_rxb_aw_data 762.0
-    o_rxb_aw_we 338.3
-    o_rxb_b_addr 282.7
-    o_rxb_b_data 416.0
-    o_rxb_b_we 263.6
-    o_rxb_commit 321.3
-    o_rxb_r_addr 572.6
-    o_rxb_r_data 563.4
-    o_rxb_r_we 386.3
-    o_rxb_s_addr 590.2
-    o_rxb_s_data 588.7
-    o_rxb_s_we 377.8
-    o_rxb_w_addr 521.6
-    o_rxb_w_data 594.7
-    o_rxb_w_we 375.4
+    o_chk_seq 249.5
+    o_chk_valid 681.7
+    o_credit_ret_ch 340.6
+    o_credit_ret_count 419.6
+    o_credit_ret_valid 611.2
+    o_ev_crc 881.4
+    o_ev_late 1000.6
+    o_lock_drop 928.4
+    o_marker_latency 255.8
+    o_marker_seen 772.4
+    o_offset_small 810.6
+    o_rxb_ar_addr 359.1
+    o_rxb_ar_data 1002.2
+    o_rxb_ar_we 289.0
+    o_rxb_aw_addr 381.0
+    o_rxb_aw_data 709.3
+    o_rxb_aw_we 360.6
+    o_rxb_b_addr 267.0
+    o_rxb_b_data 420.4
+    o_rxb_b_we 248.9
+    o_rxb_commit 324.6
+    o_rxb_r_addr 532.1
+    o_rxb_r_data 535.8
+    o_rxb_r_we 375.4
+    o_rxb_s_addr 590.0
+    o_rxb_s_data 600.7
+    o_rxb_s_we 423.0
+    o_rxb_w_addr 590.1
+    o_rxb_w_data 599.5
+    o_rxb_w_we 400.1
   }
   rd2d_flit_tx {
-    i_ar 1123.2
-    i_ar_valid 421.3
-    i_aw 1114.3
-    i_aw_valid 416.0
-    i_b 1408.8
-    i_b_age 293.9
-    i_b_valid 729.6
-    i_body_kind 271.9
-    i_body_seq 379.1
-    i_body_slots 641.3
-    i_body_tags 727.8
-    i_credit_init 702.9
-    i_credit_load 545.3
-    i_credit_ret_ch 352.6
-    i_credit_ret_count 440.3
-    i_credit_ret_valid 430.2
-    i_flit_en 617.0
-    i_half_rate 351.8
-    i_hdr_ack 406.5
-    i_hdr_nak 421.1
-    i_ll_ctrl 443.5
-    i_marker_req 998.9
-    i_mf_cnt 274.0
-    i_pack_ready 244.2
-    i_r 457.7
-    i_r_valid 369.8
+    i_ar 1085.1
+    i_ar_valid 401.8
+    i_aw 1111.5
+    i_aw_valid 385.7
+    i_b 1394.9
+    i_b_age 287.3
+    i_b_valid 531.6
+    i_body_kind 272.2
+    i_body_seq 364.5
+    i_body_slots 662.9
+    i_body_tags 708.7
+    i_credit_init 734.6
+    i_credit_load 573.4
+    i_credit_ret_ch 340.7
+    i_credit_ret_count 419.7
+    i_credit_ret_valid 611.3
+    i_flit_en 670.1
+    i_half_rate 321.1
+    i_hdr_ack 361.5
+    i_hdr_nak 360.1
+    i_ll_ctrl 463.3
+    i_marker_req 925.7
+    i_mf_cnt 256.9
+    i_pack_ready 248.2
+    i_r 381.4
+    i_r_valid 334.3
     i_rst_n 375.0
-    i_rxb_rdptr 387.0
-    i_s 534.0
-    i_s_valid 368.0
-    i_w 436.2
-    i_w_valid 358.8
-    i_weight_axi 293.9
-    i_weight_stream 293.9
-    o_ar_pop 1192.7
-    o_aw_pop 1203.2
-    o_b_pop 1119.4
-    o_marker_sent 914.2
-    o_pack_slots 1008.8
-    o_pack_tags 1009.7
-    o_pack_valid 298.2
-    o_r_pop 1311.0
-    o_s_pop 1355.0
-    o_tx_flit 481.4
-    o_w_pop 1343.1
+    i_rxb_rdptr 376.7
+    i_s 366.3
+    i_s_valid 359.9
+    i_w 376.9
+    i_w_valid 348.0
+    i_weight_axi 287.3
+    i_weight_stream 287.3
+    o_ar_pop 1150.6
+    o_aw_pop 1153.6
+    o_b_pop 1054.9
+    o_marker_sent 1007.1
+    o_pack_slots 1014.0
+    o_pack_tags 1009.8
+    o_pack_valid 301.4
+    o_r_pop 1403.5
+    o_s_pop 1410.8
+    o_tx_flit 480.9
+    o_w_pop 1378.9
   }
   rd2d_lane_map {
-    i_rst_n 754.5
-    i_rx_map 353.2
-    i_rx_phase 863.4
-    i_rx_word 1346.8
-    i_tx_flit 1365.4
-    i_tx_map 351.9
-    i_tx_mode 275.3
+    i_rst_n 760.7
+    i_rx_map 339.6
+    i_rx_phase 775.6
+    i_rx_word 1347.5
+    i_tx_flit 1303.7
+    i_tx_map 352.3
+    i_tx_mode 288.0
     o_phy_tx_data 1500.0
-    o_rx_flit 217.6
-    o_rx_flit_valid 274.1
-    o_rx_slot 273.7
-    o_tx_flit_en 222.5
-    o_tx_slot 206.9
+    o_rx_flit 222.2
+    o_rx_flit_valid 286.4
+    o_rx_slot 289.1
+    o_tx_flit_en 201.1
+    o_tx_slot 182.7
   }
   rd2d_proto {
     i_fab_rst_n 450.0
-    i_link_rst_n 968.7
-    i_ll_ctrl 379.5
+    i_link_rst_n 953.0
+    i_ll_ctrl 410.4
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -195,29 +195,29 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 338.3
-    i_rxb_ar_data 719.2
-    i_rxb_ar_we 293.2
-    i_rxb_aw_addr 328.0
-    i_rxb_aw_data 762.1
-    i_rxb_aw_we 338.4
-    i_rxb_b_addr 282.8
-    i_rxb_b_data 416.1
-    i_rxb_b_we 263.7
-    i_rxb_commit 321.4
-    i_rxb_r_addr 572.7
-    i_rxb_r_data 563.5
-    i_rxb_r_we 386.4
-    i_rxb_s_addr 590.3
-    i_rxb_s_data 588.8
-    i_rxb_s_we 377.9
-    i_rxb_w_addr 521.7
-    i_rxb_w_data 594.8
-    i_rxb_w_we 375.5
+    i_rxb_ar_addr 359.2
+    i_rxb_ar_data 1002.3
+    i_rxb_ar_we 289.1
+    i_rxb_aw_addr 381.1
+    i_rxb_aw_data 709.4
+    i_rxb_aw_we 360.7
+    i_rxb_b_addr 267.1
+    i_rxb_b_data 420.5
+    i_rxb_b_we 249.0
+    i_rxb_commit 324.7
+    i_rxb_r_addr 532.2
+    i_rxb_r_data 535.9
+    i_rxb_r_we 375.5
+    i_rxb_s_addr 590.1
+    i_rxb_s_data 600.8
+    i_rxb_s_we 423.1
+    i_rxb_w_addr 590.2
+    i_rxb_w_data 599.6
+    i_rxb_w_we 400.2
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
-    i_s_axi_arid 450.0
+    i_s_axi_arid 1273.7
     i_s_axi_arlen 450.0
     i_s_axi_arlock 450.0
     i_s_axi_arprot 450.0
@@ -247,14 +247,14 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1192.8
-    i_txq_aw_pop 1203.3
-    i_txq_b_pop 1119.5
-    i_txq_r_pop 1311.1
-    i_txq_s_pop 1355.1
-    i_txq_w_pop 1343.2
-    o_cnt_stream_drop 988.6
-    o_fab_down 387.9
+    i_txq_ar_pop 1150.7
+    i_txq_aw_pop 1153.7
+    i_txq_b_pop 1055.0
+    i_txq_r_pop 1403.6
+    i_txq_s_pop 1410.9
+    i_txq_w_pop 1379.0
+    o_cnt_stream_drop 989.0
+    o_fab_down 380.7
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -288,7 +288,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 386.9
+    o_rxb_rdptr 376.6
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -301,23 +301,23 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1123.1
-    o_txq_ar_valid 389.1
-    o_txq_aw 1082.2
-    o_txq_aw_valid 385.4
-    o_txq_b 1408.7
-    o_txq_b_valid 729.5
-    o_txq_r 457.6
-    o_txq_r_valid 332.5
-    o_txq_s 438.4
-    o_txq_s_valid 343.5
-    o_txq_w 436.1
-    o_txq_w_valid 336.3
+    o_txq_ar 1085.0
+    o_txq_ar_valid 352.0
+    o_txq_aw 1071.8
+    o_txq_aw_valid 345.2
+    o_txq_b 1330.1
+    o_txq_b_valid 515.6
+    o_txq_r 381.3
+    o_txq_r_valid 331.1
+    o_txq_s 366.2
+    o_txq_s_valid 335.2
+    o_txq_w 376.8
+    o_txq_w_valid 327.9
   }
   rd2d_proto_x128 {
     i_fab_rst_n 450.0
-    i_link_rst_n 1267.9
-    i_ll_ctrl 1181.4
+    i_link_rst_n 1227.2
+    i_ll_ctrl 1200.2
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -330,30 +330,30 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 338.3
-    i_rxb_ar_data 719.2
-    i_rxb_ar_we 293.2
-    i_rxb_aw_addr 328.0
-    i_rxb_aw_data 762.1
-    i_rxb_aw_we 338.4
-    i_rxb_b_addr 282.8
-    i_rxb_b_data 416.1
-    i_rxb_b_we 263.7
-    i_rxb_commit 321.4
-    i_rxb_r_addr 572.7
-    i_rxb_r_data 563.5
-    i_rxb_r_we 386.4
-    i_rxb_s_addr 590.3
-    i_rxb_s_data 588.8
-    i_rxb_s_we 377.9
-    i_rxb_w_addr 521.7
-    i_rxb_w_data 594.8
-    i_rxb_w_we 375.5
+    i_rxb_ar_addr 359.2
+    i_rxb_ar_data 1002.3
+    i_rxb_ar_we 289.1
+    i_rxb_aw_addr 381.1
+    i_rxb_aw_data 709.4
+    i_rxb_aw_we 360.7
+    i_rxb_b_addr 267.1
+    i_rxb_b_data 420.5
+    i_rxb_b_we 249.0
+    i_rxb_commit 324.7
+    i_rxb_r_addr 532.2
+    i_rxb_r_data 535.9
+    i_rxb_r_we 375.5
+    i_rxb_s_addr 590.1
+    i_rxb_s_data 600.8
+    i_rxb_s_we 423.1
+    i_rxb_w_addr 590.2
+    i_rxb_w_data 599.6
+    i_rxb_w_we 400.2
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
-    i_s_axi_arid 450.0
-    i_s_axi_arlen 450.0
+    i_s_axi_arid 1280.7
+    i_s_axi_arlen 1381.0
     i_s_axi_arlock 450.0
     i_s_axi_arprot 450.0
     i_s_axi_arqos 450.0
@@ -382,15 +382,15 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1192.8
-    i_txq_aw_pop 1203.3
-    i_txq_b_pop 1119.5
-    i_txq_r_pop 1311.1
-    i_txq_s_pop 1355.1
-    i_txq_w_pop 1343.2
+    i_txq_ar_pop 1150.7
+    i_txq_aw_pop 1153.7
+    i_txq_b_pop 1055.0
+    i_txq_r_pop 1403.6
+    i_txq_s_pop 1410.9
+    i_txq_w_pop 1379.0
     o_cnt_stream_drop 993.1
-    o_ev_held 926.2
-    o_fab_down 358.8
+    o_ev_held 925.7
+    o_fab_down 340.0
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -424,7 +424,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 354.5
+    o_rxb_rdptr 357.0
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -437,367 +437,367 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1105.3
-    o_txq_ar_valid 421.2
-    o_txq_aw 1114.2
-    o_txq_aw_valid 415.9
-    o_txq_b 1395.1
-    o_txq_b_valid 485.0
-    o_txq_r 424.0
-    o_txq_r_valid 369.7
-    o_txq_s 407.5
-    o_txq_s_valid 367.9
-    o_txq_w 408.4
-    o_txq_w_valid 358.7
+    o_txq_ar 1079.7
+    o_txq_ar_valid 401.7
+    o_txq_aw 1111.4
+    o_txq_aw_valid 385.6
+    o_txq_b 1394.8
+    o_txq_b_valid 531.5
+    o_txq_r 363.7
+    o_txq_r_valid 334.2
+    o_txq_s 344.5
+    o_txq_s_valid 359.8
+    o_txq_w 342.3
+    o_txq_w_valid 347.9
   }
   rd2d_regs {
-    i_active 1159.6
+    i_active 1173.4
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 540.0
-    i_cnt_stream_drop 988.7
-    i_ev_crc 881.1
-    i_ev_late 1001.3
-    i_ev_replay 1001.3
-    i_ev_retrain 1001.3
-    i_ev_timer 1001.3
-    i_failed 1179.3
-    i_lane_stat 1323.4
-    i_latency 275.9
-    i_link_rst_n 873.5
+    i_cnt_sb_retx 551.4
+    i_cnt_stream_drop 989.1
+    i_ev_crc 881.5
+    i_ev_late 1000.7
+    i_ev_replay 1000.7
+    i_ev_retrain 1000.7
+    i_ev_timer 1000.7
+    i_failed 1191.8
+    i_lane_stat 1325.7
+    i_latency 255.9
+    i_link_rst_n 773.0
     i_linkup_cycles 980.3
-    i_offset_small 810.4
-    i_rate 1105.0
-    i_rra_ready 4160.9
-    i_rra_rsp 2088.5
-    i_rra_rsp_valid 1985.8
-    i_rri_req 3924.7
-    i_rri_valid 2771.4
-    i_rx_map 319.5
+    i_offset_small 810.7
+    i_rate 1112.1
+    i_rra_ready 4374.5
+    i_rra_rsp 2061.6
+    i_rra_rsp_valid 1938.7
+    i_rri_req 3970.9
+    i_rri_valid 3150.9
+    i_rx_map 321.3
     i_sb_rst_n 1875.0
-    i_sb_up 786.6
-    i_state 1037.8
-    i_tx_map 326.0
+    i_sb_up 807.9
+    i_state 1031.0
+    i_tx_map 331.0
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 535.0
-    o_cfg_seen 522.2
+    o_cfg_pending 570.3
+    o_cfg_seen 526.0
     o_irq 5625.0
     o_rra_req 3921.0
-    o_rra_valid 1894.1
+    o_rra_valid 1896.9
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1344.8
-    o_sb_timeout 720.7
-    o_sw_retrain 413.6
+    o_rri_rsp_valid 1417.1
+    o_sb_timeout 756.1
+    o_sw_retrain 432.5
   }
   rd2d_regs_x128 {
-    i_active 1112.1
+    i_active 1092.1
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 540.0
+    i_cnt_sb_retx 551.4
     i_cnt_stream_drop 993.2
-    i_ev_crc 881.1
-    i_ev_held 1215.5
-    i_ev_late 1001.3
-    i_ev_replay 1001.3
-    i_ev_retrain 1001.9
-    i_ev_timer 1001.3
-    i_failed 1182.9
-    i_lane_stat 1378.9
-    i_latency 275.9
-    i_link_rst_n 1088.9
-    i_linkup_cycles 1008.3
-    i_offset_small 964.7
-    i_rate 1103.5
-    i_rra_ready 4160.9
-    i_rra_rsp 2088.5
-    i_rra_rsp_valid 1985.8
-    i_rri_req 3924.7
-    i_rri_valid 2771.4
-    i_rx_map 1119.6
-    i_rx_place 564.5
+    i_ev_crc 881.5
+    i_ev_held 1203.4
+    i_ev_late 1000.7
+    i_ev_replay 1000.7
+    i_ev_retrain 1000.7
+    i_ev_timer 1000.7
+    i_failed 1171.3
+    i_lane_stat 1387.5
+    i_latency 255.9
+    i_link_rst_n 1074.1
+    i_linkup_cycles 984.1
+    i_offset_small 965.1
+    i_rate 1112.1
+    i_rra_ready 4374.5
+    i_rra_rsp 2061.6
+    i_rra_rsp_valid 1938.7
+    i_rri_req 3970.9
+    i_rri_valid 3150.9
+    i_rx_map 339.6
+    i_rx_place 569.3
     i_sb_rst_n 1875.0
-    i_sb_up 786.6
-    i_state 1048.7
-    i_tx_map 1092.2
-    i_tx_place 999.3
+    i_sb_up 807.9
+    i_state 1030.4
+    i_tx_map 352.3
+    i_tx_place 262.6
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 573.5
-    o_cfg_seen 601.2
+    o_cfg_pending 737.3
+    o_cfg_seen 722.4
     o_irq 5625.0
-    o_rra_req 3760.0
-    o_rra_valid 1990.1
+    o_rra_req 3741.8
+    o_rra_valid 2063.0
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1435.3
-    o_sb_timeout 791.0
-    o_sw_retrain 536.3
+    o_rri_rsp_valid 1383.2
+    o_sb_timeout 797.8
+    o_sw_retrain 492.0
   }
   rd2d_retry {
-    i_chk_ack 317.5
-    i_chk_crc_ok 501.7
-    i_chk_drop 278.5
-    i_chk_force 981.4
-    i_chk_kind 271.3
+    i_chk_ack 321.3
+    i_chk_crc_ok 493.3
+    i_chk_drop 284.0
+    i_chk_force 1422.4
+    i_chk_kind 282.4
     i_chk_nak 1094.5
-    i_chk_seq 244.9
-    i_chk_valid 698.4
-    i_flit_en 776.3
-    i_ll_ctrl 511.7
-    i_pack_slots 1008.9
-    i_pack_tags 1009.8
-    i_pack_valid 298.3
-    i_replay_timer 293.9
-    i_rst_n 1239.2
-    i_timer_retrain 293.9
-    o_body_kind 271.8
-    o_body_seq 379.0
-    o_body_slots 641.2
-    o_body_tags 727.7
-    o_chk_accept 1018.0
-    o_ev_replay 1001.2
-    o_ev_timer 1001.2
-    o_exp_seq 198.8
-    o_hdr_ack 406.4
-    o_hdr_nak 421.0
-    o_pack_ready 244.1
-    o_retrain_req 300.3
+    i_chk_seq 249.6
+    i_chk_valid 681.8
+    i_flit_en 858.2
+    i_ll_ctrl 526.4
+    i_pack_slots 1014.1
+    i_pack_tags 1009.9
+    i_pack_valid 301.5
+    i_replay_timer 287.3
+    i_rst_n 1248.7
+    i_timer_retrain 287.3
+    o_body_kind 272.1
+    o_body_seq 364.4
+    o_body_slots 662.8
+    o_body_tags 708.6
+    o_chk_accept 1014.1
+    o_ev_replay 1000.6
+    o_ev_timer 1000.6
+    o_exp_seq 232.4
+    o_hdr_ack 361.4
+    o_hdr_nak 360.0
+    o_pack_ready 248.1
+    o_retrain_req 309.7
   }
   rd2d_sideband {
-    i_link_rst_n 1425.0
-    i_msg 980.8
-    i_msg_valid 607.5
+    i_link_rst_n 1398.7
+    i_msg 980.3
+    i_msg_valid 618.7
     i_rra_req 3921.1
-    i_rra_valid 1990.2
+    i_rra_valid 2063.1
     i_rri_rdata 3882.9
-    i_rri_rsp_valid 1435.4
+    i_rri_rsp_valid 1417.2
     i_sb_rst_n 1875.0
-    i_timeout 791.1
-    o_cnt_retx 539.9
-    o_link_up 369.2
-    o_msg 274.8
-    o_msg_ready 935.3
-    o_msg_valid 369.5
-    o_partner_new 399.6
-    o_rra_ready 4160.8
-    o_rra_rsp 2088.4
-    o_rra_rsp_valid 1985.7
-    o_rri_req 3924.6
-    o_rri_valid 2771.3
+    i_timeout 797.9
+    o_cnt_retx 551.3
+    o_link_up 298.3
+    o_msg 280.0
+    o_msg_ready 906.7
+    o_msg_valid 328.8
+    o_partner_new 345.6
+    o_rra_ready 4374.4
+    o_rra_rsp 2061.5
+    o_rra_rsp_valid 1938.6
+    o_rri_req 3970.8
+    o_rri_valid 3150.8
     o_sb_tx_clk 5625.0
     o_sb_tx_data 5625.0
-    o_sb_up 786.5
+    o_sb_up 807.8
   }
   rd2d_train_seq {
-    i_cal_done 295.4
-    i_cal_fail 296.1
-    i_cfg_pending 535.1
-    i_cfg_seen 522.3
-    i_drift_retrain 324.7
-    i_dsk_done 272.5
-    i_dsk_fail 1323.4
+    i_cal_done 299.1
+    i_cal_fail 308.7
+    i_cfg_pending 570.4
+    i_cfg_seen 526.1
+    i_drift_retrain 353.3
+    i_dsk_done 247.9
+    i_dsk_fail 1325.7
     i_epoch_rst_n 645.3
-    i_eye_done 305.5
-    i_eye_fail 322.6
-    i_fab_down 388.0
-    i_marker_seen 791.6
-    i_marker_sent 914.3
+    i_eye_done 291.7
+    i_eye_fail 321.8
+    i_fab_down 380.8
+    i_marker_seen 772.5
+    i_marker_sent 1007.2
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 300.4
-    i_rst_n 700.9
-    i_sb_msg 274.9
-    i_sb_msg_ready 935.4
-    i_sb_msg_valid 369.6
-    i_sb_partner_new 399.7
-    i_sb_up 369.3
-    i_sw_retrain 413.7
-    o_active 1159.5
-    o_cal_start 686.0
-    o_cfg 293.8
-    o_credit_init 702.8
-    o_credit_load 425.5
-    o_dsk_exclude 802.3
-    o_dsk_start 371.5
-    o_ev_retrain 1001.2
-    o_eye_start 322.5
-    o_failed 1179.2
+    i_retry_retrain 309.8
+    i_rst_n 758.6
+    i_sb_msg 280.1
+    i_sb_msg_ready 906.8
+    i_sb_msg_valid 328.9
+    i_sb_partner_new 345.7
+    i_sb_up 298.4
+    i_sw_retrain 432.6
+    o_active 1173.3
+    o_cal_start 692.0
+    o_cfg 284.4
+    o_credit_init 734.5
+    o_credit_load 516.7
+    o_dsk_exclude 788.1
+    o_dsk_start 374.8
+    o_ev_retrain 1000.6
+    o_eye_start 292.7
+    o_failed 1191.7
     o_linkup_cycles 980.2
-    o_ll_ctrl 379.4
-    o_marker_req 841.0
-    o_mf_cnt 251.2
+    o_ll_ctrl 410.3
+    o_marker_req 877.7
+    o_mf_cnt 256.8
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
-    o_rate 1104.9
-    o_rx_enable 376.2
-    o_rx_map 319.4
-    o_sb_msg 980.0
-    o_sb_msg_valid 607.4
-    o_state 1037.7
-    o_track_enable 223.3
-    o_tx_map 325.9
-    o_tx_mode 275.2
+    o_rate 1112.0
+    o_rx_enable 372.5
+    o_rx_map 321.2
+    o_sb_msg 980.2
+    o_sb_msg_valid 617.3
+    o_state 1030.9
+    o_track_enable 232.5
+    o_tx_map 330.9
+    o_tx_mode 287.9
   }
   rd2d_train_seq_x128 {
-    i_cal_done 295.4
-    i_cal_fail 296.1
-    i_cfg_pending 573.6
-    i_cfg_seen 601.3
-    i_drift_retrain 324.7
-    i_dsk_done 248.9
-    i_dsk_fail 1378.9
-    i_epoch_rst_n 645.3
-    i_eye_done 305.5
-    i_eye_fail 322.6
-    i_fab_down 358.9
-    i_marker_latency 275.9
-    i_marker_seen 791.6
-    i_marker_sent 914.3
+    i_cal_done 299.1
+    i_cal_fail 308.7
+    i_cfg_pending 737.4
+    i_cfg_seen 722.5
+    i_drift_retrain 353.3
+    i_dsk_done 240.9
+    i_dsk_fail 1387.5
+    i_epoch_rst_n 644.2
+    i_eye_done 291.7
+    i_eye_fail 321.8
+    i_fab_down 340.1
+    i_marker_latency 255.9
+    i_marker_seen 772.5
+    i_marker_sent 1007.2
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 300.4
-    i_rst_n 1029.7
-    i_sb_msg 274.9
-    i_sb_msg_ready 935.4
-    i_sb_msg_valid 369.6
-    i_sb_partner_new 399.7
-    i_sb_up 369.3
-    i_sw_retrain 536.4
-    o_active 1112.0
-    o_cal_start 697.5
-    o_cfg 246.9
-    o_credit_init 672.6
-    o_credit_load 545.2
-    o_dsk_exclude 728.7
-    o_dsk_start 434.1
-    o_ev_retrain 1001.8
-    o_eye_start 336.6
-    o_failed 1182.8
-    o_linkup_cycles 1008.2
-    o_ll_ctrl 307.3
-    o_marker_req 998.8
-    o_mf_cnt 273.9
+    i_retry_retrain 309.8
+    i_rst_n 929.9
+    i_sb_msg 280.1
+    i_sb_msg_ready 906.8
+    i_sb_msg_valid 328.9
+    i_sb_partner_new 345.7
+    i_sb_up 298.4
+    i_sw_retrain 492.1
+    o_active 1092.0
+    o_cal_start 693.1
+    o_cfg 287.2
+    o_credit_init 653.2
+    o_credit_load 573.3
+    o_dsk_exclude 730.2
+    o_dsk_start 427.5
+    o_ev_retrain 1000.6
+    o_eye_start 282.0
+    o_failed 1171.2
+    o_linkup_cycles 984.0
+    o_ll_ctrl 366.6
+    o_marker_req 925.6
+    o_mf_cnt 250.7
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
-    o_rate 1103.4
-    o_rx_enable 399.0
-    o_rx_map 353.1
-    o_rx_place 564.4
-    o_sb_msg 980.7
-    o_sb_msg_valid 602.3
-    o_state 1048.6
+    o_rate 1112.0
+    o_rx_enable 448.5
+    o_rx_map 339.5
+    o_rx_place 569.2
+    o_sb_msg 980.2
+    o_sb_msg_valid 618.6
+    o_state 1030.3
     o_track_enable 231.7
-    o_tx_map 351.8
-    o_tx_mode 260.3
-    o_tx_place 290.9
+    o_tx_map 352.2
+    o_tx_mode 282.5
+    o_tx_place 262.5
   }
 }
 # Most delay from an input group to an output group without a register, in ps.
 set ::port_through {
   rd2d_bond_xbar {
-    {i_mod_rx_flit o_stk_rx_flit 321.7}
-    {i_mod_rx_flit_valid o_stk_rx_flit_valid 474.9}
-    {i_mod_rx_slot o_stk_rx_flit_valid 475.3}
-    {i_mod_tx_flit_en o_stk_flit_en 394.3}
-    {i_mod_tx_slot o_mod_tx_flit 1158.4}
-    {i_mod_tx_slot o_stk_flit_en 410.0}
-    {i_stk_tx_flit o_mod_tx_flit 883.9}
+    {i_mod_rx_flit o_stk_rx_flit 312.3}
+    {i_mod_rx_flit_valid o_stk_rx_flit_valid 509.9}
+    {i_mod_rx_slot o_stk_rx_flit_valid 507.1}
+    {i_mod_tx_flit_en o_stk_flit_en 468.8}
+    {i_mod_tx_slot o_mod_tx_flit 1120.9}
+    {i_mod_tx_slot o_stk_flit_en 487.2}
+    {i_stk_tx_flit o_mod_tx_flit 822.7}
   }
   rd2d_clk_cal {
-    {i_step_allow o_drift_step 405.7}
-    {i_track_enable o_drift_step 396.5}
+    {i_step_allow o_drift_step 419.6}
+    {i_track_enable o_drift_step 388.1}
   }
   rd2d_deskew {
-    {i_lane_exclude o_lane_fail 521.0}
-    {i_rx_data o_word 971.7}
+    {i_lane_exclude o_lane_fail 537.4}
+    {i_rx_data o_word 960.6}
   }
   rd2d_deskew_x128 {
-    {i_lane_exclude o_lane_fail 650.1}
-    {i_rx_data o_word 952.6}
+    {i_lane_exclude o_lane_fail 657.1}
+    {i_rx_data o_word 972.4}
   }
   rd2d_flit_rx {
-    {i_exp_seq o_lock_drop 569.0}
-    {i_lat_det o_chk_force 734.4}
-    {i_lat_det o_lock_drop 520.9}
-    {i_ll_ctrl o_chk_force 625.6}
-    {i_ll_ctrl o_chk_valid 318.9}
-    {i_ll_ctrl o_lock_drop 412.1}
-    {i_lock_drop o_chk_force 213.4}
+    {i_exp_seq o_lock_drop 695.9}
+    {i_lat_det o_chk_force 1135.0}
+    {i_lat_det o_lock_drop 641.1}
+    {i_ll_ctrl o_chk_force 1055.6}
+    {i_ll_ctrl o_chk_valid 271.4}
+    {i_ll_ctrl o_lock_drop 561.7}
+    {i_lock_drop o_chk_force 493.9}
   }
   rd2d_flit_tx {
-    {i_ar_valid o_ar_pop 771.4}
-    {i_ar_valid o_aw_pop 782.0}
-    {i_ar_valid o_r_pop 889.8}
-    {i_ar_valid o_s_pop 933.8}
-    {i_ar_valid o_w_pop 921.9}
-    {i_aw_valid o_ar_pop 776.7}
-    {i_aw_valid o_aw_pop 787.2}
-    {i_aw_valid o_r_pop 895.0}
-    {i_aw_valid o_s_pop 939.0}
-    {i_aw_valid o_w_pop 927.2}
-    {i_b_valid o_b_pop 389.8}
-    {i_body_kind o_marker_sent 642.3}
-    {i_flit_en o_ar_pop 575.7}
-    {i_flit_en o_aw_pop 586.2}
-    {i_flit_en o_marker_sent 297.3}
-    {i_flit_en o_r_pop 694.0}
-    {i_flit_en o_s_pop 738.0}
-    {i_flit_en o_w_pop 726.2}
-    {i_half_rate o_marker_sent 562.4}
-    {i_ll_ctrl o_ar_pop 749.2}
-    {i_ll_ctrl o_aw_pop 759.7}
-    {i_ll_ctrl o_b_pop 675.9}
-    {i_ll_ctrl o_r_pop 867.5}
-    {i_ll_ctrl o_s_pop 911.5}
-    {i_ll_ctrl o_w_pop 899.7}
-    {i_mf_cnt o_marker_sent 640.2}
-    {i_pack_ready o_ar_pop 948.5}
-    {i_pack_ready o_aw_pop 959.0}
-    {i_pack_ready o_r_pop 1066.8}
-    {i_pack_ready o_s_pop 1110.8}
-    {i_pack_ready o_w_pop 1099.0}
-    {i_r o_r_pop 853.3}
-    {i_r o_s_pop 897.3}
-    {i_r o_w_pop 885.5}
-    {i_r_valid o_ar_pop 822.9}
-    {i_r_valid o_aw_pop 833.5}
-    {i_r_valid o_r_pop 941.3}
-    {i_r_valid o_s_pop 985.2}
-    {i_r_valid o_w_pop 973.4}
-    {i_rst_n o_ar_pop 817.7}
-    {i_rst_n o_aw_pop 828.2}
-    {i_rst_n o_b_pop 744.4}
-    {i_rst_n o_r_pop 936.0}
-    {i_rst_n o_s_pop 980.0}
-    {i_rst_n o_w_pop 968.1}
-    {i_s o_r_pop 853.8}
-    {i_s o_s_pop 897.7}
-    {i_s o_w_pop 885.9}
-    {i_s_valid o_ar_pop 824.7}
-    {i_s_valid o_aw_pop 835.2}
-    {i_s_valid o_r_pop 943.0}
-    {i_s_valid o_s_pop 987.0}
-    {i_s_valid o_w_pop 975.2}
-    {i_w o_r_pop 874.8}
-    {i_w o_s_pop 918.8}
-    {i_w o_w_pop 907.0}
-    {i_w_valid o_ar_pop 833.9}
-    {i_w_valid o_aw_pop 844.4}
-    {i_w_valid o_r_pop 952.2}
-    {i_w_valid o_s_pop 996.2}
-    {i_w_valid o_w_pop 984.4}
+    {i_ar_valid o_ar_pop 748.8}
+    {i_ar_valid o_aw_pop 751.8}
+    {i_ar_valid o_r_pop 1001.7}
+    {i_ar_valid o_s_pop 1009.0}
+    {i_ar_valid o_w_pop 977.1}
+    {i_aw_valid o_ar_pop 765.0}
+    {i_aw_valid o_aw_pop 767.9}
+    {i_aw_valid o_r_pop 1017.9}
+    {i_aw_valid o_s_pop 1025.1}
+    {i_aw_valid o_w_pop 993.3}
+    {i_b_valid o_b_pop 523.3}
+    {i_body_kind o_marker_sent 734.9}
+    {i_flit_en o_ar_pop 480.6}
+    {i_flit_en o_aw_pop 483.5}
+    {i_flit_en o_marker_sent 337.0}
+    {i_flit_en o_r_pop 733.5}
+    {i_flit_en o_s_pop 740.7}
+    {i_flit_en o_w_pop 708.9}
+    {i_half_rate o_marker_sent 686.0}
+    {i_ll_ctrl o_ar_pop 687.3}
+    {i_ll_ctrl o_aw_pop 690.3}
+    {i_ll_ctrl o_b_pop 591.6}
+    {i_ll_ctrl o_r_pop 940.2}
+    {i_ll_ctrl o_s_pop 947.5}
+    {i_ll_ctrl o_w_pop 915.6}
+    {i_mf_cnt o_marker_sent 750.2}
+    {i_pack_ready o_ar_pop 902.5}
+    {i_pack_ready o_aw_pop 905.4}
+    {i_pack_ready o_r_pop 1155.4}
+    {i_pack_ready o_s_pop 1162.6}
+    {i_pack_ready o_w_pop 1130.8}
+    {i_r o_r_pop 1022.2}
+    {i_r o_s_pop 1029.4}
+    {i_r o_w_pop 997.6}
+    {i_r_valid o_ar_pop 816.4}
+    {i_r_valid o_aw_pop 819.4}
+    {i_r_valid o_r_pop 1069.3}
+    {i_r_valid o_s_pop 1076.6}
+    {i_r_valid o_w_pop 1044.7}
+    {i_rst_n o_ar_pop 775.6}
+    {i_rst_n o_aw_pop 778.6}
+    {i_rst_n o_b_pop 679.9}
+    {i_rst_n o_r_pop 1028.5}
+    {i_rst_n o_s_pop 1035.8}
+    {i_rst_n o_w_pop 1003.9}
+    {i_s o_r_pop 1037.3}
+    {i_s o_s_pop 1044.6}
+    {i_s o_w_pop 1012.7}
+    {i_s_valid o_ar_pop 790.8}
+    {i_s_valid o_aw_pop 793.7}
+    {i_s_valid o_r_pop 1043.7}
+    {i_s_valid o_s_pop 1050.9}
+    {i_s_valid o_w_pop 1019.1}
+    {i_w o_r_pop 1026.6}
+    {i_w o_s_pop 1033.9}
+    {i_w o_w_pop 1002.0}
+    {i_w_valid o_ar_pop 802.7}
+    {i_w_valid o_aw_pop 805.7}
+    {i_w_valid o_r_pop 1055.6}
+    {i_w_valid o_s_pop 1062.9}
+    {i_w_valid o_w_pop 1031.0}
   }
   rd2d_proto {
     {i_fab_rst_n o_m_axi_arvalid 975.0}
@@ -860,9 +860,9 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5085.0}
+    {i_cnt_sb_retx o_apb_prdata 5073.6}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4838.4}
+    {i_sb_up o_apb_prdata 4817.1}
   }
   rd2d_regs_x128 {
     {i_apb_paddr o_apb_prdata 3750.0}
@@ -873,23 +873,22 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5085.0}
+    {i_cnt_sb_retx o_apb_prdata 5073.6}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4838.4}
+    {i_sb_up o_apb_prdata 4817.1}
   }
   rd2d_retry {
-    {i_chk_crc_ok o_chk_accept 516.4}
-    {i_chk_drop o_chk_accept 739.6}
-    {i_chk_force o_chk_accept 36.6}
-    {i_chk_kind o_chk_accept 746.8}
-    {i_chk_seq o_chk_accept 773.2}
-    {i_chk_valid o_chk_accept 319.7}
-    {i_ll_ctrl o_chk_accept 506.4}
+    {i_chk_crc_ok o_chk_accept 520.8}
+    {i_chk_drop o_chk_accept 730.2}
+    {i_chk_kind o_chk_accept 731.8}
+    {i_chk_seq o_chk_accept 764.6}
+    {i_chk_valid o_chk_accept 332.3}
+    {i_ll_ctrl o_chk_accept 487.8}
   }
   rd2d_train_seq {
-    {i_eye_fail o_dsk_exclude 479.7}
+    {i_eye_fail o_dsk_exclude 466.4}
   }
   rd2d_train_seq_x128 {
-    {i_eye_fail o_dsk_exclude 406.1}
+    {i_eye_fail o_dsk_exclude 408.5}
   }
 }
