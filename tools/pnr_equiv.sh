@@ -49,15 +49,19 @@ done
 # Synthesis removes a macro whose read data reach nothing (the W receive
 # buffer's column that holds only the last bit, in the single-stack protocol
 # unit). Each macro of the reference that the routed netlist lacks is taken out
-# of the reference, and its read data become an input of both designs that the
-# routed netlist leaves unread. The check then holds for every value of that
-# data, so it proves that nothing reads it rather than assuming so.
-python3 - "$work/in/ref.v" "$work/in/routed.v" "${libs[@]}" > "$work/freed.txt" <<'PYTHON' \
-  || fail 4 "unread macros not freed, see $work/freed.txt"
+# of the reference and of the synthesis stages that guide the check, and its
+# read data become an input of every design, which the routed netlist leaves
+# unread. The check then holds for every value of that data, so it proves that
+# nothing reads it rather than assuming so.
+rm -rf "$work/in/hints"
+python3 - "$module" "$work/in/ref.v" "$work/in/routed.v" "$work/in/stages" "$work/in/hints" "${libs[@]}" \
+  > "$work/freed.txt" <<'PYTHON' || fail 4 "unread macros not freed, see $work/freed.txt"
 import re
+import shutil
 import sys
+from pathlib import Path
 
-ref_path, routed_path, *lib_paths = sys.argv[1:]
+module, ref_path, routed_path, stage_dir, hint_dir, *lib_paths = sys.argv[1:]
 
 # output buses of each macro and their widths
 outputs = {}
@@ -81,53 +85,84 @@ for path in lib_paths:
 
 instance = re.compile(r"^\s*(" + "|".join(map(re.escape, outputs)) + r")\s+(\\\S+|[\w$]+)\s*\(")
 
+
 def instances(lines):
     return {match[2]: number for number, line in enumerate(lines) if (match := instance.match(line))}
 
-ref_lines = open(ref_path).read().split("\n")
-routed_lines = open(routed_path).read().split("\n")
-kept = set(instances(routed_lines))
-strays = kept - set(instances(ref_lines))
-if strays:
-    sys.exit(f"macros of the routed netlist that the reference lacks: {' '.join(sorted(strays))}")
-freed = []
-for name, start in sorted(instances(ref_lines).items(), key=lambda item: item[1], reverse=True):
-    if name in kept:
-        continue
-    cell = instance.match(ref_lines[start])[1]
-    end = start
-    while ref_lines[end].strip() != ");":
-        end += 1
-    body = " ".join(ref_lines[start + 1:end])
-    assigns = []
-    for pin, width in outputs[cell].items():
-        connection = re.search(r"\." + pin + r"\((.*?)\)\s*(,|$)", body)
-        if not connection or not connection[1].strip():
-            continue
-        port = f"free_{len(freed)}_{pin}"
-        freed.append((port, width, name, pin))
-        assigns.append(f"  assign {connection[1].strip()} = {port};")
-    ref_lines[start:end + 1] = assigns
 
-def add_ports(lines, ports):
+def connections(text):
+    # pin name to connection, over the text between the instance's parentheses
+    pins = {}
+    for match in re.finditer(r"\.(\w+)\s*\(", text):
+        depth, position = 1, match.end()
+        while depth:
+            depth += {"(": 1, ")": -1}.get(text[position], 0)
+            position += 1
+        pins[match[1]] = text[match.end():position - 1].strip()
+    return pins
+
+
+def free(lines, names):
+    found = instances(lines)
+    for name, start in sorted(((name, found[name]) for name in names if name in found),
+                              key=lambda item: item[1], reverse=True):
+        cell = instance.match(lines[start])[1]
+        end = start
+        while not lines[end].rstrip().endswith(");"):
+            end += 1
+        text = " ".join(lines[start:end + 1])
+        pins = connections(text[instance.match(text).end():])
+        lines[start:end + 1] = [f"  assign {pins[pin]} = {ports[(name, pin)][0]};"
+                                for pin in outputs[cell] if pins.get(pin)]
+
+
+def add_ports(lines):
+    header = re.compile(r"^module\s+" + re.escape(module) + r"\s*\(")
     for number, line in enumerate(lines):
-        if line.startswith("module "):
-            names = ", ".join(port for port, *_ in ports)
-            lines[number] = re.sub(r"\(", f"({names}, ", line, count=1)
+        if header.match(line):
+            names = ", ".join(port for port, _ in ports.values())
+            lines[number] = line.replace("(", f"({names}, ", 1)
             end = number
             while not lines[end].rstrip().endswith(");"):
                 end += 1
-            declarations = [f"  input [{width - 1}:0] {port};" for port, width, *_ in ports]
-            lines[end + 1:end + 1] = declarations
+            lines[end + 1:end + 1] = [f"  input [{width - 1}:0] {port};" for port, width in ports.values()]
             return
-    sys.exit("no module line")
+    sys.exit(f"no module {module}")
 
-if freed:
-    add_ports(ref_lines, freed)
-    add_ports(routed_lines, freed)
-    open(ref_path, "w").write("\n".join(ref_lines))
-    open(routed_path, "w").write("\n".join(routed_lines))
-for port, width, name, pin in freed:
+
+def read(path):
+    return open(path).read().split("\n")
+
+
+def write(path, lines):
+    open(path, "w").write("\n".join(lines))
+
+
+ref_lines = read(ref_path)
+routed_lines = read(routed_path)
+golden = set(instances(ref_lines))
+kept = set(instances(routed_lines))
+if kept - golden:
+    sys.exit(f"macros of the routed netlist that the reference lacks: {' '.join(sorted(kept - golden))}")
+missing = sorted(golden - kept)
+ports = {}
+for name in missing:
+    cell = instance.match(ref_lines[instances(ref_lines)[name]])[1]
+    for pin, width in outputs[cell].items():
+        ports[(name, pin)] = (f"free_{len(ports)}_{pin}", width)
+if ports:
+    free(ref_lines, missing)
+    add_ports(ref_lines)
+    write(ref_path, ref_lines)
+    add_ports(routed_lines)
+    write(routed_path, routed_lines)
+    shutil.copytree(stage_dir, hint_dir)
+    for stage in sorted(Path(hint_dir).glob("*.v")):
+        lines = read(stage)
+        free(lines, missing)
+        add_ports(lines)
+        write(stage, lines)
+for (name, pin), (port, _) in ports.items():
     print(f"{name} {pin} -> {port}")
 PYTHON
 
@@ -165,7 +200,11 @@ quoted_libs=$(printf "'%s', " "${libs[@]}")
   if [ ${#clocks[@]} -gt 1 ]; then
     echo "control_rule: off"
   fi
-  echo "hints: ['in/stages']"
+  if [ -d "$work/in/hints" ]; then
+    echo "hints: ['in/hints']"
+  else
+    echo "hints: ['in/stages']"
+  fi
   echo "budget_wall_s: 2400"
   echo "report_json: 'report.json'"
 } > "$work/job.yaml"
