@@ -74,6 +74,12 @@ export HOLD_SLACK_MARGIN = 10
 ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
 export HOLD_SLACK_MARGIN = 25
 endif
+# With 10 ps the flit transmitter ended 1.1 ps short of hold at BC from an
+# input (i_body_slots) to the covered flags, whose clock arrives 10 ps after the
+# reference register there, so it is repaired to 25 ps as well.
+ifeq ($(DESIGN_NICKNAME),rd2d_flit_tx)
+export HOLD_SLACK_MARGIN = 25
+endif
 export TNS_END_PERCENT = 100
 # The stock repair after the clock tree is skipped, because it would run
 # before the port delays are moved to the tree. The hook repairs instead.
