@@ -57,10 +57,10 @@ export PLACE_DENSITY ?= 0.55
 # track of the die edge can hold, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The check handshake runs through rd2d_retry from i_chk_force to o_chk_accept
-# with about 120 ps of its budget, less than two port buffers and the gates
-# between them take, so only the inputs of that unit are buffered. Without
-# input buffers its hold repair ran past its buffer limit.
+# The check handshake runs straight through rd2d_retry to o_chk_accept with
+# little of the period, so only the inputs of that unit are buffered, which
+# keeps a second port buffer off those paths. Without input buffers its hold
+# repair ran past its buffer limit.
 ifeq ($(DESIGN_NICKNAME),rd2d_retry)
 export BUFFER_PORTS_ARGS = -inputs
 endif
