@@ -42,9 +42,6 @@ crypto build that are not built or not run:
   the cipher and GHASH units as black boxes or registers, has been
   synthesized (see Verification). The area and timing of the crypto build
   are therefore not known.
-- ``make gate`` and ``make xstart`` were not run on this tree's netlist of
-  the top, which the crypto build changed with ``CRYPTO`` of 0 as well.
-  ``make synth`` and ``make synth-bonded`` were (README, Measured results).
 - The coverage of the new and changed RTL in the two-die crypto benches, the
   formal proof that no entry of an epoch is committed before its MACs check,
   and its concurrent form in the simulator are not done. The crypto benches
@@ -59,17 +56,21 @@ Missed targets and weaknesses
 =============================
 
 - Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 44 ps (``make synth``), the fabric clock with 173 ps and the
-  sideband clock with 2,030 ps. The bonded top (``make synth-bonded``) meets
-  the link clock with 49 ps, the fabric clock with 89 ps and the sideband
-  clock with 1,902 ps. Synthesis trades slack for area against its own
-  estimate, so these figures move by up to 140 ps between small changes, and
-  neither margin is proven against the next change. The protocol unit with
-  two stacks, synthesized alone under the unit constraints, misses the link
-  clock by 31 ps and the fabric clock by 13 ps (199,817 cells), its worst
-  link path from the unit's input ports into the AR buffer and its worst
-  fabric path from the B merge turn to the per-id counters of the
-  subordinate port. In the bonded top both paths meet the clocks.
+  corner with 42 ps (``make synth``, 473,632 cells), the fabric clock with
+  140 ps and the sideband clock with 2,240 ps. Synthesis trades slack for
+  area against its own estimate, so these figures move by up to 140 ps
+  between small changes, and the margin is not proven against the next
+  change.
+- Synthesis of the bonded top (``make synth-bonded``, 894,249 cells) misses
+  the link clock by 129.1 ps at the slow corner, and meets the fabric clock
+  with 134 ps and the sideband clock with 1,939 ps. The worst path is the
+  saturating add of the register file's held counter of stack 1
+  (``cnt_held_r`` of ``rd2d_regs``), whose carry and saturation run through
+  about 30 gates, the last of them a single inverter driving 36 loads
+  (288 ps). The same counters miss by 18.2 ps in the bonded register unit
+  synthesized alone, and its layout (``rd2d_regs_x128``, ``make pnr``) meets
+  setup with 241.3 ps, so the synthesized top and not the laid-out unit
+  misses.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
@@ -183,50 +184,40 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
-- Layout: the protocol unit has not been laid out with the present send
-  queues of W, R and S, which read each output port from a RAM of its own.
-  Its last layout missed setup at WC by 232.7 ps, and with two stacks by
-  542.6 ps at WC and 95.4 ps at BC (``make pnr``), on the send queue's loop
-  through the packer: from the pop input (``i_txq_s_pop`` and
-  ``i_txq_w_pop``) to the read address of the queue's macros, and from the
-  read select of the queue's two banks to the queue output (``o_txq_s``,
-  165.1 ps short in the x64 unit). The present queues have no read select,
-  and the pop reaches the read address through one select per port. In the
-  unit's synthesis (its step of ``make synth``) the path from the pop to the
-  macros' read address is only 27 to 29 ps shorter than with the earlier
-  queues, most of it being the pop's own load and the drive of the address
-  to the 24 to 26 macros of a port, so the pop's half of the loop can be
-  expected to miss again after layout.
-- Synthesis of ``rd2d_proto`` alone (its step of ``make synth``) misses the
-  link clock by 41.0 ps, from the pop input of the AR send queue
-  (``i_txq_ar_pop``) to its published Gray pointer, and the fabric clock by
-  4.4 ps, from the B receive buffer's read pointer to the subordinate's
-  pending flags. With two stacks (its step of ``make synth-bonded``) it
-  misses the link clock by 38.0 ps, on the write of stack 1's B receive
-  buffer. None of these paths passes through the W, R or S send queues. The
-  slack of such paths moves by up to about 100 ps when logic elsewhere in
-  the unit changes, because synthesis maps the unit anew.
-- Layout: the routed netlist of the x64 protocol unit was not proved equal
-  to its source. Synthesis removed the two macros of the last column of the
-  W receive buffer, from which the source reads one bit each, and the
-  equivalence checker stopped without a verdict at their boxes.
+- Layout: the protocol unit misses setup at WC by 66.1 ps, and with two
+  stacks by 210.6 ps at WC and 45.3 ps at BC (``make pnr``), on the send
+  queues' loop through the packer. In the x64 unit the valid of a queue's
+  first port, which compares the head bank's Gray pointers and selects by the
+  head, misses its output budget by 66.1 ps (``o_txq_r_valid``), the pop
+  misses the read address of the S queue's macros by 33.1 ps, and the
+  queue's data miss ``o_txq_s`` by 8.5 ps. With two stacks the pop misses by
+  210.6 ps, the data by 147.1 ps and the valid by 163.5 ps, most of it in
+  repeaters across the larger die. The loop has had its two attempts (the
+  queues' RAM per port, and the tree built without the port delays), so a
+  fix needs the RTL or the split into units: each bank's Gray compare
+  registered ahead of the valid, the pop made earlier in the packer or the
+  address select split per group of macros, and for two stacks each stack's
+  queues kept beside their own ports ("Layout and sign-off", Results).
+- Layout: ``rd2d_proto_x128`` misses the fabric clock at WC by 60.6 ps from
+  ``i_s_axi_arlen`` to the subordinate's length table (``make pnr``). The
+  port budget gives that input a split of 1,381.0 ps, because synthesis of
+  the bonded top places inverters after the chip input, and the budget takes
+  them for logic of the top, so the unit is left less of the period than the
+  chip input's arrival of 450 ps would leave it.
+- Synthesis of units alone under the unit constraints misses some paths
+  that their layouts meet. ``rd2d_proto`` (its step of ``make synth``) misses the fabric clock
+  by 59.1 ps from ``i_s_axi_arid`` to the subordinate's read head, with the
+  input driving 66 loads unbuffered, and its layout meets that path with
+  197.3 ps. With two stacks (``make synth-bonded``) it misses the link clock
+  by 41.8 ps from the R queue's pop to its Gray pointer and the fabric clock
+  by 53.0 ps on the same input path. ``rd2d_flit_rx`` misses the link clock
+  by 67.7 ps from its reset input, and the bonded sequencer by 40.9 ps from
+  its reset input, and the layouts of both meet setup. The slack of such paths moves by up to about 100 ps when
+  logic elsewhere in the unit changes, because synthesis maps the unit anew.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
-  meet hold.
-- Layout: eleven units were laid out with the port budgets written before
-  the final RTL of the sequencer, packer and protocol unit, and were not laid
-  out again. The budgets as they stand tighten a limit of six of them by
-  more than their setup slack (``rd2d_regs``, ``rd2d_sideband``,
-  ``rd2d_flit_rx``, ``rd2d_bond_xbar``, ``rd2d_regs_x128`` and
-  ``rd2d_retry``), so their layouts are not shown to meet them ("Layout and
-  sign-off", Results).
-- Layout: ``rd2d_retry`` missed setup at WC by 0.2 ps on the path from
-  ``i_chk_force`` straight to ``o_chk_accept``, the middle of the check
-  handshake from the flit receiver through the replay unit and back, when
-  the port budgets left it 122.0 ps. The RTL no longer has that path,
-  because the forced drop is applied by the receiver and kept off the
-  replay unit's accept. The port budgets were not made again since, so
-  they still time the path, and neither unit was laid out again.
+  meet hold, and the flit transmitter a hold repair margin of 25 ps to meet
+  hold at BC.
 - The replay unit testbench and the replay unit proof hold ``i_chk_force``
   low, so the replay unit's handling of a forced drop (no accept, a NAK,
   the ack still taken) is checked only by the ``flit_rx_lock`` tests, which
@@ -237,10 +228,10 @@ Missed targets and weaknesses
   done are low when the rate step ends, not that a handshake took place, so
   mutant ``M35`` (the request never rises) is caught only by the two-die
   test ``top_drift_headroom``, which its row names.
-- The gate-level ``make gate`` run of the synthesized top takes about 20
-  minutes of processor time and took 54 minutes of wall-clock time on a
-  loaded machine, so it runs outside continuous integration. It and ``make
-  xstart`` passed on this tree's netlist.
+- The gate-level ``make gate`` run of the synthesized top takes about 15
+  minutes of processor time (856 s on this tree's netlist), so it runs
+  outside continuous integration. It and ``make xstart`` passed on this
+  tree's netlist of the x64 top. Neither was run on the bonded top.
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
   of die A read die B's ports. That watch, ``watch_beats`` of the bonded
