@@ -57,10 +57,10 @@ export PLACE_DENSITY ?= 0.55
 # track of the die edge can hold, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The check handshake runs through rd2d_retry from i_chk_force to o_chk_accept
-# with about 120 ps of its budget, less than two port buffers and the gates
-# between them take, so only the inputs of that unit are buffered. Without
-# input buffers its hold repair ran past its buffer limit.
+# The check handshake runs straight through rd2d_retry to o_chk_accept with
+# little of the period, so only the inputs of that unit are buffered, which
+# keeps a second port buffer off those paths. Without input buffers its hold
+# repair ran past its buffer limit.
 ifeq ($(DESIGN_NICKNAME),rd2d_retry)
 export BUFFER_PORTS_ARGS = -inputs
 endif
@@ -72,6 +72,12 @@ export HOLD_SLACK_MARGIN = 10
 # an output (o_txq_w) after detailed routing, though the repair on global-route
 # wires had left it 10 ps, so that unit is repaired to 25 ps.
 ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
+export HOLD_SLACK_MARGIN = 25
+endif
+# With 10 ps the flit transmitter ended 1.1 ps short of hold at BC from an
+# input (i_body_slots) to the covered flags, whose clock arrives 10 ps after the
+# reference register there, so it is repaired to 25 ps as well.
+ifeq ($(DESIGN_NICKNAME),rd2d_flit_tx)
 export HOLD_SLACK_MARGIN = 25
 endif
 export TNS_END_PERCENT = 100
