@@ -1622,7 +1622,7 @@ alone.
        ``top_bond_partner_reset``, ``top_bond_shared_x32`` and
        ``top_bond_d_unequal``
 
-Every other two-die test (123 of 163) runs only under ``make regress``, in
+Every other two-die test (136 of 176) runs only under ``make regress``, in
 both builds. These are the seed, rate, width and workload variants, the
 figures of the bonded and crypto builds, and most crypto tests. The design
 review rows whose two-die test is among them are DR5 and DR10

@@ -301,7 +301,7 @@ endtask
 task automatic txq_watch_inputs(int die);
   int waiting[3] = '{0, 0, 0};
   forever begin
-    @(posedge env.mgr[die].vif.clk);
+    die_edges("fab", die);
     for (int c = 0; c < 3; c++) begin
       logic offered = c == 0 ? env.mgr[die].vif.wvalid : c == 1 ? env.mem[die].vif.rvalid : env.src[die].vif.tvalid;
       logic taken = c == 0 ? env.mgr[die].vif.wready : c == 1 ? env.mem[die].vif.rready : env.src[die].vif.tready;
