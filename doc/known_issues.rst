@@ -441,7 +441,15 @@ The crypto tests below fail on the tree that wires the crypto units into
 Failing in the coverage build
 =============================
 
-No test is listed as failing in the coverage build.
+- ``top_latency_channels``: under Verilator the test's prediction of the
+  B->A R and stream deliveries comes out as time 0 in some rounds at x64 and
+  at x32, because the rising fabric edges that it logs for die A do not
+  reach the predicted delivery, while the same test passes in the simulator
+  on every delivery. The design is not suspected, since the measured
+  latencies are those of the simulator run, but the cause in the testbench
+  was not found. It fails with the message ``expected delivered at 0 from
+  the stages of Low-latency mode``. It is not in the coverage subset of
+  continuous integration.
 
 Mutants that cannot be caught
 =============================
