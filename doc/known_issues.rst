@@ -143,28 +143,22 @@ Missed targets and weaknesses
   start with both turns at stack 0 and must not span a link reset. It runs
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
-- Continuous integration on two cores misses its 100 minutes. A run of
-  ``.ci/run`` pinned to two cores (``nproc`` gives 2), on a clean clone of a
-  tree of this release one RTL change before the last, had not finished
-  after 98 minutes: the proofs were done, 85 of the simulator subset's tests
-  and 15 of the coverage subset's 25 had run, and the mutants and Verilator
-  lint had not started. The other six cores ran layouts, simulations and
-  the six-core run meanwhile, so the figure is that of a loaded machine, but
-  the run on a tree of the release before took 91 minutes under similar
-  load, and this tree adds unit tests and wider receive buffers to every
-  coverage build. The subsets were not cut down this time.
-- ``make regress`` ran only its simulator part, as one run of every test of
-  ``dv/tests.txt`` (``make test``) on a tree of this release before its last
-  two RTL changes: 292 passed, the listed failures of the bonded crypto
-  link-up time and of ``top_crypt_every_epoch`` (processor-time limit), and
-  two that were fixed afterwards, ``top_crypt_straddle_hold`` (its
-  scoreboard's detection) and ``top_train_reset_attempts1`` (its known-issue
-  item). The last two RTL changes, the register before the training epoch's
-  synchronizer and the held ``EPOCH`` of the packer, were followed by the
-  packer's unit tests and eight crypto and plain two-die tests, and by the
-  simulator subset of continuous integration, not by a whole simulator run.
-  The coverage part was not run, so the coverage of the crypto benches and
-  of the tests outside the coverage subset is not measured.
+- Continuous integration misses its aim of half an hour. On two pinned
+  cores (``.ci/run``, ``nproc`` giving 2) it took 67 minutes (4,037 s),
+  within the limit of 100 minutes, and it was not run on every core of the
+  machine on this tree. Its subsets leave to ``make regress`` the two-die
+  tests that README names, the mixed-build coverage bench with its cover
+  point ``c_fail_build``, the Verilator lint of the bonded crypto build and
+  the mutant rows proved by equivalence.
+- ``make regress`` on this tree: its simulator part (every test of
+  ``dv/tests.txt``) ran on the tree before the last three test changes and
+  gave 308 passed, the four listed failures (the bonded crypto link-up time
+  and ``top_crypt_every_epoch``) and three partner-restart tests that failed
+  because of their own reset timing. The tests were mended
+  (``top_restart_deskew``, ``top_restart_thrice``,
+  ``top_bond_restart_deskew``) and pass, and the four send-queue tests whose
+  fabric-edge wait changed pass as well, each rerun alone. Its mutant part
+  passed (87 rows). COVERAGE_PART
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
@@ -178,10 +172,10 @@ Missed targets and weaknesses
   assignments and instances, which carry no line or branch points, so the
   target cannot be measured on them. 19 of the 20 bonded cover points were
   hit in that run, and ``c_fail_build``, the twentieth, in the coverage
-  subset of continuous integration. ``c_held_deterministic`` and
+  run of the mixed-build bench. ``c_held_deterministic`` and
   ``rd2d_proto_held`` were added after that run and were not measured in the
   coverage build of the full regression (see the item above). The simulator
-  runs of ``top_bond_stack_errors_det``, which the coverage subset includes,
+  runs of ``top_bond_stack_errors_det``, which ``make regress`` runs,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
 - Layout: the protocol unit misses setup at WC by 66.1 ps, and with two

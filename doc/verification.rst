@@ -1676,13 +1676,24 @@ job slots and a thread per core oversubscribed the machine. On two two-die
 tests this cut the processor time by a third and left the logs unchanged
 (the figures are given with the tool settings).
 
-The present subsets have not been run whole on two cores. Their run time is
-estimated from the processor time of each job in the six-core run below
-(each test's ``cpu`` column, the build times of the coverage benches, the
-reports of the proofs, eqy and Verilator lint, and the wall-clock time of
-each mutant run on its slot). The estimate takes every job to hold one slot
-for its processor time, a coverage test to wait for every bench of its run,
-and each slot to take the longest job that is ready when it frees.
+The present subsets were run whole by ``.ci/run`` on a clean clone of this
+tree, as root with an empty ``HOME`` and ``CI`` set, pinned to two cores of
+this machine (``nproc`` gives 2) while the other six ran the regression. The
+run closed with 178 passed and 0 failed in 4,037 s (67 minutes). The steps
+took, each from its start on its slot: ``ci-coverage`` 3,817 s,
+``ci-test`` 945 s, Verilator lint 394 s, ``ci-mutants`` 357 s, the lane-map
+proof 232 s, the other six proofs 19 s to 53 s, slang 2 s and elaboration
+5 s. The coverage subset reached 1,861 of 1,995 lines (93.3%, 133 excluded),
+1,181 of 1,280 branches (92.3%, 26 excluded) and 82 of 83 cover points, with
+``c_fail_build`` left to ``make regress``.
+
+The subsets were sized before that run from an estimate, made from the
+processor time of each job in the six-core run below (each test's ``cpu``
+column, the build times of the coverage benches, the reports of the proofs,
+eqy and Verilator lint, and the wall-clock time of each mutant run on its
+slot). The estimate takes every job to hold one slot for its processor time, a
+coverage test to wait for every bench of its run, and each slot to take the
+longest job that is ready when it frees.
 
 .. list-table:: Estimated two-core run time, processor seconds
    :header-rows: 1
