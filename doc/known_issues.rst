@@ -158,7 +158,16 @@ Missed targets and weaknesses
   (``top_restart_deskew``, ``top_restart_thrice``,
   ``top_bond_restart_deskew``) and pass, and the four send-queue tests whose
   fabric-edge wait changed pass as well, each rerun alone. Its mutant part
-  passed (87 rows). COVERAGE_PART
+  passed (87 rows). Its coverage part did not run to its end. The two-die
+  benches are built one after another, each on every build slot, and the build
+  of the bonded crypto bench had not finished after 50 minutes, so the run was
+  stopped. A second run without the crypto benches (249 of the 315 tests) was
+  stopped as well, after 25 minutes of building the bonded bench. The coverage
+  figures of this tree are therefore those of the coverage subset of
+  continuous integration (README), and ``c_fail_build`` and the cover points
+  of every test outside that subset were not measured on this tree.
+  ``top_latency_channels`` was run in the coverage build alone and fails there
+  (Failing in the coverage build).
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
