@@ -1798,6 +1798,12 @@ request waiting for the wire.
   still pending. It is never acted on a second time.
 * Requests other than ``SBM_SESSION_QUERY`` and ``SBM_HELLO`` are ignored
   while the receiver holds no session of the partner.
+* ``SBM_VOID`` is taken by the sideband itself and never passed to the link
+  side, so it is always taken when new. It is answered with ``SBM_VOID`` and
+  payload 0. A reply to it matches when ``seq`` is that of the void and the
+  code is ``SBM_VOID`` or the code of the request that the void replaced,
+  because the partner answers a void that repeats a request it has taken
+  with the stored reply of that request.
 
 Sessions
 --------
@@ -1833,9 +1839,29 @@ it is down.
 A sideband reset alone leaves an active link in ``TS_ACTIVE``. If the partner
 is training, it restarts its attempt at ``TS_SB_UP``. A link-domain reset
 alone leaves the session, ``o_sb_up`` and the retransmission count as they
-are. Only the link-side mailboxes restart, so a message that one of them holds
-can be lost, and the link side sees the sideband down in its first 2 link
-clocks.
+are. The link-side mailboxes restart, so a message from the partner that one
+of them holds can be lost, and the link side sees the sideband down in its
+first 2 link clocks.
+
+Nothing that the link side handed to the sideband before a link-domain reset
+reaches the partner after it. The link domain raises a void request from its
+reset on and holds it until the sideband domain has answered, and it hands
+the sideband no message until that answer has been withdrawn. While the
+sideband domain sees the request, it:
+
+* drops a message from the link side that is not yet the outstanding
+  request, including one still crossing from the link domain;
+* drops an outstanding request from the link side that was never sent;
+* replaces an outstanding request from the link side that was sent at least
+  once with ``SBM_VOID``, with the same ``seq``, sent at once and then
+  retransmitted as any request until its reply arrives (see `Requests and
+  replies`_);
+* cuts short a frame of a request from the link side that is on the wire,
+  so the partner discards it. A frame whose last rising clock edge has gone
+  out is complete.
+
+The void request takes 4 to 8 sideband clocks and 4 to 6 link clocks. The
+next message from the link side waits while a void is outstanding.
 
 Message codes
 -------------
@@ -1858,6 +1884,10 @@ Payload bit positions are within the 48-bit payload. Unlisted bits are zero.
    * - ``SBM_HELLO``
      - 0x03
      - [7:0] session, [8] need
+   * - ``SBM_VOID``
+     - 0x04
+     - none. Replaces a request from the link side that a link-domain reset
+       abandoned (see `Sessions`_).
    * - ``SBM_CAPS``
      - 0x10
      - [1:0] requested rate, [2] ``FORCE_X32``, [3] fresh, [6:4] own attempt
@@ -1906,8 +1936,8 @@ A training message is acknowledged by a reply with the same code and payload
 Every attempt has a 3-bit epoch, counted up when the attempt sends its first
 ``SBM_CAPS``. The epoch is reset with the sideband domain and kept over a
 link-domain reset, so the attempt after a link-domain reset never has the
-epoch of the one it abandoned, whose messages the sideband may still
-deliver. A new session of the partner voids the epoch held from it. A die
+epoch of the one it abandoned, whose messages the partner may have taken
+before the reset. A new session of the partner voids the epoch held from it. A die
 goes past ``TS_CAPS`` only when it holds a partner ``SBM_CAPS`` that reports
 the die's own current epoch as received, so each die sends ``SBM_CAPS``
 again when a new partner epoch arrives.

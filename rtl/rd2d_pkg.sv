@@ -309,6 +309,7 @@ package rd2d_pkg;
   localparam logic [SB_CODE_W-1:0] SBM_SESSION_QUERY = 6'h01;
   localparam logic [SB_CODE_W-1:0] SBM_SESSION_INFO = 6'h02;
   localparam logic [SB_CODE_W-1:0] SBM_HELLO = 6'h03;
+  localparam logic [SB_CODE_W-1:0] SBM_VOID = 6'h04;
   localparam logic [SB_CODE_W-1:0] SBM_CAPS = 6'h10;
   localparam logic [SB_CODE_W-1:0] SBM_STEP = 6'h11;
   localparam logic [SB_CODE_W-1:0] SBM_MAP = 6'h12;
