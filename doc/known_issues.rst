@@ -331,19 +331,12 @@ Missed targets and weaknesses
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
 
-- Stream classes of the crypto build: the stream input classifies a packet
-  by the matchers that ``i_crypt_match`` carries when its first beat is
-  taken, and it takes packets while the link is not active. If the source of
-  that port shows the reset value for a while, as a shadowed setting does
-  after a reset of the link domain until the settings mirror has arrived, a
-  packet taken then goes to stream 1 whatever its TDEST, and is sent clear
-  if stream 1 is clear. The port should carry the setting that the
-  sequencer has agreed, and new packets may need to wait for it. The top
-  ties the port to the reset value until the crypto registers are part of
-  it. The wait for the first crossing of the matchers after a fabric reset
-  is not exercised by any test, because the link reset that follows a
-  fabric reset keeps the stream input closed for longer than one crossing
-  in the protocol testbench.
+- Stream classes of the crypto build: after a fabric reset the stream input
+  takes no packet before the agreed matchers have crossed to the fabric
+  side, but no test fails without that wait. The crypto benches of the
+  protocol unit (``proto_crypto``, ``proto_crypto_slow_link`` and
+  ``proto_x2_crypto``) passed with it removed, and the two-die tests were
+  not run that way.
 
 - Send unit of the crypto build (``rd2d_crypt_tx``): the header names the
   key set of stream 0 and of the stream whose slots the flit holds, but not
