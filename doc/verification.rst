@@ -3,9 +3,9 @@ Verification
 ============
 
 The block is verified at three levels. Murphi models check the replay
-protocol, the receive pipeline, the training handshake, the deal and merge
-turns of the bonded build and the epochs and keys of the crypto build, whose
-RTL is not built. Unit testbenches
+protocol, the receive pipeline, the training handshake, the sideband's requests
+across a link-domain reset, the deal and merge turns of the bonded build and
+the epochs and keys of the crypto build, whose RTL is not built. Unit testbenches
 check each unit against a model written from the specification. A two-die
 testbench joins two adapters through a behavioural PHY model and a lossy
 sideband channel, and a transaction-level model of the link predicts every
@@ -50,6 +50,16 @@ integration. Each was run on this design and finished with no error.
      - 2,861,643 states, 99 s on 8 threads sharing 2 cores
      - the mailbox crossings, remote register access, timing, the PHY units,
        rate and capability values other than fresh
+   * - ``model/sideband.m``
+     - requests of die A to die B in one session with their replies, one
+       frame on the wire each way, the mailbox crossing, the held message and
+       the outstanding request of A, a single-entry link-side mailbox at B,
+       message numbers modulo 4, two link-domain resets of A, unbounded frame
+       loss
+     - 92,520 states, 1 to 2 s on 8 threads sharing 1 core
+     - B's requests and A's replies, sessions and the sideband-domain reset,
+       remote register access, timing, including that of the crossings, and
+       message codes other than one link-side code and ``SBM_VOID``
    * - ``model/bond.m``
      - one direction, two in-order link stacks on two modules, a channel of 3
        single entries and a channel of bursts of 2, 3 and 1 beats, one entry
@@ -91,6 +101,18 @@ ACTIVE. Every ``SBM_CAPS`` that reaches a die past its capabilities exchange
 is taken as a restart of the partner, which is not counted, and the epoch
 is kept over a link-domain reset and reset with the sideband. It led to the quiet time after a sideband reset, the attempt epochs,
 and the final FAIL message.
+
+The sideband model checks that no message handed by A's link side before a
+link-domain reset reaches B's link side once A's sideband has seen the void
+request, that the messages handed after the last reset arrive once and in
+order, that a void never reaches B's link side, that A takes no reply to
+another request, and that every message handed after the last reset can
+still be delivered once losses and resets stop. A request whose only frame is
+cut short is checked both dropped and replaced by a void. With the sideband
+voiding nothing, a request whose frame was lost before the reset is
+retransmitted after it and delivered. A void whose reply must carry ``SBM_VOID``
+never completes when B had taken the request it replaced, and dropping a
+request that was sent lets the reply to it acknowledge the next one.
 
 The bonded model checks delivery once and in order per channel, that W
 beats stay with their burst, that the deal and merge turns stay aligned, and
