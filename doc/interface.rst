@@ -1392,7 +1392,12 @@ and both clocks at 533 MHz, this credit loop lasts at most ``OFFSET`` + D +
 
 The W, R and S buffers hold 128 entries, so that at the reset ``OFFSET`` of
 64 two of these channels sharing every flit's slots equally (15/16 of a beat
-per link clock each) never wait for credit while D is at most 45. One
+per link clock each) never wait for credit while D is at most 45 and the
+port reads every entry within the 4 link clocks after its commit. Entries
+that a stall of the port leaves unread stay in the buffer for as long as the
+port reads exactly as fast as entries arrive, so each of them holds a credit
+for that time, and the sender can then wait for credit while the port still
+reads a beat every fabric clock. One
 channel alone at 15/8 beats per link clock, or any channel at a larger
 ``OFFSET``, runs at 128 beats per credit loop.
 
