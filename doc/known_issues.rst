@@ -331,6 +331,15 @@ Missed targets and weaknesses
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
 
+- Subordinate port reads: the port frees the slots of its 64 reads in the
+  order of their AR handshakes, so a read whose last R beat has been taken
+  keeps its slot while an older read is still open. With a fabric that
+  answers reads out of order, fewer than 64 reads are then outstanding by
+  the count of Subordinate port in the interface when a new AR waits. This
+  was found by reading the RTL and by a probe with a memory that reorders
+  its answers, in which R into a bonded die still ran at 0.985 to 0.998
+  beats per fabric clock. No test of ``make test`` measures it.
+
 - Stream classes of the crypto build: after a fabric reset the stream input
   takes no packet before the agreed matchers have crossed to the fabric
   side, but no test fails without that wait. The crypto benches of the
