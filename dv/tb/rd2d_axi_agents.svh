@@ -242,6 +242,9 @@ class rd2d_axi_memory;
   int unsigned valid_pct = 100;
   int unsigned error_pct = 3;
   int unsigned reorder = 1;
+  // fabric clocks from the AR handshake to the first edge that can take the read's first R beat
+  int unsigned read_delay_min = 1;
+  int unsigned read_delay_max = 1;
 
   rd2d_scoreboard sb;
 
@@ -249,6 +252,8 @@ class rd2d_axi_memory;
   int unsigned w_beats = 0;
   b_rsp_t b_pending[$];
   ax_req_t reads[$];
+  longint unsigned read_due[$];
+  longint unsigned clocks = 0;
   bit b_busy = 1'b0;
   bit r_busy = 1'b0;
   bit r_open = 1'b0;
@@ -271,6 +276,7 @@ class rd2d_axi_memory;
     w_beats = 0;
     b_pending.delete();
     reads.delete();
+    read_due.delete();
     b_busy = 1'b0;
     r_busy = 1'b0;
     r_open = 1'b0;
@@ -303,20 +309,21 @@ class rd2d_axi_memory;
     end
   endtask
 
-  // the oldest request of a random id among those waiting
-  function int pick(const ref ax_req_t list[$]);
+  // the oldest read of a random id among those waiting whose delay has run out, or -1
+  function int pick_read();
     int candidates[$];
     bit [ID_W-1:0] seen[$];
-    foreach (list[i]) begin
+    if (!reorder) return read_due[0] <= clocks ? 0 : -1;
+    foreach (reads[i]) begin
       bit older = 1'b0;
-      foreach (seen[k]) if (seen[k] == list[i].id) older = 1'b1;
+      foreach (seen[k]) if (seen[k] == reads[i].id) older = 1'b1;
       if (!older) begin
-        candidates.push_back(i);
-        seen.push_back(list[i].id);
+        if (read_due[i] <= clocks) candidates.push_back(i);
+        seen.push_back(reads[i].id);
       end
-      if (candidates.size() >= 8) break;
+      if (seen.size() >= 8) break;
     end
-    if (!reorder) return 0;
+    if (candidates.size() == 0) return -1;
     return candidates[$urandom%candidates.size()];
   endfunction
 
@@ -337,6 +344,7 @@ class rd2d_axi_memory;
   endfunction
 
   function void step();
+    clocks++;
     if (vif.awvalid && vif.awready) writes.push_back(vif.aw);
     if (vif.wvalid && vif.wready) begin
       w_total++;
@@ -362,7 +370,12 @@ class rd2d_axi_memory;
         end else w_beats++;
       end
     end
-    if (vif.arvalid && vif.arready) reads.push_back(vif.ar);
+    if (vif.arvalid && vif.arready) begin
+      int unsigned delay = read_delay_max > read_delay_min ? $urandom_range(read_delay_max, read_delay_min) :
+          read_delay_min;
+      reads.push_back(vif.ar);
+      read_due.push_back(clocks + delay - 1);
+    end
     if (b_busy && vif.bready) begin
       b_busy = 1'b0;
       sb.b_in(die, b_current);
@@ -382,12 +395,15 @@ class rd2d_axi_memory;
       b_busy = 1'b1;
     end
     if (!r_open && reads.size() > 0) begin
-      int index = pick(reads);
-      r_req = reads[index];
-      reads.delete(index);
-      r_open = 1'b1;
-      r_beat = 0;
-      r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
+      int index = pick_read();
+      if (index >= 0) begin
+        r_req = reads[index];
+        reads.delete(index);
+        read_due.delete(index);
+        r_open = 1'b1;
+        r_beat = 0;
+        r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
+      end
     end
     if (r_open && !r_busy && chance(valid_pct * 10)) begin
       r_beat_t beat;
