@@ -230,6 +230,141 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
   drain(400000);
 endtask
 
+// Port rates under read and write load: on both dies the subordinate port takes write and read
+// bursts of 2 to 32 beats, the memory answers each read 2 to 8 fabric clocks after its AR, and
+// the stream input takes packets of 2 to 32 beats, with every ready and valid high. The bonded
+// build must carry each port at 95% of one beat per fabric clock. The x64 build cannot carry
+// three ports at that rate, so it is held to the raw-byte efficiency and its port rates are
+// only printed.
+localparam int RW_WARMUP = 4000;
+localparam int RW_READ_DELAY_MIN = 2;
+localparam int RW_READ_DELAY_MAX = 8;
+localparam int RW_PORTS = 4;
+localparam string RW_PORT_NAMES[RW_PORTS] = '{"W accepted at the subordinate port", "R delivered at the subordinate port",
+                                              "S accepted at the stream input", "S delivered at the stream output"};
+localparam real RW_PORT_REQUIREMENT = 0.95;
+localparam real RW_EFFICIENCY_REQUIREMENT = 85.0;
+
+// W and S beats that entered the link at die, and R and S beats delivered there
+function automatic longint unsigned port_beats(int die, int port);
+  case (port)
+    0: return env.model.serial[MC_W][die];
+    1: return env.sb.count[MC_R][1-die];
+    2: return env.model.serial[MC_S][die];
+    default: return env.sb.count[MC_S][1-die];
+  endcase
+endfunction
+
+task automatic read_held(output logic [31:0] held[DIES][2]);
+  for (int d = 0; d < DIES; d++) for (int s = 0; s < 2; s++) read_stack_counter(d, s, "held", held[d][s]);
+endtask
+
+task automatic test_port_rate_rw(bit det);
+  bit bonded = MODULES > 1;
+  string mode = det ? "deterministic" : "low-latency";
+  longint unsigned traffic_cycle;
+  longint unsigned start_cycle;
+  longint unsigned held_start_cycle;
+  longint unsigned cycles;
+  realtime start_time;
+  real window_ps;
+  longint unsigned start_ports[DIES][RW_PORTS];
+  longint unsigned end_ports[DIES][RW_PORTS];
+  longint unsigned start_payload[DIES];
+  longint unsigned end_payload[DIES];
+  logic [31:0] held_traffic[DIES][2];
+  logic [31:0] held_start[DIES][2];
+  logic [31:0] held_end[DIES][2];
+
+  expect_clean = 1'b1;
+  randomize_modules();
+  for (int d = 0; d < DIES; d++) begin
+    for (int m = 0; m < MODULES; m++) begin
+      env.mod_cfg[d][m].flit_error_rate = 0.0;
+      env.mod_cfg[d][m].error_stack = -1;
+    end
+    env.mgr[d].item.min_beats = 2;
+    env.mgr[d].item.max_beats = 32;
+    env.mgr[d].partial_strb_pct = 0;
+    env.mem[d].reorder = 0;
+    env.mem[d].read_delay_min = RW_READ_DELAY_MIN;
+    env.mem[d].read_delay_max = RW_READ_DELAY_MAX;
+  end
+  env.set_backpressure(100, 100);
+  use_random_streams();
+  bring_up();
+  if (det) begin
+    det_mode(RATE_17G07);
+    take_crc_counts();
+  end
+  expect_rate(RATE_17G07, "for the measurement");
+  if (bonded) for (int d = 0; d < DIES; d++) expect_direction(d, PLACE_SPLIT, WIDTH_X64, WIDTH_X64, "for the measurement");
+
+  traffic(100000, 100000, 100000);
+  expect_within("saturated traffic to run", 2 * TARGET_WINDOW + RW_WARMUP);
+  traffic_cycle = env.link_cycle();
+  if (bonded) read_held(held_traffic);
+  while (env.link_cycle() < traffic_cycle + RW_WARMUP) @(posedge link_clk[0]);
+
+  // the hold counts are read just outside the port window, so theirs is a few link clocks longer
+  held_start_cycle = env.link_cycle();
+  if (bonded) read_held(held_start);
+  start_cycle = env.link_cycle();
+  start_time  = $realtime;
+  for (int d = 0; d < DIES; d++) begin
+    start_payload[d] = env.sb.payload_beats(d);
+    for (int p = 0; p < RW_PORTS; p++) start_ports[d][p] = port_beats(d, p);
+  end
+  repeat (TARGET_WINDOW) @(posedge link_clk[0]);
+  cycles = env.link_cycle() - start_cycle;
+  window_ps = $realtime - start_time;
+  for (int d = 0; d < DIES; d++) begin
+    end_payload[d] = env.sb.payload_beats(d);
+    for (int p = 0; p < RW_PORTS; p++) end_ports[d][p] = port_beats(d, p);
+  end
+  if (bonded) read_held(held_end);
+
+  $display("%s: %s mode at 17.07 GT/s, %0d link clocks measured after %0d of traffic, reads answered %0d to %0d fabric clocks after their AR",
+           test_name, mode, cycles, start_cycle - traffic_cycle, RW_READ_DELAY_MIN, RW_READ_DELAY_MAX);
+  for (int d = 0; d < DIES; d++)
+  for (int p = 0; p < RW_PORTS; p++) begin
+    real clocks = window_ps / fabric_period_ps(d);
+    real rate = real'(end_ports[d][p] - start_ports[d][p]) / clocks;
+    $display("%s: die %s %s %.3f beats per fabric clock, %s (make test)", test_name, dies[d], RW_PORT_NAMES[p],
+             rate, bonded ? $sformatf("requirement at least %.2f", RW_PORT_REQUIREMENT) :
+             "no per-port requirement in the x64 build");
+    if (bonded && rate < RW_PORT_REQUIREMENT)
+      fail($sformatf("%s: die %s %s expected at least %.2f beats per fabric clock in %s mode, seen %.3f", test_name,
+                     dies[d], RW_PORT_NAMES[p], RW_PORT_REQUIREMENT, mode, rate));
+  end
+
+  for (int d = 0; d < DIES; d++) begin
+    real raw = real'(cycles) * FLIT_BYTES * MODULES;
+    real efficiency = 100.0 * real'(end_payload[d] - start_payload[d]) * BEAT_BYTES / raw;
+    $display("%s: raw-byte efficiency %s %.1f%% in %s mode, %s (make test)", test_name, route[d], efficiency, mode,
+             bonded ? "no requirement at this rate, where the port rates stand in for it" :
+             $sformatf("requirement at least %.0f%%", RW_EFFICIENCY_REQUIREMENT));
+    if (!bonded && efficiency < RW_EFFICIENCY_REQUIREMENT)
+      fail($sformatf("%s: efficiency %s expected at least %.0f%% in %s mode, seen %.1f%%", test_name, route[d],
+                     RW_EFFICIENCY_REQUIREMENT, mode, efficiency));
+  end
+
+  // each die counts the entries of the direction into it
+  if (bonded)
+    for (int d = 0; d < DIES; d++) begin
+      $display("%s: %s entries held by the merge, REG_CNT_HELD %0d and REG_S1_CNT_HELD %0d at die %s over %0d link clocks around the window, %0d and %0d over the %0d link clocks since traffic started",
+               test_name, route[1-d], held_end[d][0] - held_start[d][0], held_end[d][1] - held_start[d][1], dies[d],
+               env.link_cycle() - held_start_cycle, held_end[d][0] - held_traffic[d][0],
+               held_end[d][1] - held_traffic[d][1], env.link_cycle() - traffic_cycle);
+      if (!det && (held_end[d][0] != held_traffic[d][0] || held_end[d][1] != held_traffic[d][1]))
+        fail($sformatf("%s: die %s merge-hold counts expected to stay put in low-latency mode, seen them rise by %0d and %0d",
+                       test_name, dies[d], held_end[d][0] - held_traffic[d][0], held_end[d][1] - held_traffic[d][1]));
+    end
+
+  stop_traffic();
+  drain(400000);
+endtask
+
 function automatic string rate_text(rate_e rate);
   case (rate)
     RATE_4G27: return "4.27 GT/s";
@@ -1027,6 +1162,19 @@ task automatic run_bond_target_test(string name, output bit found);
     "bond_port_rate": test_bond_throughput(RATE_17G07, 0.0);
     "bond_port_rate_err": test_bond_throughput(RATE_17G07, 1.0e-3);
     "bond_port_rate_det": test_bond_throughput(RATE_17G07, 0.0, 1'b1);
+    "bond_port_rate_rw": begin
+      target_guard();
+      test_port_rate_rw(1'b0);
+    end
+    "bond_port_rate_rw_det": begin
+      target_guard();
+      test_port_rate_rw(1'b1);
+    end
+    "port_rate_rw_det": begin
+      if (MODULES != 1)
+        $fatal(1, "%s: the x64 build expected (dv/top/tb_top.f), seen MODULES %0d", test_name, MODULES);
+      test_port_rate_rw(1'b1);
+    end
     "bond_latency": test_bond_latency(1'b0);
     "bond_latency_shared": test_bond_latency(1'b1);
     "bond_det_latency_4g27": test_bond_det_latency(RATE_4G27);
