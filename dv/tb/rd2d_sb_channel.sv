@@ -39,6 +39,14 @@ module rd2d_sb_channel
   bit keep_frames = 1'b0;
   logic [SB_FRAME_W-1:0] sent[$];
 
+  // A sender cuts a frame short at a reset of its own. Such a frame is counted, not reported, while its last
+  // rising edge falls in the window of sideband clocks that the test sets.
+  longint unsigned clocks = 0;
+  longint unsigned last_rise_clock = 0;
+  longint unsigned cut_from = 1;
+  longint unsigned cut_until = 0;
+  int unsigned cut_frames = 0;
+
   // the receiver drops a partial frame after four quiet bit times
   localparam int unsigned END_IDLE = 5 * SB_OVERSAMPLE;
   localparam int unsigned MIN_GAP = 8 * SB_OVERSAMPLE;
@@ -116,9 +124,12 @@ module rd2d_sb_channel
     end
     if (rises < SB_FRAME_W) shift[rises] <= in_data;
     rise_total <= rise_total + 1;
+    last_rise_clock = clocks;
   end
 
   always @(negedge in_clk) fall_total <= fall_total + 1;
+
+  always @(posedge sb_clk) clocks <= clocks + 1;
 
   always @(posedge sb_clk) if (rises == 0) frame_held <= claim || injecting || (hold_requests && !in_data);
 
@@ -163,7 +174,10 @@ module rd2d_sb_channel
     else if (idle < 1000) idle <= idle + 1;
     last_rise <= rise_total;
     if (idle == END_IDLE && rises != 0) begin
-      if (rises != SB_FRAME_W || shift[SB_FRAME_W-1-:SB_CRC_W] != frame_crc(shift)) begin
+      if (rises < SB_FRAME_W && last_rise_clock >= cut_from && last_rise_clock <= cut_until) begin
+        cut_frames++;
+        $display("%s: frame %0d cut short by its sender after %0d bits", NAME, frames, rises);
+      end else if (rises != SB_FRAME_W || shift[SB_FRAME_W-1-:SB_CRC_W] != frame_crc(shift)) begin
         bad_frames++;
         tb_top.test_errors++;
         $error("%s: frame %0d expected 64 bits with a good CRC-8, seen %0d bits, CRC %02h against %02h", NAME, frames,
