@@ -96,8 +96,9 @@ task automatic trace_states();
   end
 endtask
 
-// sideband first, so that the first training already takes any setting written here
-task automatic release_with_settings(int attempts, int only_die = -1);
+// Sideband first, so that the first training already takes any setting written here. ATTEMPTS of 0 keeps the
+// reset value unless write_zero is set.
+task automatic release_with_settings(int attempts, int only_die = -1, bit write_zero = 1'b0);
   fork
     begin
       repeat (20) @(posedge sb_clk[0]);
@@ -109,7 +110,7 @@ task automatic release_with_settings(int attempts, int only_die = -1);
     end
   join
   for (int d = 0; d < DIES; d++) begin
-    if (attempts > 0 && (only_die < 0 || only_die == d))
+    if ((attempts > 0 || write_zero) && (only_die < 0 || only_die == d))
       env.apb[d].write(RI_CFG_TRAIN, (32'(attempts) << header_value("CFG_TRAIN_ATTEMPTS_SHIFT")) |
                        (32'd2048 << header_value("CFG_TRAIN_STEP_TIMEOUT_SHIFT")));
     env.apb[d].write(RI_IRQ_ENABLE, header_value("IRQ_ALL"));
