@@ -38,6 +38,7 @@ module rd2d_sideband
   // serial link
   logic      tx_valid;
   sb_frame_t tx_frame;
+  logic      tx_abort;
   logic      tx_ready;
   logic      rx_valid;
   sb_frame_t rx_frame;
@@ -51,6 +52,7 @@ module rd2d_sideband
       .i_sb_rx_data(i_sb_rx_data),
       .i_tx_valid  (tx_valid),
       .i_tx_frame  (tx_frame),
+      .i_tx_abort  (tx_abort),
       .o_tx_ready  (tx_ready),
       .o_rx_valid  (rx_valid),
       .o_rx_frame  (rx_frame)
@@ -60,6 +62,7 @@ module rd2d_sideband
   logic    lmsg_valid;
   sb_msg_t lmsg;
   logic    lmsg_full;
+  logic    void_req_sync;
   logic    rmsg_valid;
   logic    rmsg_new;
   sb_msg_t rmsg;
@@ -75,11 +78,13 @@ module rd2d_sideband
       .o_tx_valid     (tx_valid),
       .o_tx_frame     (tx_frame),
       .i_tx_ready     (tx_ready),
+      .o_tx_abort     (tx_abort),
       .i_rx_valid     (rx_valid),
       .i_rx_frame     (rx_frame),
       .i_lmsg_valid   (lmsg_valid),
       .i_lmsg         (lmsg),
       .o_lmsg_full    (lmsg_full),
+      .i_void         (void_req_sync),
       .o_rmsg_valid   (rmsg_valid),
       .o_rmsg_new     (rmsg_new),
       .o_rmsg         (rmsg),
@@ -111,6 +116,39 @@ module rd2d_sideband
     end
   end
 
+  // void request, raised from a link-domain reset on, four-phase with the sideband domain
+  logic void_req_r;
+  logic void_ack_sync;
+
+  always_ff @(posedge i_link_clk) begin
+    if (!i_link_rst_n) begin
+      void_req_r <= 1'b1;
+    end else if (void_ack_sync) begin
+      void_req_r <= 1'b0;
+    end
+  end
+
+  // The reset clears the mailbox's request in the link clock that raises this one, and a message
+  // still crossing reaches the engine a register stage behind the void. The engine therefore sees
+  // the void no later than the message, even when one synchronizer resolves a clock late.
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_void_req_sync (
+      .i_clk  (i_sb_clk),
+      .i_rst_n(i_sb_rst_n),
+      .i_d    (void_req_r),
+      .o_q    (void_req_sync)
+  );
+
+  rd2d_sync #(
+      .WIDTH(1)
+  ) u_void_ack_sync (
+      .i_clk  (i_link_clk),
+      .i_rst_n(i_link_rst_n),
+      .i_d    (void_req_sync),
+      .o_q    (void_ack_sync)
+  );
+
   // link to sideband mailbox; full levels in both directions give one message in flight
   logic link_up_sync;
   logic lmsg_full_sync;
@@ -139,7 +177,8 @@ module rd2d_sideband
       .o_dst_data (lmsg)
   );
 
-  assign o_msg_ready = tx_src_ready && link_up_sync && !lmsg_full_sync;
+  assign o_msg_ready = tx_src_ready && link_up_sync && !lmsg_full_sync && !void_req_r
+                    && !void_ack_sync;
   assign o_link_up   = link_up_sync;
 
   // sideband to link mailbox
@@ -205,6 +244,9 @@ module rd2d_sideband
   a_box_no_overrun :
   assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
     rx_dst_valid && !rx_dst_data[MSG_W] |-> !box_full_r || i_msg_ready);
+  a_void_seen_empty :
+  assert property (@(posedge i_sb_clk) disable iff (!i_sb_rst_n)
+    $fell(void_req_sync) |-> !lmsg_valid && !lmsg_full);
   a_msg_stable :
   assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
     o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(

@@ -11,6 +11,7 @@ module rd2d_sideband_engine
     output logic      o_tx_valid,
     output sb_frame_t o_tx_frame,
     input  logic      i_tx_ready,
+    output logic      o_tx_abort,
     input  logic      i_rx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the crc field was checked by the receiver
@@ -21,6 +22,9 @@ module rd2d_sideband_engine
     input  logic    i_lmsg_valid,
     input  sb_msg_t i_lmsg,
     output logic    o_lmsg_full,
+
+    // void of what the link side handed over before its reset
+    input logic i_void,
 
     // messages and partner_new events to the link side
     output logic    o_rmsg_valid,
@@ -58,7 +62,8 @@ module rd2d_sideband_engine
   typedef enum logic [1:0] {
     SRC_MGMT = 2'd0,
     SRC_LINK = 2'd1,
-    SRC_RRA  = 2'd2
+    SRC_RRA  = 2'd2,
+    SRC_VOID = 2'd3
   } out_src_e;
 
   function automatic logic is_train_code(input logic [SB_CODE_W-1:0] code);
@@ -91,6 +96,7 @@ module rd2d_sideband_engine
   logic                        out_sent_r;
   logic                        out_orphan_r;
   logic     [     TIMER_W-1:0] timer_r;
+  logic                        wire_link_r;
 
   // stored and pending reply
   logic                        stored_valid_r;
@@ -138,6 +144,8 @@ module rd2d_sideband_engine
   logic                        rx_hello_new;
   logic                        rx_new_req;
   logic                        rx_dup_req;
+  logic                        rx_known;
+  logic                        rx_take_void;
   logic                        rx_take_train;
   logic                        rx_take_reg;
   logic                        rx_rsp_match;
@@ -152,24 +160,22 @@ module rd2d_sideband_engine
   assign rx_hello_new = rx_req && (rx_code == SBM_HELLO)
                      && (!rx_valid_r || rx_payload[SB_SESSION_W-1:0] != rx_session_r);
 
-  assign rx_new_req = rx_req && rx_valid_r && (is_train_code(
-      rx_code
-  ) || is_reg_code(
-      rx_code
-  )) && (i_rx_frame.seq == exp_seq_r);
-  assign rx_dup_req = rx_req && rx_valid_r && (is_train_code(
-      rx_code
-  ) || is_reg_code(
-      rx_code
-  )) && (i_rx_frame.seq != exp_seq_r);
+  assign rx_known = is_train_code(rx_code) || is_reg_code(rx_code) || (rx_code == SBM_VOID);
+  assign rx_new_req = rx_req && rx_valid_r && rx_known && (i_rx_frame.seq == exp_seq_r);
+  assign rx_dup_req = rx_req && rx_valid_r && rx_known && (i_rx_frame.seq != exp_seq_r);
 
   // a new request is taken only when its consumer can hold it, else the sender retries
   assign rx_take_train = rx_new_req && is_train_code(rx_code) && !new_pend_r && !rmsg_valid_r;
   assign rx_take_reg = rx_new_req && is_reg_code(rx_code) && !rri_pend_r;
+  assign rx_take_void = rx_new_req && (rx_code == SBM_VOID);
 
   always_comb begin
     rx_rsp_match = 1'b0;
-    if (rx_rsp && out_valid_r) begin
+    if (rx_rsp && out_valid_r && out_src_r == SRC_VOID) begin
+      // a partner that took the replaced request answers with its stored reply
+      rx_rsp_match = (rx_code == SBM_VOID || rx_code == out_code_r)
+                  && (i_rx_frame.seq == tx_seq_r);
+    end else if (rx_rsp && out_valid_r) begin
       unique case (out_code_r)
         SBM_SESSION_QUERY: rx_rsp_match = (rx_code == SBM_SESSION_INFO);
         SBM_HELLO:
@@ -184,7 +190,8 @@ module rd2d_sideband_engine
   // transmit arbitration, replies first
   assign timer_expired = out_sent_r && (timer_r >= i_timeout);
   assign send_reply = i_tx_ready && reply_valid_r;
-  assign send_request = i_tx_ready && !reply_valid_r && out_valid_r && (!out_sent_r || timer_expired);
+  assign send_request = i_tx_ready && !reply_valid_r && out_valid_r && (!out_sent_r || timer_expired)
+                     && !(i_void && out_src_r == SRC_LINK);
 
   always_comb begin
     o_tx_frame = '0;
@@ -196,7 +203,7 @@ module rd2d_sideband_engine
     end else begin
       o_tx_frame.ack     = 1'b0;
       o_tx_frame.seq     = (out_src_r == SRC_MGMT) ? 1'b0 : tx_seq_r;
-      o_tx_frame.code    = out_code_r;
+      o_tx_frame.code    = (out_src_r == SRC_VOID) ? SBM_VOID : out_code_r;
       o_tx_frame.payload = out_payload_r;
 
       // the need flag follows the receive session on every copy
@@ -207,11 +214,13 @@ module rd2d_sideband_engine
   end
 
   assign o_tx_valid = send_reply || send_request;
+  assign o_tx_abort = i_void && wire_link_r;
 
   // request sources
   assign drop_lmsg = lmsg_valid_r && !sb_up;
   assign take_rra = rra_queued_r && sb_up && !out_valid_r && !rx_hello_new;
-  assign take_lmsg = lmsg_valid_r && sb_up && !out_valid_r && !rx_hello_new && !rra_queued_r;
+  assign take_lmsg = lmsg_valid_r && sb_up && !out_valid_r && !rx_hello_new && !rra_queued_r
+                   && !i_void;
   assign rra_expired = rra_busy_r && (rra_wait_r >= {i_timeout, 4'b0});
   assign rra_payload = rra_req_r.write ? SB_PAYLOAD_W'({rra_req_r.wdata, rra_req_r.addr})
                                        : SB_PAYLOAD_W'(rra_req_r.addr);
@@ -233,6 +242,7 @@ module rd2d_sideband_engine
       out_sent_r     <= 1'b0;
       out_orphan_r   <= 1'b0;
       timer_r        <= '0;
+      wire_link_r    <= 1'b0;
       stored_valid_r <= 1'b0;
       reply_valid_r  <= 1'b0;
       cnt_retx_r     <= '0;
@@ -251,6 +261,11 @@ module rd2d_sideband_engine
 
       if (send_reply) begin
         reply_valid_r <= 1'b0;
+      end
+
+      // link request on the wire, for an abort
+      if (send_reply || send_request) begin
+        wire_link_r <= send_request && out_src_r == SRC_LINK;
       end
 
       // quiet after reset lets replies to the previous incarnation drain
@@ -287,6 +302,17 @@ module rd2d_sideband_engine
         out_orphan_r <= 1'b1;
       end
 
+      // drop an unsent link request abandoned at a link-domain reset, void a sent one
+      if (i_void && out_valid_r && out_src_r == SRC_LINK && !rx_rsp_match) begin
+        if (out_sent_r) begin
+          out_src_r     <= SRC_VOID;
+          out_payload_r <= '0;
+          out_sent_r    <= 1'b0;
+        end else begin
+          out_valid_r <= 1'b0;
+        end
+      end
+
       // received requests
       if (rx_req && rx_code == SBM_SESSION_QUERY) begin
         reply_valid_r   <= 1'b1;
@@ -321,7 +347,7 @@ module rd2d_sideband_engine
         end
       end
 
-      if (rx_take_train) begin
+      if (rx_take_train || rx_take_void) begin
         exp_seq_r        <= !exp_seq_r;
         stored_valid_r   <= 1'b1;
         stored_seq_r     <= i_rx_frame.seq;
@@ -388,6 +414,8 @@ module rd2d_sideband_engine
   // link-side message holding
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lmsg_valid_r <= 1'b0;
+    end else if (i_void) begin
       lmsg_valid_r <= 1'b0;
     end else if (i_lmsg_valid) begin
       lmsg_valid_r <= 1'b1;
@@ -533,6 +561,15 @@ module rd2d_sideband_engine
   a_rra_error_when_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rra_queued_r && !sb_up |=> !rra_queued_r && o_rra_rsp_valid && o_rra_rsp.error);
+  a_void_no_link_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_void |-> !(send_request && out_src_r == SRC_LINK));
+  a_void_clears_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_void |=> !lmsg_valid_r && !(out_valid_r && out_src_r == SRC_LINK));
+  a_void_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r && out_src_r == SRC_VOID |-> out_payload_r == '0);
   a_rri_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_take_reg |-> !rri_pend_r);
 `endif

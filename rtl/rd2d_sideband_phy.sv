@@ -9,6 +9,7 @@ module rd2d_sideband_phy
     input  logic      i_sb_rx_data,
     input  logic      i_tx_valid,
     input  sb_frame_t i_tx_frame,
+    input  logic      i_tx_abort,
     output logic      o_tx_ready,
     output logic      o_rx_valid,
     output sb_frame_t o_rx_frame
@@ -38,9 +39,13 @@ module rd2d_sideband_phy
   logic                  tx_clk_r;
   logic                  tx_data_r;
   logic                  tx_bit_now;
+  logic                  tx_last_high;
 
   assign o_tx_ready = !tx_busy_r && (tx_gap_r == '0);
   assign tx_bit_now = (tx_bit_r < BIT_CNT_W'(CRC_BITS)) ? tx_shift_r[0] : tx_crc_r[tx_bit_r[2:0]];
+
+  // a frame is complete once its last rising edge is out
+  assign tx_last_high = (tx_bit_r == BIT_CNT_W'(SB_FRAME_W - 1)) && (tx_phase_r == 2'd3);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,6 +66,11 @@ module rd2d_sideband_phy
         tx_phase_r <= '0;
         tx_crc_r   <= '0;
       end
+    end else if (i_tx_abort && !tx_last_high) begin
+      // abort, and the partner drops the cut frame after four silent bit times
+      tx_busy_r <= 1'b0;
+      tx_clk_r  <= 1'b0;
+      tx_gap_r  <= GAP_W'(GAP_CYCLES);
     end else begin
       tx_phase_r <= tx_phase_r + 1'b1;
       tx_clk_r   <= tx_phase_r[1];
@@ -183,6 +193,12 @@ module rd2d_sideband_phy
   a_tx_clk_low_in_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tx_gap_r != '0 && tx_gap_r != GAP_W'(GAP_CYCLES) |-> !tx_clk_r);
+  a_tx_abort_cuts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tx_busy_r && i_tx_abort && !tx_last_high |=> !tx_busy_r && !tx_clk_r && !o_tx_ready);
+  a_tx_abort_last_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tx_busy_r && tx_last_high |=> !tx_busy_r && tx_clk_r);
   a_rx_bit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rx_active_r |-> rx_bit_r == '0);
 `endif
