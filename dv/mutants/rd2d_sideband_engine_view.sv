@@ -6,11 +6,13 @@ module rd2d_sideband_engine_view
     input  logic      [               15:0] i_timeout,
     output logic      [$bits(sb_frame_t):0] o_tx,
     input  logic                            i_tx_ready,
+    output logic                            o_tx_abort,
     input  logic                            i_rx_valid,
     input  sb_frame_t                       i_rx_frame,
     input  logic                            i_lmsg_valid,
     input  sb_msg_t                         i_lmsg,
     output logic                            o_lmsg_full,
+    input  logic                            i_void,
     output logic      [$bits(sb_msg_t)+1:0] o_rmsg,
     input  logic                            i_rmsg_ready,
     input  logic                            i_rra_valid,
@@ -34,6 +36,7 @@ module rd2d_sideband_engine_view
 
   logic             tx_valid;
   sb_frame_t        tx_frame;
+  logic             tx_abort;
   logic             lmsg_full;
   logic             rmsg_valid;
   logic             rmsg_new;
@@ -53,11 +56,13 @@ module rd2d_sideband_engine_view
       .o_tx_valid     (tx_valid),
       .o_tx_frame     (tx_frame),
       .i_tx_ready     (i_tx_ready),
+      .o_tx_abort     (tx_abort),
       .i_rx_valid     (i_rx_valid),
       .i_rx_frame     (i_rx_frame),
       .i_lmsg_valid   (i_lmsg_valid),
       .i_lmsg         (i_lmsg),
       .o_lmsg_full    (lmsg_full),
+      .i_void         (i_void),
       .o_rmsg_valid   (rmsg_valid),
       .o_rmsg_new     (rmsg_new),
       .o_rmsg         (rmsg),
@@ -80,6 +85,7 @@ module rd2d_sideband_engine_view
   // behind it. A partner_new event carries no message, and the sideband block reads the
   // message only when it is not one.
   assign o_tx = started_r ? {tx_valid, tx_valid ? tx_frame : '0} : '0;
+  assign o_tx_abort = started_r && tx_abort;
   assign o_lmsg_full = started_r && lmsg_full;
   assign o_rmsg = started_r ? {rmsg_valid, rmsg_new, rmsg_valid && !rmsg_new ? rmsg : '0} : '0;
   assign o_rra_ready = started_r && rra_ready;
