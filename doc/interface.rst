@@ -1734,7 +1734,8 @@ low) separate two frames.
 The receiver oversamples both wires with ``i_sb_clk`` after a two-stage
 synchronizer and takes a bit at each rising edge of the received clock. It
 discards a partial frame after 4 bit times (16 sideband clocks) without a
-rising edge.
+rising edge. The sender cuts a frame short only to void a request (see
+`Sessions`_). Its clock then stops low, and the idle gap follows.
 
 Frame
 -----
@@ -1780,7 +1781,8 @@ request waiting for the wire.
   idle transmit wire. The count starts at the end of the idle gap (8 bit times) that
   follows the request's last transmission, and it pauses while the die sends
   a reply and its gap. Each retransmission counts in ``REG_CNT_SB_RETX``. A
-  request is never abandoned within a session.
+  request is never abandoned within a session, except that a link-domain
+  reset voids a request from the link side (see `Sessions`_).
 * A reply matches when ``ack`` is 1, ``seq`` equals that of the outstanding
   request, and its code is the expected one: the request code itself for
   training messages (payload 0), ``SBM_REG_RDATA`` for ``SBM_REG_READ``,
@@ -1844,24 +1846,31 @@ of them holds can be lost, and the link side sees the sideband down in its
 first 2 link clocks.
 
 Nothing that the link side handed to the sideband before a link-domain reset
-reaches the partner after it. The link domain raises a void request from its
-reset on and holds it until the sideband domain has answered, and it hands
-the sideband no message until that answer has been withdrawn. While the
-sideband domain sees the request, it:
+goes to the partner once the sideband domain sees the void request. The link
+domain raises a void request from its reset on and holds it until the
+sideband domain has answered, and it hands the sideband no message until that
+answer has been withdrawn. While the sideband domain sees the request, it:
 
 * drops a message from the link side that is not yet the outstanding
   request, including one still crossing from the link domain;
-* drops an outstanding request from the link side that was never sent;
-* replaces an outstanding request from the link side that was sent at least
-  once with ``SBM_VOID``, with the same ``seq``, sent at once and then
-  retransmitted as any request until its reply arrives (see `Requests and
-  replies`_);
+* drops an outstanding request from the link side whose first frame has not
+  started;
+* replaces an outstanding request from the link side whose first frame has
+  started, cut short or not, with ``SBM_VOID`` and the same ``seq``. The void
+  goes out as soon as the wire is free, without counting as a
+  retransmission, and is then retransmitted as any request until its reply
+  arrives (see `Requests and replies`_);
 * cuts short a frame of a request from the link side that is on the wire,
-  so the partner discards it. A frame whose last rising clock edge has gone
-  out is complete.
+  so the partner discards it.
 
-The void request takes 4 to 8 sideband clocks and 4 to 6 link clocks. The
-next message from the link side waits while a void is outstanding.
+The sideband domain sees the void request at most 4 sideband clocks after the
+first link clock edge at which the reset is sampled low. A frame whose last
+rising clock edge went out before then is complete, and the partner can take
+it. When the sideband is up at the release of the reset, the first link clock
+edge at which the link side can hand over a message comes more than 4 link
+clocks plus 1 sideband clock after the releasing edge, and at most 6 link
+clocks plus 3 sideband clocks after it. The next message from the link side
+waits while a void is outstanding.
 
 Message codes
 -------------
