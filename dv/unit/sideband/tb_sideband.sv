@@ -104,7 +104,7 @@ module tb_sideband;
 
   int drop_pct;
   int flip_pct;
-  logic cut;
+  logic [1:0] cut;
 
   for (genvar die = 0; die < 2; die++) begin : g_die
     rd2d_sideband #(
@@ -148,7 +148,7 @@ module tb_sideband;
         .o_data_out(rx_data[1-die]),
         .i_drop_pct(drop_pct),
         .i_flip_pct(flip_pct),
-        .i_cut     (cut)
+        .i_cut     (cut[die])
     );
   end
 
@@ -162,6 +162,12 @@ module tb_sideband;
   int quota;
   int epoch[2];
   int last_epoch[2];
+
+  // a directed message waits in send_msg while send_pending is set; every delivery is logged
+  bit send_pending[2];
+  sb_msg_t send_msg[2];
+  int rx_log_number[2][$];
+  realtime rx_log_time[2][$];
 
   // +codes=bond adds the bonded build's map codes and +codes=crypto also the two codes of the
   // crypto build, and each message's code is then checked
@@ -191,6 +197,10 @@ module tb_sideband;
         if (msg_in_valid[die] && msg_in_ready[die]) begin
           msg_in_valid[die] <= 1'b0;
           sent_count[die]++;
+        end else if (!msg_in_valid[die] && send_pending[die]) begin
+          send_pending[die] = 1'b0;
+          msg_in_valid[die] <= 1'b1;
+          msg_in[die] <= send_msg[die];
         end else if (!msg_in_valid[die] && sent_count[die] < quota && $urandom_range(7) == 0) begin
           logic [SB_CODE_W-1:0] code;
           code = SBM_CAPS + 6'($urandom_range(code_span));
@@ -235,6 +245,8 @@ module tb_sideband;
             end
           end
           if ($test$plusargs("trace")) $display("%0t die %0d took %0d", $time, die, number);
+          rx_log_number[die].push_back(number);
+          rx_log_time[die].push_back($realtime);
           last_rx[die] = number;
           rx_count[die]++;
         end
@@ -434,14 +446,14 @@ module tb_sideband;
     loss_allowed = '{1, 1};
 
     // retransmissions on both dies, so the counter has something to clear
-    cut = 1;
+    cut = '1;
     quota = 2;
     limit = 0;
     while ((cnt_retx[0] < 2 || cnt_retx[1] < 2) && limit < 100000) begin
       @(posedge sb_clk[0]);
       limit++;
     end
-    cut = 0;
+    cut = '0;
     if (cnt_retx[0] < 2 || cnt_retx[1] < 2) $fatal(1, "no retransmissions with the wire cut");
     wait_traffic(2);
     wait_up();
@@ -456,6 +468,444 @@ module tb_sideband;
     end
     remote_check(2);
     $display("tb_sideband: PASS, %0d first-cycle checks after resets", reset_checks);
+  endtask
+
+  // Link-domain resets of die 0 that abandon a message on its way to die 1. The frame monitor
+  // records what each die puts on its wire, before the wire model drops anything.
+  // die 0's clock periods
+  localparam realtime SB_PERIOD = 7.5;
+  localparam realtime LINK_PERIOD = 1.88;
+
+  logic [63:0] wire_frame[2][$];
+  realtime wire_end[2][$];
+  int wire_cuts[2];
+
+  for (genvar die = 0; die < 2; die++) begin : g_mon
+    logic clk_q;
+    int bits;
+    int quiet;
+    logic [63:0] shift;
+
+    initial begin
+      clk_q = 1'b0;
+      bits = 0;
+      quiet = 0;
+      shift = '0;
+    end
+
+    // a complete frame is logged with the time at which its last rising edge was seen, one
+    // sideband clock after it went out
+    always @(posedge sb_clk[die]) begin
+      clk_q <= tx_clk[die];
+      if (tx_clk[die] && !clk_q) begin
+        shift[bits] = tx_data[die];
+        quiet = 0;
+        bits++;
+        if (bits == 64) begin
+          wire_frame[die].push_back(shift);
+          wire_end[die].push_back($realtime);
+          bits = 0;
+        end
+      end else if (bits != 0) begin
+        quiet++;
+        if (quiet > 8) begin
+          wire_cuts[die]++;
+          bits = 0;
+        end
+      end
+    end
+  end
+
+  // last arrival of a message from die 0's link side in its sideband domain
+  realtime lmsg_arrival;
+
+  always @(posedge sb_clk[0]) begin
+    if (g_die[0].u_dut.lmsg_valid) lmsg_arrival = $realtime;
+  end
+
+  int void_errors;
+
+  function automatic void void_error(input string text);
+    void_errors++;
+    $error("%s", text);
+  endfunction
+
+  task automatic wait_sb(input int die, input int cycles);
+    repeat (cycles) @(posedge sb_clk[die]);
+  endtask
+
+  // a directed message of a die, offered to its link side, and returned once handed over
+  function automatic void offer_directed(input int die, output int number,
+                                         output sb_msg_t message);
+    number = sent_count[die] + 1;
+    message.code = SBM_STEP;
+    message.payload = {8'(die), 8'(epoch[die]), 32'(number)};
+    send_msg[die] = message;
+    send_pending[die] = 1'b1;
+  endfunction
+
+  task automatic send_directed(input int die, output int number, output sb_msg_t message);
+    int limit;
+    offer_directed(die, number, message);
+    limit = 0;
+    while (sent_count[die] < number && limit < 100000) begin
+      @(posedge link_clk[die]);
+      limit++;
+    end
+    if (sent_count[die] < number) $fatal(1, "die %0d: message %0d was not taken", die, number);
+  endtask
+
+  function automatic int deliveries(input int die, input int number);
+    deliveries = 0;
+    for (int index = 0; index < rx_log_number[die].size(); index++) begin
+      if (rx_log_number[die][index] == number) deliveries++;
+    end
+  endfunction
+
+  task automatic wait_delivered(input int die, input int number);
+    int limit;
+    limit = 0;
+    while (deliveries(die, number) == 0 && limit < 100000) begin
+      @(posedge sb_clk[0]);
+      limit++;
+    end
+    if (deliveries(die, number) == 0) $fatal(1, "die %0d: message %0d never delivered", die, number);
+  endtask
+
+  function automatic int wire_bits(input int die);
+    wire_bits = die == 0 ? g_mon[0].bits : g_mon[1].bits;
+  endfunction
+
+  task automatic wait_wire(input int die, input int bits);
+    int limit;
+    limit = 0;
+    while (wire_bits(die) < bits && limit < 100000) begin
+      @(posedge sb_clk[die]);
+      limit++;
+    end
+    if (wire_bits(die) < bits) $fatal(1, "die %0d: no frame on the wire", die);
+  endtask
+
+  realtime reset_edge;
+  realtime release_edge;
+
+  // holds die 0's link reset for 20 sideband clocks and releases it at a link clock edge; the
+  // first edge at which a message can be handed over is checked against the interface bound
+  task automatic void_hold_release(input string what);
+    realtime ready_edge;
+    int limit;
+    repeat (20) @(posedge sb_clk[0]);
+    @(posedge link_clk[0]);
+    link_rst_n[0] <= 1'b1;
+    @(posedge link_clk[0]);
+    release_edge = $realtime;
+    limit = 0;
+    while (!msg_in_ready[0] && limit < 10000) begin
+      @(posedge link_clk[0]);
+      limit++;
+    end
+    ready_edge = $realtime;
+    if (!(ready_edge - release_edge > 4 * LINK_PERIOD + SB_PERIOD + 0.001
+          && ready_edge - release_edge <= 6 * LINK_PERIOD + 3 * SB_PERIOD + 0.001)) begin
+      void_error($sformatf(
+                 "%s: first handover %0.2f ns after the release, expected over %0.2f and at most %0.2f",
+                 what, ready_edge - release_edge, 4 * LINK_PERIOD + SB_PERIOD,
+                 6 * LINK_PERIOD + 3 * SB_PERIOD));
+    end
+  endtask
+
+  task automatic void_reset(input string what);
+    @(posedge link_clk[0]);
+    link_rst_n[0] <= 1'b0;
+    @(posedge link_clk[0]);
+    reset_edge = $realtime;
+    void_hold_release(what);
+  endtask
+
+  // After the reset the abandoned message reaches die 1's link side only from a frame whose last
+  // rising edge went out before the sideband domain acted on the void, 4 sideband clocks after the
+  // reset at the latest. The next message arrives exactly once, and die 0 sends the given number of
+  // voids and retransmissions. Frames that end in those 4 clocks are counted.
+  int frames_before;
+  logic [31:0] retx_before;
+  int complete_after_reset;
+
+  task automatic void_mark();
+    frames_before = wire_frame[0].size();
+    retx_before   = cnt_retx[0];
+  endtask
+
+  task automatic void_check(input string what, input int old_number, input sb_msg_t old_msg,
+                            input int next_number, input int voids_expected,
+                            input int retx_expected);
+    bit old_whole;
+    bit old_late;
+    bit old_seen;
+    logic old_seq;
+    int voids;
+    old_whole = 1'b0;
+    old_late = 1'b0;
+    old_seen = 1'b0;
+    old_seq  = 1'b0;
+    voids    = 0;
+
+    // wait out a retransmission of anything still outstanding
+    wait_delivered(1, next_number);
+    wait_sb(0, 3 * TIMEOUT);
+
+    for (int index = frames_before; index < wire_frame[0].size(); index++) begin
+      logic [63:0] frame;
+      frame = wire_frame[0][index];
+      if (!frame[0] && frame[7:2] == old_msg.code && frame[55:8] == old_msg.payload) begin
+        old_seen = 1'b1;
+        old_seq  = frame[1];
+        if (wire_end[0][index] - SB_PERIOD > reset_edge + 4 * SB_PERIOD - 0.001) begin
+          void_error($sformatf("%s: message %0d sent whole %0.2f ns after the reset", what,
+                               old_number, wire_end[0][index] - SB_PERIOD - reset_edge));
+        end else begin
+          old_whole = 1'b1;
+          if (wire_end[0][index] > reset_edge) old_late = 1'b1;
+        end
+      end
+      if (!frame[0] && frame[7:2] == SBM_VOID && wire_end[0][index] > reset_edge) begin
+        voids++;
+        if (frame[55:8] != '0) void_error($sformatf("%s: void sent with a payload", what));
+        if (old_seen && frame[1] != old_seq) begin
+          void_error($sformatf("%s: void sent with seq %0b, the message had %0b", what, frame[1],
+                               old_seq));
+        end
+      end
+    end
+    if (old_late) complete_after_reset++;
+    if (voids != voids_expected) begin
+      void_error($sformatf("%s: %0d voids sent, expected %0d", what, voids, voids_expected));
+    end
+
+    for (int index = 0; index < rx_log_number[1].size(); index++) begin
+      if (rx_log_number[1][index] == old_number && rx_log_time[1][index] > reset_edge
+          && !old_whole) begin
+        void_error($sformatf("%s: message %0d delivered %0.2f ns after the reset", what,
+                             old_number, rx_log_time[1][index] - reset_edge));
+      end
+      if (rx_log_time[1][index] > reset_edge && rx_log_number[1][index] != old_number
+          && rx_log_number[1][index] != next_number) begin
+        void_error($sformatf("%s: message %0d delivered after the reset", what,
+                             rx_log_number[1][index]));
+      end
+    end
+    if (deliveries(1, old_number) > 1) begin
+      void_error($sformatf("%s: message %0d delivered %0d times", what, old_number,
+                           deliveries(1, old_number)));
+    end
+    if (deliveries(1, next_number) != 1) begin
+      void_error($sformatf("%s: next message %0d delivered %0d times", what, next_number,
+                           deliveries(1, next_number)));
+    end
+    if (cnt_retx[0] - retx_before != 32'(retx_expected)) begin
+      void_error($sformatf("%s: %0d retransmissions counted, expected %0d", what,
+                           cnt_retx[0] - retx_before, retx_expected));
+    end
+    if ($test$plusargs("trace")) begin
+      $display("%0t %s: voids %0d, old message whole %0b, in the last 4 clocks %0b", $time, what,
+               voids, old_whole, old_late);
+    end
+  endtask
+
+  // seq of the last whole request frame of a message on die 0's wire
+  function automatic logic request_seq(input sb_msg_t message);
+    request_seq = 1'b0;
+    for (int index = 0; index < wire_frame[0].size(); index++) begin
+      if (!wire_frame[0][index][0] && wire_frame[0][index][7:2] == message.code
+          && wire_frame[0][index][55:8] == message.payload) begin
+        request_seq = wire_frame[0][index][1];
+      end
+    end
+  endfunction
+
+  // replies of die 1 with a code and seq after the reset
+  function automatic int replies(input logic [SB_CODE_W-1:0] code, input logic seq);
+    replies = 0;
+    for (int index = 0; index < wire_frame[1].size(); index++) begin
+      if (wire_frame[1][index][0] && wire_frame[1][index][7:2] == code
+          && wire_frame[1][index][1] == seq && wire_end[1][index] > reset_edge) begin
+        replies++;
+      end
+    end
+  endfunction
+
+  // a message held in the sideband: behind a remote access, and taken but not yet on the wire
+  task automatic test_void_queued();
+    int old_number;
+    int next_number;
+    int other_number;
+    sb_msg_t old_msg;
+    sb_msg_t next_msg;
+    sb_msg_t other_msg;
+    rra_rsp_t rsp;
+
+    void_mark();
+    fork
+      remote(1'b0, 12'h040, 32'h0, rsp);
+      begin
+        wait_sb(0, 8);
+        send_directed(0, old_number, old_msg);
+        wait_sb(0, 20);
+        if (!g_die[0].u_dut.lmsg_full) $fatal(1, "queued: the message is not held in the sideband");
+        void_reset("queued behind a remote access");
+      end
+    join
+    if (rsp.timeout || rsp.error || rsp.rdata != regs[1][16]) begin
+      void_error($sformatf("queued: remote read returned %0h timeout %0b error %0b", rsp.rdata,
+                           rsp.timeout, rsp.error));
+    end
+    send_directed(0, next_number, next_msg);
+    void_check("queued behind a remote access", old_number, old_msg, next_number, 0, 0);
+
+    void_mark();
+    send_directed(1, other_number, other_msg);
+    wait_wire(0, 1);
+    send_directed(0, old_number, old_msg);
+    wait_sb(0, 20);
+    if (!g_die[0].u_dut.u_engine.out_valid_r || g_die[0].u_dut.u_engine.out_sent_r) begin
+      $fatal(1, "queued: the message is not waiting for the wire");
+    end
+    void_reset("waiting for the wire");
+    send_directed(0, next_number, next_msg);
+    void_check("waiting for the wire", old_number, old_msg, next_number, 0, 0);
+    wait_delivered(0, other_number);
+  endtask
+
+  // a request whose frame was lost awaits its retransmission, and the void's first copy is lost
+  task automatic test_void_lost();
+    int old_number;
+    int next_number;
+    sb_msg_t old_msg;
+    sb_msg_t next_msg;
+
+    void_mark();
+    cut[0] = 1'b1;
+    send_directed(0, old_number, old_msg);
+    wait_wire(0, 4);
+    cut[0] = 1'b0;
+    while (wire_frame[0].size() == frames_before) @(posedge sb_clk[0]);
+    wait_sb(0, 300);
+    cut[0] = 1'b1;
+    fork
+      void_reset("lost frame");
+      begin
+        wait_wire(0, 4);
+        cut[0] = 1'b0;
+      end
+    join
+    send_directed(0, next_number, next_msg);
+    void_check("lost frame", old_number, old_msg, next_number, 2, 1);
+    if (replies(SBM_VOID, request_seq(old_msg)) != 1) begin
+      void_error($sformatf("lost frame: %0d void replies, expected 1",
+                           replies(SBM_VOID, request_seq(old_msg))));
+    end
+  endtask
+
+  // A request frame on the wire at the reset, from its first bit to its last. The last rising
+  // edge follows the 63rd by 4 sideband clocks, so the later resets come before or after it.
+  task automatic test_void_wire();
+    int old_number;
+    int next_number;
+    sb_msg_t old_msg;
+    sb_msg_t next_msg;
+    int positions[7] = '{1, 24, 48, 63, 63, 63, 63};
+    int delays[7] = '{0, 0, 0, 0, 1, 2, 3};
+    string what;
+
+    for (int index = 0; index < 7; index++) begin
+      what = $sformatf("frame on the wire after %0d bits and %0d clocks", positions[index],
+                       delays[index]);
+      void_mark();
+      send_directed(0, old_number, old_msg);
+      wait_wire(0, positions[index]);
+      wait_sb(0, delays[index]);
+      void_reset(what);
+      send_directed(0, next_number, next_msg);
+      void_check(what, old_number, old_msg, next_number, 1, 0);
+    end
+    if (wire_cuts[0] == 0 || complete_after_reset == 0) begin
+      void_error($sformatf("%0d frames cut short and %0d finished after the reset, expected both",
+                           wire_cuts[0], complete_after_reset));
+    end
+  endtask
+
+  // the partner took the request and its reply was lost, so it answers the void with that reply
+  task automatic test_void_reply_lost();
+    int old_number;
+    int next_number;
+    sb_msg_t old_msg;
+    sb_msg_t next_msg;
+
+    void_mark();
+    cut[1] = 1'b1;
+    send_directed(0, old_number, old_msg);
+    wait_wire(1, 4);
+    cut[1] = 1'b0;
+    wait_delivered(1, old_number);
+    wait_sb(0, 300);
+    void_reset("reply lost");
+    send_directed(0, next_number, next_msg);
+    void_check("reply lost", old_number, old_msg, next_number, 1, 0);
+    if (replies(old_msg.code, request_seq(old_msg)) != 1
+        || replies(SBM_VOID, request_seq(old_msg)) != 0) begin
+      void_error($sformatf(
+                 "reply lost: the void was answered %0d times with the stored reply and %0d with a void",
+                 replies(old_msg.code, request_seq(old_msg)), replies(SBM_VOID, request_seq(old_msg))));
+    end
+  endtask
+
+  // a message handed over 0 to 3 link clocks before the reset, still crossing to the sideband
+  task automatic test_void_crossing();
+    int old_number;
+    int next_number;
+    sb_msg_t old_msg;
+    sb_msg_t next_msg;
+    int stale;
+    int limit;
+    stale = 0;
+
+    for (int iteration = 0; iteration < 24; iteration++) begin
+      void_mark();
+      repeat ($urandom_range(7)) @(posedge link_clk[0]);
+      offer_directed(0, old_number, old_msg);
+      limit = 0;
+      do begin
+        @(posedge link_clk[0]);
+        limit++;
+      end while (!(msg_in_valid[0] && msg_in_ready[0]) && limit < 100000);
+      if (limit == 100000) $fatal(1, "crossing: message %0d was not taken", old_number);
+      repeat (iteration % 4) @(posedge link_clk[0]);
+      link_rst_n[0] <= 1'b0;
+      @(posedge link_clk[0]);
+      reset_edge = $realtime;
+      void_hold_release($sformatf("crossing %0d", iteration));
+      if (lmsg_arrival > reset_edge) stale++;
+      send_directed(0, next_number, next_msg);
+      void_check($sformatf("crossing %0d", iteration), old_number, old_msg, next_number, 0, 0);
+    end
+    if (stale == 0) $fatal(1, "crossing: no message reached the sideband domain after a reset");
+    $display("tb_sideband: %0d of 24 messages reached the sideband domain after the reset", stale);
+  endtask
+
+  task automatic test_void();
+    loss_allowed = '{1, 1};
+    void_errors = 0;
+    complete_after_reset = 0;
+    if ($test$plusargs("test=void_queued")) test_void_queued();
+    else if ($test$plusargs("test=void_lost")) test_void_lost();
+    else if ($test$plusargs("test=void_wire")) test_void_wire();
+    else if ($test$plusargs("test=void_reply_lost")) test_void_reply_lost();
+    else if ($test$plusargs("test=void_crossing")) test_void_crossing();
+    else $fatal(1, "unknown void test");
+    remote_check(2);
+    $display(
+        "tb_sideband: %s, %0d void check errors, %0d frames cut short, %0d finished after the reset, %0d retransmissions",
+        void_errors == 0 ? "PASS" : "FAIL", void_errors, wire_cuts[0], complete_after_reset,
+        cnt_retx[0]);
   endtask
 
   // watchdog
@@ -476,15 +926,18 @@ module tb_sideband;
       gaps[die] = 0;
       loss_allowed[die] = 0;
       partner_new_count[die] = 0;
+      send_pending[die] = 1'b0;
+      wire_cuts[die] = 0;
       epoch[die] = 0;
       last_epoch[die] = 0;
       for (int index = 0; index < 1024; index++) regs[die][index] = $urandom;
     end
     remote_ok = 0;
+    lmsg_arrival = 0;
     quota = 0;
     drop_pct = 0;
     flip_pct = 0;
-    cut = 0;
+    cut = '0;
     rra_valid = '0;
     rra_req = '0;
     sb_rst_n = '0;
@@ -498,6 +951,10 @@ module tb_sideband;
     remote_check(2);
     if ($test$plusargs("test=reset_reads")) begin
       test_reset_reads();
+      $finish;
+    end
+    if ($test$plusargs("test=void")) begin
+      test_void();
       $finish;
     end
     drop_pct = 5;
@@ -540,10 +997,10 @@ module tb_sideband;
     wait_traffic(MSGS);
 
     // remote access times out while the wire is cut
-    cut = 1;
+    cut = '1;
     remote(1'b0, 12'h020, 32'h0, rsp);
     if (!rsp.timeout) $error("remote read with the wire cut did not time out");
-    cut   = 0;
+    cut   = '0;
     limit = 0;
     while (!sb_up[0] && limit < 100000) begin
       @(posedge sb_clk[0]);
