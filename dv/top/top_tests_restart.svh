@@ -327,8 +327,7 @@ function automatic int frame_epoch(logic [SB_FRAME_W-1:0] bits);
 endfunction
 
 // The last link-domain reset of die A: the link edge that sampled it, the end of the 4 sideband clocks in
-// which the sideband domain may not yet have seen it, and the release. Only the void request's whole time is
-// bounded, so the 4 sideband clocks are a chosen allowance for a frame ending as the reset arrives.
+// which the sideband domain may not yet have seen it, and the release.
 localparam int RESET_SEEN_SB_CLOCKS = 4;
 realtime reset_seen_at = 0;
 realtime stale_from = 0;
@@ -336,15 +335,15 @@ realtime release_at = 0;
 longint unsigned reset_seen_cycle = 0;
 
 // Asserted just after a link edge of die A and held for 20 sideband clocks. The channel into die B takes a
-// frame whose last rising edge comes from one bit time before the reset to the end of the void request (8
-// sideband clocks and 6 link clocks, the latter under 7 sideband clocks at every rate) as cut short by die A.
+// frame whose last rising edge comes from one bit time before the reset until the sideband domain has seen it
+// as cut short by die A, with one clock more for its own count.
 task automatic reset_link_a();
   link_rst_n[0] <= 1'b0;
   die_edges("link", 0);
   reset_seen_at = $realtime;
   reset_seen_cycle = env.link_cycle();
   g_die[1].u_sb.cut_from = g_die[1].u_sb.clocks - 4;
-  g_die[1].u_sb.cut_until = g_die[1].u_sb.clocks + 8 + 7;
+  g_die[1].u_sb.cut_until = g_die[1].u_sb.clocks + RESET_SEEN_SB_CLOCKS + 1;
   g_die[1].u_sb.cut_frames = 0;
   die_edges("sb", 0, RESET_SEEN_SB_CLOCKS);
   stale_from = $realtime;
