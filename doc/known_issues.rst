@@ -406,18 +406,6 @@ Missed targets and weaknesses
   crypto scoreboard cannot tell which of the two it saw. Such flits occur
   away from a retrain too (one B->A on seed 333), so the test can count a
   straddle that did not happen and pass without running the case.
-- A link-domain reset of the partner can still cost the die an attempt of
-  its own. A partner that has handed ``SBM_STEP`` 3 to its sideband before
-  the reset still sends it afterwards, with the epoch that the die holds, so
-  the die correlates lanes that carry the partner's reset PRBS, no clean
-  half is left and the attempt fails with reason 3 before the partner's new
-  capabilities arrive. Attempts and failure of the interface counts that
-  failure. In ``top_restart_deskew`` on seed 336 (``make test``) with
-  ``ATTEMPTS`` of 1 and die A reset once die B's status showed
-  ``TS_DESKEW`` (link cycle 51409), die B entered ``TS_FAILED`` at link
-  cycle 54839 and its final ``SBM_FAIL`` sent die A there too. With
-  ``ATTEMPTS`` of 2 die B sent ``SBM_FAIL`` with reason 3 and both dies came
-  up. The test therefore resets die A before it hands over that step.
 
 Failing tests
 =============

@@ -237,24 +237,39 @@ saturation, workload and retrain tests, the two-die suite covers:
   and traffic is then checked;
 * restarts of the partner with ``ATTEMPTS`` of 1 on both dies
   (``top_restart_*``): a link-domain reset of die A while die B is in
-  ``TS_PHY_RATE``, ``TS_CLK_CAL``, ``TS_AGREE`` or ``TS_MARKER``, a restart
-  that reaches die B in ``TS_DESKEW`` or ``TS_LL_INIT``, and three resets in
-  one training, each once die B has restarted from the previous one and
-  reached ``TS_CLK_CAL``, ``TS_EYE`` or ``TS_AGREE``
+  ``TS_PHY_RATE``, ``TS_CLK_CAL``, ``TS_DESKEW``, ``TS_AGREE`` or
+  ``TS_MARKER``, a restart that reaches die B in ``TS_LL_INIT``, and three
+  resets in one training, each once die B has restarted from the previous
+  one and reached ``TS_CLK_CAL``, ``TS_EYE`` or ``TS_AGREE``
   (``top_restart_thrice``). The ``TS_DESKEW`` case also runs in the bonded
-  build. Die B's step is taken from its status reads except in two cases.
-  Die B leaves ``TS_LL_INIT`` before its status reads can show it, so that
-  reset is asserted at the last bit of die A's ``SBM_MAP_ECHO`` on the wire,
-  and die B passes ``TS_LL_INIT`` with die A in reset and takes the new
-  capabilities in ``TS_MARKER``. For ``TS_DESKEW`` the reset is asserted as
-  die A's ``SBM_STEP`` 2 starts on the wire, so that die A loses its
-  ``SBM_STEP`` 3 with the reset and die B waits in ``TS_DESKEW``, which its
-  status reads must show, until the new capabilities arrive. A later reset
-  lets the sideband deliver that step (see the Known issues document). Both
-  dies must reach ``TS_ACTIVE`` within the link-up requirement of the last
-  release, no ``SBM_FAIL`` may cross the sideband, ``REG_STATUS.FAILED``
-  and the ``FAILED`` interrupt cause must stay clear on both dies, and
-  traffic is then checked;
+  build. Die B's step is taken from its status reads, except that die B
+  leaves ``TS_LL_INIT`` before its status reads can show it, so that reset
+  is asserted at the last bit of die A's ``SBM_MAP_ECHO`` on the wire, and
+  die B passes ``TS_LL_INIT`` with die A in reset and takes the new
+  capabilities in ``TS_MARKER``. Both dies must reach ``TS_ACTIVE`` within
+  the link-up requirement of the last release, no ``SBM_FAIL`` may cross the
+  sideband, ``REG_STATUS.FAILED`` and the ``FAILED`` interrupt cause must
+  stay clear on both dies, nothing of die A's abandoned attempt may reach
+  die B (see the next item), and traffic is then checked;
+* messages of an attempt abandoned at a link-domain reset of die A, in
+  every partner-restart test. The sideband wires are logged as the
+  receivers take them. From the reset on, die B's receiver must take no
+  training request of die A (``SBM_CAPS`` to ``SBM_MAP1_ECHO``, and
+  ``SBM_CRYPT`` and ``SBM_CTR`` in the crypto build) until die A's new
+  ``SBM_CAPS``, and none of the abandoned epoch after it, and die B's
+  replies must show no such request taken as new. A frame whose last rising
+  clock edge went out within 4 sideband clocks of the first link clock edge
+  that sampled the reset is excused, and ``SBM_VOID`` and frames cut short
+  are allowed. Die A's ``SBM_STEP`` 3 is corrupted on the wire so that die B
+  discards it, and die A is reset 11 link clocks after that frame ended,
+  with ``ATTEMPTS`` of 1 and of 0 and in the bonded build
+  (``top_restart_lost_step3``, ``top_restart_lost_step3_attempts0`` and
+  ``top_bond_restart_lost_step3``). The reset also comes while that frame is
+  on the wire (``top_restart_cut_step3``) and at the first word of die A's
+  deskew pattern, before the frame starts (``top_restart_handed_step3``).
+  ``top_restart_random`` resets die A at 12 random points of a first
+  training, each from a reset of both dies' sideband and link domains. Each
+  must end as a restart of the partner above;
 * the count of failed attempts over a restart of the partner
   (``top_restart_count``): with ``ATTEMPTS`` of 2 on die B, the track lane
   into die B is held low so that its clock calibration finds no edge, die
