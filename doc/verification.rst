@@ -1560,14 +1560,16 @@ now, and ``dv/coverage/skipped_tests.txt`` is kept for a test that must be.
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 96 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` holds 118 deliberate test bugs, one-line faults
 drawn across the units, half in control logic. Rows whose lines were
 rewritten or removed left the table, and later rows were drawn for the
-release queue, the split sequencer and the lines that the bonded build added
-or changed (``draw.py --changed``). ``make mutants`` applies each to a copy of
+release queue, the split sequencer, the lines that the bonded build added
+or changed, the partner restart and the sideband's void (``draw.py
+--changed``). ``make mutants`` applies each to a copy of
 ``rtl/`` and runs its test, a unit test except where the unit's bench cannot
-reach the line. Eleven rows are proved equivalent by the eqy scripts beside
-the table and four by SymbiYosys miters, two of the whole sequencer, one of
+reach the line. The six rows of the void (``M119`` to ``M124``) are each
+caught by a void test of the sideband bench. Thirteen rows are proved
+equivalent by the eqy scripts beside the table and four by SymbiYosys miters, two of the whole sequencer, one of
 the receiver and one of the check stage of the crypto receive unit. ``make
 mutants`` runs all of them, and one row is waived with its reason in the
 known issues.
