@@ -1648,7 +1648,8 @@ alone.
        ``top_regs``, ``top_degrade``, ``top_sideband_reset``,
        ``top_partner_reset``, ``top_remote``, ``top_fabric_reset``,
        ``top_reset_link_a``, ``top_fail_ports``, ``top_fail_settings``,
-       ``top_det_link_reset`` and ``top_traffic_macros``
+       ``top_det_link_reset``, ``top_traffic_macros``,
+       ``top_restart_lost_step3`` and ``top_restart_cut_step3``
    * - simulator, bonded and crypto builds
      - ``top_bond_linkup``, ``top_bond_dead_m0``, ``top_bond_regs_x64`` and
        ``top_crypt_linkup``
@@ -1661,7 +1662,7 @@ alone.
        ``top_bond_partner_reset``, ``top_bond_shared_x32`` and
        ``top_bond_d_unequal``
 
-Every other two-die test (136 of 176) runs only under ``make regress``, in
+Every other two-die test (143 of 185) runs only under ``make regress``, in
 both builds. These are the seed, rate, width and workload variants, the
 figures of the bonded and crypto builds, and most crypto tests. The design
 review rows whose two-die test is among them are DR5 and DR10
