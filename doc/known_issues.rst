@@ -339,7 +339,7 @@ Missed targets and weaknesses
   1 both dies end in ``TS_FAILED``. The sideband delivers nothing of die A's
   abandoned attempt after the reset, so only a message taken before it can
   do this. This follows from the rules of Attempts and failure and was found
-  by reasoning. No test resets die A inside that window.
+  by reasoning, and no test aims its reset at that window.
 
 - Subordinate port reads: the port frees the slots of its 64 reads in the
   order of their AR handshakes, so a read whose last R beat has been taken
