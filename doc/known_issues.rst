@@ -56,21 +56,22 @@ Missed targets and weaknesses
 =============================
 
 - Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 42 ps (``make synth``, 473,632 cells), the fabric clock with
-  140 ps and the sideband clock with 2,240 ps. Synthesis trades slack for
+  corner with 44 ps (``make synth``, 473,496 cells), the fabric clock with
+  46 ps and the sideband clock with 2,059 ps. Synthesis trades slack for
   area against its own estimate, so these figures move by up to 140 ps
-  between small changes, and the margin is not proven against the next
-  change.
-- Synthesis of the bonded top (``make synth-bonded``, 894,249 cells) misses
-  the link clock by 129.1 ps at the slow corner, and meets the fabric clock
-  with 134 ps and the sideband clock with 1,939 ps. The worst path is the
+  between small changes (the fabric clock's fell from 140 ps to 46 ps with
+  a change of the sideband alone), and the margin is not proven against the
+  next change.
+- Synthesis of the bonded top (``make synth-bonded``, 897,756 cells) meets
+  the link clock with 48 ps at the slow corner, the fabric clock with 147 ps
+  and the sideband clock with 1,936 ps. Its worst link path has been the
   saturating add of the register file's held counter of stack 1
   (``cnt_held_r`` of ``rd2d_regs``), whose carry and saturation run through
-  about 30 gates, the last of them a single inverter driving 36 loads
-  (288 ps). The same counters miss by 18.2 ps in the bonded register unit
-  synthesized alone, and its layout (``rd2d_regs_x128``, ``make pnr``) meets
-  setup with 241.3 ps, so the synthesized top and not the laid-out unit
-  misses.
+  about 30 gates, and the same RTL of that counter missed the link clock by
+  129.1 ps in the run before, so the bonded margin is not proven either. The
+  same counters miss by 18.2 ps in the bonded register unit synthesized
+  alone, and its layout (``rd2d_regs_x128``, ``make pnr``) meets setup with
+  241.3 ps.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
