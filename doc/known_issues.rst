@@ -145,9 +145,14 @@ Missed targets and weaknesses
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
 - Continuous integration misses its aim of half an hour. On two pinned
-  cores (``.ci/run``, ``nproc`` giving 2) it took 67 minutes (4,037 s),
+  cores (``.ci/run``, ``nproc`` giving 2) it took 82 minutes (4,923 s),
   within the limit of 100 minutes, and it was not run on every core of the
-  machine on this tree. Its subsets leave to ``make regress`` the two-die
+  machine on this tree. The margin to that limit is 18 minutes. The
+  coverage step alone took 4,671 s, against 3,817 s for nearly the same
+  subset in a run of an earlier tree, because its two bench builds took
+  longer under the load of the regression on the other cores, and the
+  estimate of Verification (Run time on two cores) was not made again for
+  the two void tests added to the simulator subset. Its subsets leave to ``make regress`` the two-die
   tests that README names, the mixed-build coverage bench with its cover
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.

@@ -1719,12 +1719,12 @@ tests this cut the processor time by a third and left the logs unchanged
 The present subsets were run whole by ``.ci/run`` on a clean clone of this
 tree, as root with an empty ``HOME`` and ``CI`` set, pinned to two cores of
 this machine (``nproc`` gives 2) while the other six ran the regression. The
-run closed with 178 passed and 0 failed in 4,037 s (67 minutes). The steps
-took, each from its start on its slot: ``ci-coverage`` 3,817 s,
-``ci-test`` 945 s, Verilator lint 394 s, ``ci-mutants`` 357 s, the lane-map
-proof 232 s, the other six proofs 19 s to 53 s, slang 2 s and elaboration
-5 s. The coverage subset reached 1,861 of 1,995 lines (93.3%, 133 excluded),
-1,181 of 1,280 branches (92.3%, 26 excluded) and 82 of 83 cover points, with
+run closed with 185 passed and 0 failed in 4,923 s (82 minutes). The steps
+took, each from its start on its slot: ``ci-coverage`` 4,671 s,
+``ci-test`` 1,074 s, Verilator lint 447 s, ``ci-mutants`` 386 s, the lane-map
+proof 241 s, the other six proofs 16 s to 58 s, slang 2 s and elaboration
+6 s. The coverage subset reached 1,866 of 2,007 lines (93.0%, 133 excluded),
+1,188 of 1,290 branches (92.1%, 26 excluded) and 82 of 83 cover points, with
 ``c_fail_build`` left to ``make regress``.
 
 The subsets were sized before that run from an estimate, made from the
