@@ -148,9 +148,9 @@ Missed targets and weaknesses
   cores (``.ci/run``, ``nproc`` giving 2) it took 82 minutes (4,923 s),
   within the limit of 100 minutes, and it was not run on every core of the
   machine on this tree. The margin to that limit is 18 minutes. The
-  coverage step alone took 4,671 s, against 3,817 s for nearly the same
-  subset in a run of an earlier tree, because its two bench builds took
-  longer under the load of the regression on the other cores, and the
+  coverage step alone took 4,671 s, against 3,817 s for the same subset in
+  a run of an earlier tree, most of it in its two bench builds (3,127 s and
+  2,127 s of wall-clock time, side by side), and the
   estimate of Verification (Run time on two cores) was not made again for
   the two void tests added to the simulator subset. Its subsets leave to ``make regress`` the two-die
   tests that README names, the mixed-build coverage bench with its cover
