@@ -156,24 +156,18 @@ Missed targets and weaknesses
   tests that README names, the mixed-build coverage bench with its cover
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.
-- ``make regress`` on this tree: its simulator part (every test of
-  ``dv/tests.txt``) ran on the tree before the last three test changes and
-  gave 308 passed, the four listed failures (the bonded crypto link-up time
-  and ``top_crypt_every_epoch``) and three partner-restart tests that failed
-  because of their own reset timing. The tests were mended
-  (``top_restart_deskew``, ``top_restart_thrice``,
-  ``top_bond_restart_deskew``) and pass, and the four send-queue tests whose
-  fabric-edge wait changed pass as well, each rerun alone. Its mutant part
-  passed (87 rows). Its coverage part did not run to its end. The two-die
-  benches are built one after another, each on every build slot, and the build
-  of the bonded crypto bench had not finished after 50 minutes, so the run was
-  stopped. A second run without the crypto benches (249 of the 315 tests) was
-  stopped as well, after 25 minutes of building the bonded bench. The coverage
-  figures of this tree are therefore those of the coverage subset of
-  continuous integration (README), and ``c_fail_build`` and the cover points
-  of every test outside that subset were not measured on this tree.
-  ``top_latency_channels`` was run in the coverage build alone and fails there
-  (Failing in the coverage build).
+- ``make regress`` on this tree: its Verilator lint of the bonded crypto
+  build passed and its mutant part passed (108 rows caught or proved, and
+  the two waived rows). Its simulator part was finished by a second run of
+  ``make test`` on a clone of the same tree for the 124 shortest tests it had
+  not yet reached, so every test of ``dv/tests.txt`` ran at least once: 325 passed
+  and the four listed failures (the bonded crypto link-up time and
+  ``top_crypt_every_epoch``). Its coverage part was stopped after 44 minutes,
+  while it still built the unit benches, to free its job slots for the
+  simulator part, and did not run to its end. The coverage figures of this
+  tree are therefore those of the coverage subset of continuous integration
+  (README), and ``c_fail_build`` and the cover points of every test outside
+  that subset were not measured on this tree.
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
