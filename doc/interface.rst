@@ -854,12 +854,17 @@ every ``SBM_CAPS`` is taken as a restart of the partner, whatever its epoch,
 because the partner sends none in an attempt once the die has left
 ``TS_CAPS``. A lost sideband or a new session restarts the attempt at
 ``TS_SB_UP``. Such a restart is counted as a failed attempt, and new
-capabilities are used in the next one. A restart of the partner is not
-counted and never sends the die to ``TS_FAILED``, even on its last attempt,
-because the partner's restarts are bounded by its own count or come from a
-reset of the partner. The die restarts the attempt at ``TS_SB_UP`` with the
-timer of a new attempt, sends no ``SBM_FAIL``, and keeps its count of failed
-attempts.
+capabilities are used in the next one. A restart of the partner, once its
+``SBM_CAPS`` has arrived, is not counted and never sends the die to
+``TS_FAILED``, even on its last attempt, because the partner's restarts are
+bounded by its own count or come from a reset of the partner. The die
+restarts the attempt at ``TS_SB_UP`` with the timer of a new attempt, sends
+no ``SBM_FAIL``, and keeps its count of failed attempts. Before that
+``SBM_CAPS`` arrives, the die cannot tell a reset partner from a failing
+one. An attempt that fails from a partner's reset in that time (a step that
+reads the partner's lanes sees the reset PRBS, for example) is counted as
+usual, and with no attempt left the die enters ``TS_FAILED`` until the
+partner's ``SBM_CAPS`` starts training again.
 
 With timeouts on, training therefore reaches ``TS_ACTIVE`` or ``TS_FAILED``
 whatever the partner does, unless the partner is reset again and again. An

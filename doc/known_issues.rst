@@ -331,16 +331,6 @@ Missed targets and weaknesses
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
 
-- A link-domain reset of the partner during a step that reads the
-  partner's lanes can still cost the die an attempt of its own. If die B
-  has taken die A's ``SBM_STEP`` 3 before die A's reset and still
-  correlates when die A's lanes turn to their reset PRBS, die B fails with
-  reason 3 before die A's new capabilities arrive, and with ``ATTEMPTS`` of
-  1 both dies end in ``TS_FAILED``. The sideband delivers nothing of die A's
-  abandoned attempt after the reset, so only a message taken before it can
-  do this. This follows from the rules of Attempts and failure and was found
-  by reasoning, and no test aims its reset at that window.
-
 - Subordinate port reads: the port frees the slots of its 64 reads in the
   order of their AR handshakes, so a read whose last R beat has been taken
   keeps its slot while an older read is still open. With a fabric that
