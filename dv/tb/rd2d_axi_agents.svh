@@ -245,6 +245,9 @@ class rd2d_axi_memory;
   // fabric clocks from the AR handshake to the first edge that can take the read's first R beat
   int unsigned read_delay_min = 1;
   int unsigned read_delay_max = 1;
+  // R and B of each id listed here wait until the memory's clock count reaches its entry, while
+  // other ids pass them as reorder allows
+  longint unsigned hold_until[int];
 
   rd2d_scoreboard sb;
 
@@ -309,16 +312,20 @@ class rd2d_axi_memory;
     end
   endtask
 
+  function bit held(bit [ID_W-1:0] id);
+    return hold_until.exists(int'(id)) && clocks < hold_until[int'(id)];
+  endfunction
+
   // the oldest read of a random id among those waiting whose delay has run out, or -1
   function int pick_read();
     int candidates[$];
     bit [ID_W-1:0] seen[$];
-    if (!reorder) return read_due[0] <= clocks ? 0 : -1;
+    if (!reorder) return read_due[0] <= clocks && !held(reads[0].id) ? 0 : -1;
     foreach (reads[i]) begin
       bit older = 1'b0;
       foreach (seen[k]) if (seen[k] == reads[i].id) older = 1'b1;
       if (!older) begin
-        if (read_due[i] <= clocks) candidates.push_back(i);
+        if (read_due[i] <= clocks && !held(reads[i].id)) candidates.push_back(i);
         seen.push_back(reads[i].id);
       end
       if (seen.size() >= 8) break;
@@ -334,12 +341,13 @@ class rd2d_axi_memory;
       bit older = 1'b0;
       foreach (seen[k]) if (seen[k] == b_pending[i].id) older = 1'b1;
       if (!older) begin
-        candidates.push_back(i);
+        if (!held(b_pending[i].id)) candidates.push_back(i);
         seen.push_back(b_pending[i].id);
       end
       if (candidates.size() >= 8) break;
     end
-    if (!reorder) return 0;
+    if (!reorder) return held(b_pending[0].id) ? -1 : 0;
+    if (candidates.size() == 0) return -1;
     return candidates[$urandom%candidates.size()];
   endfunction
 
@@ -389,10 +397,12 @@ class rd2d_axi_memory;
 
     if (!b_busy && b_pending.size() > 0 && chance(valid_pct * 10)) begin
       int index = pick_b();
-      b_current = b_pending[index];
-      vif.b <= b_current;
-      b_pending.delete(index);
-      b_busy = 1'b1;
+      if (index >= 0) begin
+        b_current = b_pending[index];
+        vif.b <= b_current;
+        b_pending.delete(index);
+        b_busy = 1'b1;
+      end
     end
     if (!r_open && reads.size() > 0) begin
       int index = pick_read();
