@@ -53,6 +53,9 @@ class rd2d_axi_manager;
   int unsigned max_outstanding = MAX_OUTSTANDING;
   // BREADY held low while set, whatever ready_pct says
   bit hold_bready = 1'b0;
+  // requests offered in this order in place of random ones, each counted in writes_left or reads_left
+  ax_req_t aw_script[$];
+  ax_req_t ar_script[$];
 
   int outstanding_w = 0;
   int outstanding_r = 0;
@@ -158,8 +161,11 @@ class rd2d_axi_manager;
     // new requests
     if (!aw_busy && writes_left > 0 && outstanding_w < max_outstanding && chance(valid_pct * 10)) begin
       ax_req_t req;
-      if (!item.randomize()) fail("write request randomization failed");
-      req = item.request();
+      if (aw_script.size() > 0) req = aw_script.pop_front();
+      else begin
+        if (!item.randomize()) fail("write request randomization failed");
+        req = item.request();
+      end
       vif.aw <= req;
       aw_busy = 1'b1;
       if (early_w) begin
@@ -180,8 +186,11 @@ class rd2d_axi_manager;
     end
     if (!ar_busy && reads_left > 0 && outstanding_r < max_outstanding && chance(valid_pct * 10)) begin
       ax_req_t req;
-      if (!item.randomize()) fail("read request randomization failed");
-      req = item.request();
+      if (ar_script.size() > 0) req = ar_script.pop_front();
+      else begin
+        if (!item.randomize()) fail("read request randomization failed");
+        req = item.request();
+      end
       vif.ar <= req;
       ar_busy = 1'b1;
       reads_left--;
