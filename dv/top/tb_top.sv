@@ -1482,6 +1482,7 @@ module tb_top;
   `include "top_tests_train_reset.svh"
   `include "top_tests_txq.svh"
   `include "top_tests_restart.svh"
+  `include "top_tests_outstanding.svh"
 `ifdef RD2D_CRYPTO
   `include "top_tests_crypt.svh"
 `endif
@@ -1547,6 +1548,7 @@ module tb_top;
         if (!found) run_train_reset_test(test_name, found);
         if (!found) run_txq_test(test_name, found);
         if (!found) run_restart_test(test_name, found);
+        if (!found) run_outstanding_test(test_name, found);
 `ifdef RD2D_CRYPTO
         if (!found) run_crypt_test(test_name, found);
 `endif
