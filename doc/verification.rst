@@ -354,6 +354,26 @@ saturation, workload and retrain tests, the two-die suite covers:
   second, and the scoreboard checks are those of the stress test. On seed
   404 the two directions (A to B, then B to A) carried 3,526 and 3,557 such
   flits of W, 2,801 and 2,051 of R, and 6,831 to 8,437 of S per phase.
+* the outstanding limit of the subordinate port while the partner's fabric
+  holds the answers of some IDs (``top_outstanding_held``, and
+  ``top_bond_outstanding_held`` on the bonded build). Die A's port is offered
+  a single-beat read and write of one ID, then 126 single-beat reads and 126
+  writes over 15 other IDs, each with its own address. Die B's memory holds
+  the R and B of the first ID for 60,000 of its clocks and answers every
+  other request at once, letting other IDs pass the held one. The test
+  counts the outstanding reads and writes at die A from the handshakes, as
+  the interface defines them. Neither count may exceed 64, and while the
+  link is up a request may wait with fewer than 64 of its class outstanding
+  for at most 64 fabric clocks, which covers send-queue and credit stalls.
+  Within 10,000 link clocks of the first offer all 128 reads and 128 writes
+  must be taken and the 252 of other IDs answered. After the hold the held
+  pair must be answered once, OKAY, with the memory's data. Every R beat must
+  carry the data of the oldest open read of its ID, and the scoreboard
+  checks the per-ID order of R and B as in every test. A random variant
+  (``top_outstanding_random``) runs bursts of 1 to 16 beats over 16 IDs with
+  BREADY and RREADY high in 70% of clocks, in four rounds that each hold
+  three IDs for 2,000 to 12,000 memory clocks, with the same count and wait
+  checks. All three fail on this design, listed in the known issues.
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
