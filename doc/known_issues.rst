@@ -441,6 +441,32 @@ The crypto tests below fail on the tree that wires the crypto units into
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
 
+The tests of the subordinate port's outstanding limit fail on this design,
+each run once on its listed seed (``make test``). As seen at the port, a
+read or write that has completed still counts against the limit while an
+older one of another ID is open, so the port stops taking requests with far
+fewer than 64 outstanding.
+
+- ``top_outstanding_held``: die A takes the held read and write and 63 of
+  each of other IDs, which all complete, and then holds ARREADY and AWREADY
+  low for 60,080 fabric clocks from link cycle 63,416, until the held pair is
+  answered, with 43 reads and 45 writes outstanding at the start of the wait
+  and none at its end. Within 10,000 link clocks of the offer 64 of the 128
+  reads and of the 128 writes are taken, against all of them. The held pair
+  is then answered with the right data and responses, and the rest complete.
+  It fails with the message ``expected high within 64 fabric clocks``, the
+  message ``128 writes expected taken`` and the message ``128 reads expected
+  taken``.
+- ``top_bond_outstanding_held``: as above on the bonded build, with ARREADY
+  and AWREADY low for 60,092 fabric clocks from link cycle 68,049, with 55
+  reads and 57 writes outstanding at the start. It fails with the message
+  ``expected high within 64 fabric clocks``, the message ``128 writes
+  expected taken`` and the message ``128 reads expected taken``.
+- ``top_outstanding_random``: ready is held low with fewer than 64
+  outstanding for up to 11,038 fabric clocks (AWREADY) and 7,065 (ARREADY),
+  in 7 and 22 waits past the tolerance. It fails with the message
+  ``expected high within 64 fabric clocks``.
+
 Failing in the coverage build
 =============================
 
