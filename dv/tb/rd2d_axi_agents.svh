@@ -245,6 +245,9 @@ class rd2d_axi_memory;
   // fabric clocks from the AR handshake to the first edge that can take the read's first R beat
   int unsigned read_delay_min = 1;
   int unsigned read_delay_max = 1;
+  // Reads of different ids are open together and each R beat comes from one of them at random,
+  // as AXI allows. A read opens once its delay has run out and no older read of its id is left.
+  bit interleave = 1'b0;
 
   rd2d_scoreboard sb;
 
@@ -265,6 +268,12 @@ class rd2d_axi_memory;
   int errors = 0;
   longint unsigned w_total = 0;
 
+  // open reads of the interleave mode
+  ax_req_t open_reads[$];
+  int unsigned open_beats[$];
+  bit [1:0] open_resps[$];
+  int r_slot = 0;
+
   function new(string name, int die, virtual rd2d_axi_if vif);
     this.name = name;
     this.die  = die;
@@ -280,10 +289,14 @@ class rd2d_axi_memory;
     b_busy = 1'b0;
     r_busy = 1'b0;
     r_open = 1'b0;
+    open_reads.delete();
+    open_beats.delete();
+    open_resps.delete();
   endfunction
 
   function bit idle();
-    return writes.size() == 0 && b_pending.size() == 0 && reads.size() == 0 && !b_busy && !r_busy && !r_open;
+    return writes.size() == 0 && b_pending.size() == 0 && reads.size() == 0 && !b_busy && !r_busy && !r_open &&
+        open_reads.size() == 0;
   endfunction
 
   function void fail(string text);
@@ -343,6 +356,32 @@ class rd2d_axi_memory;
     return candidates[$urandom%candidates.size()];
   endfunction
 
+  function void open_due();
+    bit [ID_W-1:0] blocked[$];
+    foreach (open_reads[i]) blocked.push_back(open_reads[i].id);
+    for (int i = 0; i < reads.size();) begin
+      bit wait_id = 1'b0;
+      foreach (blocked[k]) if (blocked[k] == reads[i].id) wait_id = 1'b1;
+      blocked.push_back(reads[i].id);
+      if (!wait_id && read_due[i] <= clocks) begin
+        open_reads.push_back(reads[i]);
+        open_beats.push_back(0);
+        open_resps.push_back(chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY);
+        reads.delete(i);
+        read_due.delete(i);
+      end else i++;
+    end
+  endfunction
+
+  function r_beat_t read_beat(ax_req_t req, int unsigned index, bit [1:0] resp);
+    r_beat_t beat;
+    beat.id   = req.id;
+    beat.resp = resp;
+    beat.last = index == req.len;
+    beat.data = pattern_data(int'(req.addr[31:0]) + index * BEAT_BYTES + die);
+    return beat;
+  endfunction
+
   function void step();
     clocks++;
     if (vif.awvalid && vif.awready) writes.push_back(vif.aw);
@@ -383,7 +422,13 @@ class rd2d_axi_memory;
     if (r_busy && vif.rready) begin
       r_busy = 1'b0;
       sb.r_in(die, r_current);
-      if (r_beat == r_req.len) r_open = 1'b0;
+      if (interleave) begin
+        if (r_current.last) begin
+          open_reads.delete(r_slot);
+          open_beats.delete(r_slot);
+          open_resps.delete(r_slot);
+        end else open_beats[r_slot]++;
+      end else if (r_beat == r_req.len) r_open = 1'b0;
       else r_beat++;
     end
 
@@ -394,7 +439,8 @@ class rd2d_axi_memory;
       b_pending.delete(index);
       b_busy = 1'b1;
     end
-    if (!r_open && reads.size() > 0) begin
+    if (interleave) open_due();
+    else if (!r_open && reads.size() > 0) begin
       int index = pick_read();
       if (index >= 0) begin
         r_req = reads[index];
@@ -405,14 +451,15 @@ class rd2d_axi_memory;
         r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
       end
     end
+    if (interleave && open_reads.size() > 0 && !r_busy && chance(valid_pct * 10)) begin
+      r_slot = $urandom % open_reads.size();
+      r_current = read_beat(open_reads[r_slot], open_beats[r_slot], open_resps[r_slot]);
+      vif.r <= r_current;
+      r_busy = 1'b1;
+    end
     if (r_open && !r_busy && chance(valid_pct * 10)) begin
-      r_beat_t beat;
-      beat.id   = r_req.id;
-      beat.resp = r_resp;
-      beat.last = r_beat == r_req.len;
-      beat.data = pattern_data(int'(r_req.addr[31:0]) + r_beat * BEAT_BYTES + die);
-      r_current = beat;
-      vif.r <= beat;
+      r_current = read_beat(r_req, r_beat, r_resp);
+      vif.r <= r_current;
       r_busy = 1'b1;
     end
 

@@ -53,9 +53,9 @@ class rd2d_scoreboard;
   // manager port of each die: requests it issued, by id, and W beats still owed
   sb_request_t aw_issued[DIES][int][$];
   sb_request_t ar_issued[DIES][int][$];
-  sb_request_t read_serving[DIES];
-  int read_beat[DIES] = '{0, 0};
-  bit read_open[DIES] = '{1'b0, 1'b0};
+  // reads the memory is answering, by id, since it may interleave the beats of different ids
+  sb_request_t read_serving[DIES][int];
+  int read_beat[DIES][int];
   int unsigned w_owed[DIES][$];
   realtime w_owed_at[DIES][$];
   bit w_zero[DIES] = '{1'b0, 1'b0};
@@ -212,7 +212,8 @@ class rd2d_scoreboard;
     r_started[die] = 1'b0;
     aw_issued[die].delete();
     ar_issued[die].delete();
-    read_open[die] = 1'b0;
+    read_serving[die].delete();
+    read_beat[die].delete();
     w_owed[die].delete();
     w_owed_at[die].delete();
     w_zero[die] = 1'b0;
@@ -303,21 +304,24 @@ class rd2d_scoreboard;
   endfunction
 
   function void r_in(int die, r_beat_t beat);
-    if (!read_open[die]) begin
-      if (!ar_issued[die].exists(beat.id) || ar_issued[die][beat.id].size() == 0) begin
+    int id = int'(beat.id);
+    if (!read_serving[die].exists(id)) begin
+      if (!ar_issued[die].exists(id) || ar_issued[die][id].size() == 0) begin
         fail($sformatf("die %s memory: R id %0h with no read issued at the manager port", die_name(die), beat.id));
         return;
       end
-      read_serving[die] = ar_issued[die][beat.id].pop_front();
-      read_open[die] = 1'b1;
-      read_beat[die] = 0;
+      read_serving[die][id] = ar_issued[die][id].pop_front();
+      read_beat[die][id] = 0;
     end
-    if (model.epoch(read_serving[die].at) != model.resets) begin
+    if (model.epoch(read_serving[die][id].at) != model.resets) begin
       lost[MC_R][die]++;
       if (orphans_open[die]) orphans[MC_R][die].push_back(MODEL_W'(beat));
-    end else void'(model.push(MC_R, die, MODEL_W'(beat), 1'b0, read_serving[die].tag, read_beat[die]));
-    read_beat[die]++;
-    if (beat.last) read_open[die] = 1'b0;
+    end else void'(model.push(MC_R, die, MODEL_W'(beat), 1'b0, read_serving[die][id].tag, read_beat[die][id]));
+    read_beat[die][id]++;
+    if (beat.last) begin
+      read_serving[die].delete(id);
+      read_beat[die].delete(id);
+    end
   endfunction
 
   function void s_in(int die, s_beat_t beat);
