@@ -503,6 +503,17 @@ class rd2d_port_monitor;
   bit keep_edges = 1'b0;
   edge_sample_t edges[$];
 
+  // Requests of each class at the subordinate port (0 for AW, 1 for AR), counted from its
+  // handshakes: outstanding now and at most, and the fabric clocks in which one waited with
+  // ready low, in all and with fewer than the limit outstanding, and the sum of the outstanding
+  // count over the latter. The count of a clock is that before its edge's handshakes.
+  longint unsigned clocks = 0;
+  int unsigned outstanding[2] = '{0, 0};
+  int unsigned outstanding_peak[2] = '{0, 0};
+  longint unsigned waited[2] = '{0, 0};
+  longint unsigned waited_below[2] = '{0, 0};
+  longint unsigned waited_depth[2] = '{0, 0};
+
   function new(int die, virtual rd2d_axi_if s_axi, virtual rd2d_axi_if m_axi, virtual rd2d_axis_if s_axis,
                virtual rd2d_axis_if m_axis, rd2d_scoreboard sb);
     this.die = die;
@@ -517,7 +528,11 @@ class rd2d_port_monitor;
     forever begin
       @(posedge s_axi.clk);
       // the edge that samples the fabric reset resets both the port and the agents, so neither takes its handshake
-      if (s_axi.rst_n !== 1'b1) continue;
+      if (s_axi.rst_n !== 1'b1) begin
+        outstanding = '{0, 0};
+        continue;
+      end
+      count_requests();
       if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) sb.aw_in(die, s_axi.aw);
       if (s_axi.wvalid === 1'b1 && s_axi.wready === 1'b1) sb.w_in(die, s_axi.w);
       if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) sb.ar_in(die, s_axi.ar);
@@ -531,6 +546,30 @@ class rd2d_port_monitor;
       if (keep_edges) keep_edge();
     end
   endtask
+
+  function void count_requests();
+    clocks++;
+    for (int c = 0; c < 2; c++) begin
+      bit valid = c == 0 ? s_axi.awvalid === 1'b1 : s_axi.arvalid === 1'b1;
+      bit ready = c == 0 ? s_axi.awready === 1'b1 : s_axi.arready === 1'b1;
+      bit done = c == 0 ? s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1 :
+          s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1 && s_axi.r.last === 1'b1;
+      if (valid && !ready) begin
+        waited[c]++;
+        if (outstanding[c] < MAX_OUTSTANDING) begin
+          waited_below[c]++;
+          waited_depth[c] += outstanding[c];
+        end
+      end
+
+      // a request taken at the edge of a completion counts before the completion, as the agents count it
+      if (valid && ready) begin
+        outstanding[c]++;
+        if (outstanding[c] > outstanding_peak[c]) outstanding_peak[c] = outstanding[c];
+      end
+      if (done && outstanding[c] > 0) outstanding[c]--;
+    end
+  endfunction
 
   function void keep_edge();
     edge_sample_t sample;
