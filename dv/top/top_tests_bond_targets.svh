@@ -132,8 +132,52 @@ task automatic test_bond_sweep_linkup();
   drain(100000);
 endtask
 
+// subordinate-port wait counts of one die, by request class (0 for AW, 1 for AR)
+typedef struct {
+  longint unsigned clocks;
+  longint unsigned waited[2];
+  longint unsigned below[2];
+  longint unsigned depth[2];
+} port_waits_t;
+
+localparam string WAIT_REQUESTS[2] = '{"AW", "AR"};
+localparam string WAIT_CLASSES[2] = '{"writes", "reads"};
+
+function automatic port_waits_t take_waits(int die);
+  port_waits_t waits;
+  waits.clocks = env.mon[die].clocks;
+  for (int c = 0; c < 2; c++) begin
+    waits.waited[c] = env.mon[die].waited[c];
+    waits.below[c]  = env.mon[die].waited_below[c];
+    waits.depth[c]  = env.mon[die].waited_depth[c];
+  end
+  return waits;
+endfunction
+
+// Clocks of the window in which a request waited at the subordinate port while fewer than the
+// limit of its class were outstanding. They are only printed, but a count over the limit at any
+// time fails.
+task automatic report_waits(port_waits_t start[DIES]);
+  for (int d = 0; d < DIES; d++) begin
+    port_waits_t stop = take_waits(d);
+    for (int c = 0; c < 2; c++) begin
+      longint unsigned below = stop.below[c] - start[d].below[c];
+      real depth = below == 0 ? 0.0 : real'(stop.depth[c] - start[d].depth[c]) / real'(below);
+      int unsigned peak = env.mon[d].outstanding_peak[c];
+      $display("%s: die %s subordinate port: %s waited in %0d of %0d fabric clocks of the window, in %0d of them with fewer than %0d %s outstanding (%.1f on average then), at most %0d outstanding in the test (make test)",
+               test_name, dies[d], WAIT_REQUESTS[c], stop.waited[c] - start[d].waited[c], stop.clocks - start[d].clocks,
+               below, MAX_OUTSTANDING, WAIT_CLASSES[c], depth, peak);
+      if (peak > MAX_OUTSTANDING)
+        fail($sformatf("%s: die %s subordinate port expected at most %0d %s outstanding, seen %0d", test_name, dies[d],
+                       MAX_OUTSTANDING, WAIT_CLASSES[c], peak));
+    end
+  end
+endtask
+
 // Raw-byte efficiency and port rate with the subordinate W, manager R and stream
-// ports of both dies saturated. Each figure is checked at the rate it is specified for.
+// ports of both dies saturated. Each figure is checked at the rate it is specified for. For
+// the port rates the memory answers reads of different ids out of order with their R beats
+// interleaved, and at 12.8 GT/s it answers one read at a time in order.
 task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det = 1'b0);
   model_chan_e port_channels[TARGET_PORTS] = '{MC_W, MC_R, MC_S};
   bit port_rate = rate == RATE_17G07;
@@ -146,6 +190,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
   logic [31:0] replays[DIES][2];
   logic [31:0] start_late[DIES][2];
   logic [31:0] late[DIES][2];
+  port_waits_t start_waits[DIES];
 
   target_guard();
   // a rate change lets the receiver count bad flits while its partner trains
@@ -157,7 +202,8 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
       env.mod_cfg[d][m].error_stack = -1;
     end
     env.mgr[d].partial_strb_pct = 0;
-    env.mem[d].reorder = 0;
+    env.mem[d].reorder = port_rate;
+    env.mem[d].interleave = port_rate;
   end
   use_random_streams();
   bring_up();
@@ -181,6 +227,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
     start_beats[d] = env.sb.payload_beats(d);
     for (int p = 0; p < TARGET_PORTS; p++) start_accepted[d][p] = env.model.serial[port_channels[p]][d];
     for (int s = 0; s < 2; s++) read_stack_counter(d, s, "late", start_late[d][s]);
+    start_waits[d] = take_waits(d);
   end
   repeat (TARGET_WINDOW) @(posedge link_clk[0]);
   cycles = env.link_cycle() - start_cycle;
@@ -208,6 +255,7 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
       fail($sformatf("%s: die %s %s port expected at least %.0f%% of one beat per fabric clock, seen %.1f%%",
                      test_name, dies[d], TARGET_PORT_NAMES[p], requirement, percent));
   end
+  if (port_rate) report_waits(start_waits);
   for (int d = 0; d < DIES; d++) begin
     for (int s = 0; s < 2; s++) read_stack_counter(1 - d, s, "replay", replays[d][s]);
     $display("%s: %s flit errors injected on stack 0 %0d and stack 1 %0d, replays started by die %s stack 0 %0d and stack 1 %0d",
@@ -231,11 +279,11 @@ task automatic test_bond_throughput(rate_e rate, real flit_error_rate, bit det =
 endtask
 
 // Port rates under read and write load: on both dies the subordinate port takes write and read
-// bursts of 2 to 32 beats, the memory answers each read 2 to 8 fabric clocks after its AR, and
-// the stream input takes packets of 2 to 32 beats, with every ready and valid high. The bonded
-// build must carry each port at 95% of one beat per fabric clock. The x64 build cannot carry
-// three ports at that rate, so it is held to the raw-byte efficiency and its port rates are
-// only printed.
+// bursts of 2 to 32 beats, the memory answers each read 2 to 8 fabric clocks after its AR and
+// interleaves the R beats of reads of different ids, and the stream input takes packets of 2 to
+// 32 beats, with every ready and valid high. The bonded build must carry each port at 95% of one
+// beat per fabric clock. The x64 build cannot carry three ports at that rate, so it is held to
+// the raw-byte efficiency and its port rates are only printed.
 localparam int RW_WARMUP = 4000;
 localparam int RW_READ_DELAY_MIN = 2;
 localparam int RW_READ_DELAY_MAX = 8;
@@ -275,6 +323,7 @@ task automatic test_port_rate_rw(bit det);
   logic [31:0] held_traffic[DIES][2];
   logic [31:0] held_start[DIES][2];
   logic [31:0] held_end[DIES][2];
+  port_waits_t start_waits[DIES];
 
   expect_clean = 1'b1;
   randomize_modules();
@@ -286,7 +335,8 @@ task automatic test_port_rate_rw(bit det);
     env.mgr[d].item.min_beats = 2;
     env.mgr[d].item.max_beats = 32;
     env.mgr[d].partial_strb_pct = 0;
-    env.mem[d].reorder = 0;
+    env.mem[d].reorder = 1;
+    env.mem[d].interleave = 1'b1;
     env.mem[d].read_delay_min = RW_READ_DELAY_MIN;
     env.mem[d].read_delay_max = RW_READ_DELAY_MAX;
   end
@@ -314,6 +364,7 @@ task automatic test_port_rate_rw(bit det);
   for (int d = 0; d < DIES; d++) begin
     start_payload[d] = env.sb.payload_beats(d);
     for (int p = 0; p < RW_PORTS; p++) start_ports[d][p] = port_beats(d, p);
+    start_waits[d] = take_waits(d);
   end
   repeat (TARGET_WINDOW) @(posedge link_clk[0]);
   cycles = env.link_cycle() - start_cycle;
@@ -324,7 +375,7 @@ task automatic test_port_rate_rw(bit det);
   end
   if (bonded) read_held(held_end);
 
-  $display("%s: %s mode at 17.07 GT/s, %0d link clocks measured after %0d of traffic, reads answered %0d to %0d fabric clocks after their AR",
+  $display("%s: %s mode at 17.07 GT/s, %0d link clocks measured after %0d of traffic, reads answered %0d to %0d fabric clocks after their AR with the R beats of different ids interleaved",
            test_name, mode, cycles, start_cycle - traffic_cycle, RW_READ_DELAY_MIN, RW_READ_DELAY_MAX);
   for (int d = 0; d < DIES; d++)
   for (int p = 0; p < RW_PORTS; p++) begin
@@ -337,6 +388,7 @@ task automatic test_port_rate_rw(bit det);
       fail($sformatf("%s: die %s %s expected at least %.2f beats per fabric clock in %s mode, seen %.3f", test_name,
                      dies[d], RW_PORT_NAMES[p], RW_PORT_REQUIREMENT, mode, rate));
   end
+  report_waits(start_waits);
 
   for (int d = 0; d < DIES; d++) begin
     real raw = real'(cycles) * FLIT_BYTES * MODULES;
