@@ -257,6 +257,9 @@ class rd2d_axi_memory;
   // R and B of each id listed here wait until the memory's clock count reaches its entry, while
   // other ids pass them as reorder allows
   longint unsigned hold_until[int];
+  // Reads of different ids are open together and each R beat comes from one of them at random,
+  // as AXI allows. A read opens once its delay has run out and no older read of its id is left.
+  bit interleave = 1'b0;
 
   rd2d_scoreboard sb;
 
@@ -277,6 +280,12 @@ class rd2d_axi_memory;
   int errors = 0;
   longint unsigned w_total = 0;
 
+  // open reads of the interleave mode
+  ax_req_t open_reads[$];
+  int unsigned open_beats[$];
+  bit [1:0] open_resps[$];
+  int r_slot = 0;
+
   function new(string name, int die, virtual rd2d_axi_if vif);
     this.name = name;
     this.die  = die;
@@ -292,10 +301,14 @@ class rd2d_axi_memory;
     b_busy = 1'b0;
     r_busy = 1'b0;
     r_open = 1'b0;
+    open_reads.delete();
+    open_beats.delete();
+    open_resps.delete();
   endfunction
 
   function bit idle();
-    return writes.size() == 0 && b_pending.size() == 0 && reads.size() == 0 && !b_busy && !r_busy && !r_open;
+    return writes.size() == 0 && b_pending.size() == 0 && reads.size() == 0 && !b_busy && !r_busy && !r_open &&
+        open_reads.size() == 0;
   endfunction
 
   function void fail(string text);
@@ -360,6 +373,32 @@ class rd2d_axi_memory;
     return candidates[$urandom%candidates.size()];
   endfunction
 
+  function void open_due();
+    bit [ID_W-1:0] blocked[$];
+    foreach (open_reads[i]) blocked.push_back(open_reads[i].id);
+    for (int i = 0; i < reads.size();) begin
+      bit wait_id = 1'b0;
+      foreach (blocked[k]) if (blocked[k] == reads[i].id) wait_id = 1'b1;
+      blocked.push_back(reads[i].id);
+      if (!wait_id && read_due[i] <= clocks && !held(reads[i].id)) begin
+        open_reads.push_back(reads[i]);
+        open_beats.push_back(0);
+        open_resps.push_back(chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY);
+        reads.delete(i);
+        read_due.delete(i);
+      end else i++;
+    end
+  endfunction
+
+  function r_beat_t read_beat(ax_req_t req, int unsigned index, bit [1:0] resp);
+    r_beat_t beat;
+    beat.id   = req.id;
+    beat.resp = resp;
+    beat.last = index == req.len;
+    beat.data = pattern_data(int'(req.addr[31:0]) + index * BEAT_BYTES + die);
+    return beat;
+  endfunction
+
   function void step();
     clocks++;
     if (vif.awvalid && vif.awready) writes.push_back(vif.aw);
@@ -400,7 +439,13 @@ class rd2d_axi_memory;
     if (r_busy && vif.rready) begin
       r_busy = 1'b0;
       sb.r_in(die, r_current);
-      if (r_beat == r_req.len) r_open = 1'b0;
+      if (interleave) begin
+        if (r_current.last) begin
+          open_reads.delete(r_slot);
+          open_beats.delete(r_slot);
+          open_resps.delete(r_slot);
+        end else open_beats[r_slot]++;
+      end else if (r_beat == r_req.len) r_open = 1'b0;
       else r_beat++;
     end
 
@@ -413,7 +458,8 @@ class rd2d_axi_memory;
         b_busy = 1'b1;
       end
     end
-    if (!r_open && reads.size() > 0) begin
+    if (interleave) open_due();
+    else if (!r_open && reads.size() > 0) begin
       int index = pick_read();
       if (index >= 0) begin
         r_req = reads[index];
@@ -424,14 +470,15 @@ class rd2d_axi_memory;
         r_resp = chance(error_pct * 10) ? RESP_SLVERR : RESP_OKAY;
       end
     end
+    if (interleave && open_reads.size() > 0 && !r_busy && chance(valid_pct * 10)) begin
+      r_slot = $urandom % open_reads.size();
+      r_current = read_beat(open_reads[r_slot], open_beats[r_slot], open_resps[r_slot]);
+      vif.r <= r_current;
+      r_busy = 1'b1;
+    end
     if (r_open && !r_busy && chance(valid_pct * 10)) begin
-      r_beat_t beat;
-      beat.id   = r_req.id;
-      beat.resp = r_resp;
-      beat.last = r_beat == r_req.len;
-      beat.data = pattern_data(int'(r_req.addr[31:0]) + r_beat * BEAT_BYTES + die);
-      r_current = beat;
-      vif.r <= beat;
+      r_current = read_beat(r_req, r_beat, r_resp);
+      vif.r <= r_current;
       r_busy = 1'b1;
     end
 
@@ -475,6 +522,17 @@ class rd2d_port_monitor;
   bit keep_edges = 1'b0;
   edge_sample_t edges[$];
 
+  // Requests of each class at the subordinate port (0 for AW, 1 for AR), counted from its
+  // handshakes: outstanding now and at most, and the fabric clocks in which one waited with
+  // ready low, in all and with fewer than the limit outstanding, and the sum of the outstanding
+  // count over the latter. The count of a clock is that before its edge's handshakes.
+  longint unsigned clocks = 0;
+  int unsigned outstanding[2] = '{0, 0};
+  int unsigned outstanding_peak[2] = '{0, 0};
+  longint unsigned waited[2] = '{0, 0};
+  longint unsigned waited_below[2] = '{0, 0};
+  longint unsigned waited_depth[2] = '{0, 0};
+
   function new(int die, virtual rd2d_axi_if s_axi, virtual rd2d_axi_if m_axi, virtual rd2d_axis_if s_axis,
                virtual rd2d_axis_if m_axis, rd2d_scoreboard sb);
     this.die = die;
@@ -489,7 +547,11 @@ class rd2d_port_monitor;
     forever begin
       @(posedge s_axi.clk);
       // the edge that samples the fabric reset resets both the port and the agents, so neither takes its handshake
-      if (s_axi.rst_n !== 1'b1) continue;
+      if (s_axi.rst_n !== 1'b1) begin
+        outstanding = '{0, 0};
+        continue;
+      end
+      count_requests();
       if (s_axi.awvalid === 1'b1 && s_axi.awready === 1'b1) sb.aw_in(die, s_axi.aw);
       if (s_axi.wvalid === 1'b1 && s_axi.wready === 1'b1) sb.w_in(die, s_axi.w);
       if (s_axi.arvalid === 1'b1 && s_axi.arready === 1'b1) sb.ar_in(die, s_axi.ar);
@@ -503,6 +565,30 @@ class rd2d_port_monitor;
       if (keep_edges) keep_edge();
     end
   endtask
+
+  function void count_requests();
+    clocks++;
+    for (int c = 0; c < 2; c++) begin
+      bit valid = c == 0 ? s_axi.awvalid === 1'b1 : s_axi.arvalid === 1'b1;
+      bit ready = c == 0 ? s_axi.awready === 1'b1 : s_axi.arready === 1'b1;
+      bit done = c == 0 ? s_axi.bvalid === 1'b1 && s_axi.bready === 1'b1 :
+          s_axi.rvalid === 1'b1 && s_axi.rready === 1'b1 && s_axi.r.last === 1'b1;
+      if (valid && !ready) begin
+        waited[c]++;
+        if (outstanding[c] < MAX_OUTSTANDING) begin
+          waited_below[c]++;
+          waited_depth[c] += outstanding[c];
+        end
+      end
+
+      // a request taken at the edge of a completion counts before the completion, as the agents count it
+      if (valid && ready) begin
+        outstanding[c]++;
+        if (outstanding[c] > outstanding_peak[c]) outstanding_peak[c] = outstanding[c];
+      end
+      if (done && outstanding[c] > 0) outstanding[c]--;
+    end
+  endfunction
 
   function void keep_edge();
     edge_sample_t sample;
