@@ -260,6 +260,8 @@ class rd2d_axi_memory;
   // Reads of different ids are open together and each R beat comes from one of them at random,
   // as AXI allows. A read opens once its delay has run out and no older read of its id is left.
   bit interleave = 1'b0;
+  // in the interleave mode, each R beat comes from the read opened last
+  bit newest_first = 1'b0;
 
   rd2d_scoreboard sb;
 
@@ -471,7 +473,7 @@ class rd2d_axi_memory;
       end
     end
     if (interleave && open_reads.size() > 0 && !r_busy && chance(valid_pct * 10)) begin
-      r_slot = $urandom % open_reads.size();
+      r_slot = newest_first ? open_reads.size() - 1 : $urandom % open_reads.size();
       r_current = read_beat(open_reads[r_slot], open_beats[r_slot], open_resps[r_slot]);
       vif.r <= r_current;
       r_busy = 1'b1;

@@ -280,7 +280,8 @@ endtask
 
 // Port rates under read and write load: on both dies the subordinate port takes write and read
 // bursts of 2 to 32 beats, the memory answers each read 2 to 8 fabric clocks after its AR and
-// interleaves the R beats of reads of different ids, and the stream input takes packets of 2 to
+// interleaves the R beats of reads of different ids, each beat from the read opened last, which
+// leaves the older reads of other ids open longest, and the stream input takes packets of 2 to
 // 32 beats, with every ready and valid high. The bonded build must carry each port at 95% of one
 // beat per fabric clock. The x64 build cannot carry three ports at that rate, so it is held to
 // the raw-byte efficiency and its port rates are only printed.
@@ -337,6 +338,7 @@ task automatic test_port_rate_rw(bit det);
     env.mgr[d].partial_strb_pct = 0;
     env.mem[d].reorder = 1;
     env.mem[d].interleave = 1'b1;
+    env.mem[d].newest_first = 1'b1;
     env.mem[d].read_delay_min = RW_READ_DELAY_MIN;
     env.mem[d].read_delay_max = RW_READ_DELAY_MAX;
   end
@@ -375,7 +377,7 @@ task automatic test_port_rate_rw(bit det);
   end
   if (bonded) read_held(held_end);
 
-  $display("%s: %s mode at 17.07 GT/s, %0d link clocks measured after %0d of traffic, reads answered %0d to %0d fabric clocks after their AR with the R beats of different ids interleaved",
+  $display("%s: %s mode at 17.07 GT/s, %0d link clocks measured after %0d of traffic, reads answered %0d to %0d fabric clocks after their AR with the R beats of different ids interleaved, newest read first",
            test_name, mode, cycles, start_cycle - traffic_cycle, RW_READ_DELAY_MIN, RW_READ_DELAY_MAX);
   for (int d = 0; d < DIES; d++)
   for (int p = 0; p < RW_PORTS; p++) begin
