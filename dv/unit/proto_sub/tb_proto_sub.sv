@@ -178,6 +178,10 @@ module tb_proto_sub;
   txn_c r_fifo_txn[$];
   r_beat_t r_fifo[$];
 
+  int clear_delay = 0;
+  longint clear_at = -1;
+  int pops_down = 0;
+
   // previous clock
   int prev_count_w = 0;
   int prev_count_r = 0;
@@ -370,6 +374,7 @@ module tb_proto_sub;
 
   function automatic void take_pops();
     txn_c t;
+    if ((o_b_pop && b_valid || o_r_pop && r_valid) && !link_up) pops_down++;
     if (o_b_pop) begin
       if (!b_valid) begin
         fail("B popped from an empty receive buffer");
@@ -436,6 +441,7 @@ module tb_proto_sub;
   function automatic void take_w();
     txn_c t;
     int beat;
+    // a beat taken in the same clock as the AW of its write counts as taken after it
     if (wvalid && o_s_axi_wready) begin
       t = w_wait[0];
       w_on = 1'b0;
@@ -498,7 +504,7 @@ module tb_proto_sub;
     end
   endfunction
 
-  // The response shown in the first clock with the link down may be the partner's; every
+  // The response shown in the first clock with the link down may still be the partner's. Every
   // later one of a transaction open at the loss must be the unit's own SLVERR.
   function automatic void take_b();
     txn_c t;
@@ -583,7 +589,9 @@ module tb_proto_sub;
     prev_rlast = o_s_axi_rlast;
   endfunction
 
-  // link loss: the partner forgets, and the receive buffers are emptied by their own reset
+  // At a link loss the partner forgets. The receive buffers are emptied by their own reset,
+  // which in the real design may come up to a few clocks after the loss (+clear_delay).
+  // Their entries stay visible until then.
   function automatic void lose_link();
     losses++;
     if (open_w.size() != 0) holes_at_loss += order_w - open_w[0].order - open_w.size();
@@ -604,13 +612,18 @@ module tb_proto_sub;
     end
     partner_w.delete();
     partner_r.delete();
-    b_fifo.delete();
-    r_fifo.delete();
-    r_fifo_txn.delete();
+    clear_at = cycle + longint'($urandom_range(clear_delay));
     w_send.delete();
     w_send_beat.delete();
     drain_w = 1'b1;
     drain_r = 1'b1;
+  endfunction
+
+  function automatic void clear_buffers();
+    b_fifo.delete();
+    r_fifo.delete();
+    r_fifo_txn.delete();
+    clear_at = -1;
   endfunction
 
   // the partner keeps the order of each ID and interleaves the reads of different IDs
@@ -740,6 +753,7 @@ module tb_proto_sub;
       take_r();
       remember();
       if (link_up && !want_up) lose_link();
+      if (clear_at >= 0 && (clear_at <= cycle || want_up)) clear_buffers();
       if (!link_failed && want_failed) failures++;
       partner_step();
       manager_step();
@@ -845,7 +859,7 @@ module tb_proto_sub;
       event_pick = phase % 4 == 3 ? $urandom_range(2) : phase % 4;
       if (event_pick == 0) link_loss($urandom_range(2000, 1), $urandom_range(400, 1));
       else if (event_pick == 1)
-        link_fail($urandom_range(40), $urandom_range(1500, 100), $urandom_range(300, 1));
+        link_fail($urandom_range(40), $urandom_range(3000, 300), $urandom_range(300, 1));
       if ($urandom_range(4) == 0) wait_quiet();
     end
     wait_quiet();
@@ -920,13 +934,23 @@ module tb_proto_sub;
       budget_w = round < 10 ? $urandom_range(40, 5) : $urandom_range(200, 100);
       budget_r = round < 10 ? $urandom_range(40, 5) : $urandom_range(200, 100);
       run(round < 10 ? $urandom_range(800, 60) : 3000);
+      // responses piled up in the receive buffers at the loss
+      if (round % 2 == 1) begin
+        bready_pct = 3;
+        rready_pct = 3;
+        budget_w = $urandom_range(12, 4);
+        budget_r = $urandom_range(6, 2);
+        run($urandom_range(300, 50));
+      end
       budget_w = round % 2 == 0 ? $urandom_range(20, 2) : -1;
       budget_r = round % 2 == 0 ? $urandom_range(20, 2) : -1;
-      if (round % 3 == 2) link_fail($urandom_range(30), $urandom_range(1200, 200), $urandom_range(300, 1));
+      if (round % 3 == 2) link_fail($urandom_range(30), $urandom_range(4000, 1500), $urandom_range(300, 1));
       else link_loss($urandom_range(600, 1), $urandom_range(300, 1));
       release_all();
       budget_w = -1;
       budget_r = -1;
+      bready_pct = $urandom_range(100, 30);
+      rready_pct = $urandom_range(100, 30);
       run($urandom_range(800, 300));
       wait_quiet();
     end
@@ -953,8 +977,8 @@ module tb_proto_sub;
              max_w, max_r, full_w, full_r);
     $display("  %0d link losses, %0d into TS_FAILED, %0d writes and %0d reads drained, %0d and %0d answered in TS_FAILED",
              losses, failures, drained_w, drained_r, failed_w, failed_r);
-    $display("  at losses: %0d writes owing W, %0d reads part delivered, %0d answers dropped, %0d completed behind an open one",
-             lost_owing, lost_partial, lost_answered, holes_at_loss);
+    $display("  at losses: %0d writes owing W, %0d reads part delivered, %0d answers dropped, %0d completed behind an open one, %0d entries popped with the link down",
+             lost_owing, lost_partial, lost_answered, holes_at_loss, pops_down);
     $display("  %0d W beats pushed, %0d R beats delivered, AWREADY and ARREADY wrongly low in %0d and %0d stretches of %0d and %0d clocks, %0d errors",
              pushed_beats, delivered_beats, stretches_w, stretches_r, stuck_w_clocks, stuck_r_clocks, errors);
     if (errors != 0) $fatal(1, "tb_proto_sub %s failed", test_name);
@@ -963,6 +987,7 @@ module tb_proto_sub;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("clear_delay=%d", clear_delay));
     repeat (10) @(negedge i_clk);
     i_rst_n = 1'b1;
     case (test_name)
