@@ -211,6 +211,8 @@ module tb_proto_sub;
   int holes_at_loss = 0;
   bit stuck_w = 1'b0, stuck_r = 1'b0;
   int stretches_w = 0, stretches_r = 0;
+  int shown_w = 0, shown_r = 0;
+  int other_w = 0, other_r = 0;
   int stuck_w_clocks = 0, stuck_r_clocks = 0;
   int pushed_beats = 0, delivered_beats = 0;
 
@@ -334,6 +336,8 @@ module tb_proto_sub;
   // active and not failed. Its ready may follow one clock later, and one clock after a
   // completion that takes the count below the limit.
   function automatic void check_ready();
+    int spread_w;
+    int spread_r;
     bit steady = link_up && link_active && !link_failed && prev_up && prev_active && !prev_failed;
     if (drain_w && count_w == 0 && link_up && link_active && !link_failed) begin
       drain_w = 1'b0;
@@ -346,24 +350,34 @@ module tb_proto_sub;
     if (count_w >= LIMIT && awvalid) full_w++;
     if (count_r >= LIMIT && arvalid) full_r++;
 
-    // One error for each stretch of a wrongly low ready, which ends when the ready rises. Only
-    // the first few stretches are printed, and the rest are counted as one error at the end.
+    // One error for each stretch of a wrongly low ready, which ends when the ready rises. A
+    // stretch with at least LIMIT - 2 taken since the oldest open transaction is printed only
+    // among the first few, and the rest are counted as one error at the end. Every other
+    // stretch is printed.
+    spread_w = open_w.size() != 0 ? order_w - open_w[0].order : 0;
+    spread_r = open_r.size() != 0 ? order_r - open_r[0].order : 0;
     if (steady && !drain_w && exit_w < cycle && count_w < LIMIT && prev_count_w < LIMIT && aw_ready
         && !o_s_axi_awready) begin
-      if (!stuck_w && stretches_w++ < STRETCHES_SHOWN)
-        fail($sformatf("AWREADY low with %0d writes outstanding (%0d taken since the oldest open one), the link up and active, no drain and the send queue ready; oldest open: %s",
-                       count_w, open_w.size() != 0 ? order_w - open_w[0].order : 0,
-                       describe(open_w.size() != 0 ? open_w[0] : null)));
+      if (!stuck_w) begin
+        stretches_w++;
+        if (spread_w < LIMIT - 2) other_w++;
+        if (spread_w < LIMIT - 2 || shown_w++ < STRETCHES_SHOWN)
+          fail($sformatf("AWREADY low with %0d writes outstanding (%0d taken since the oldest open one), the link up and active, no drain since clock %0d and the send queue ready; oldest open: %s",
+                         count_w, spread_w, exit_w, describe(open_w.size() != 0 ? open_w[0] : null)));
+      end
       stuck_w = 1'b1;
       stuck_w_clocks++;
     end
     if (o_s_axi_awready) stuck_w = 1'b0;
     if (steady && !drain_r && exit_r < cycle && count_r < LIMIT && prev_count_r < LIMIT && ar_ready
         && !o_s_axi_arready) begin
-      if (!stuck_r && stretches_r++ < STRETCHES_SHOWN)
-        fail($sformatf("ARREADY low with %0d reads outstanding (%0d taken since the oldest open one), the link up and active, no drain and the send queue ready; oldest open: %s",
-                       count_r, open_r.size() != 0 ? order_r - open_r[0].order : 0,
-                       describe(open_r.size() != 0 ? open_r[0] : null)));
+      if (!stuck_r) begin
+        stretches_r++;
+        if (spread_r < LIMIT - 2) other_r++;
+        if (spread_r < LIMIT - 2 || shown_r++ < STRETCHES_SHOWN)
+          fail($sformatf("ARREADY low with %0d reads outstanding (%0d taken since the oldest open one), the link up and active, no drain since clock %0d and the send queue ready; oldest open: %s",
+                         count_r, spread_r, exit_r, describe(open_r.size() != 0 ? open_r[0] : null)));
+      end
       stuck_r = 1'b1;
       stuck_r_clocks++;
     end
@@ -967,10 +981,9 @@ module tb_proto_sub;
       dump();
       fail("transactions left at the end");
     end
-    if (stretches_w > STRETCHES_SHOWN || stretches_r > STRETCHES_SHOWN)
-      fail($sformatf("%0d more stretches of AWREADY and %0d of ARREADY wrongly low",
-                     stretches_w > STRETCHES_SHOWN ? stretches_w - STRETCHES_SHOWN : 0,
-                     stretches_r > STRETCHES_SHOWN ? stretches_r - STRETCHES_SHOWN : 0));
+    if (stretches_w - other_w > shown_w || stretches_r - other_r > shown_r)
+      fail($sformatf("%0d more stretches of AWREADY and %0d of ARREADY wrongly low, each with at least %0d taken since the oldest open one",
+                     stretches_w - other_w - shown_w, stretches_r - other_r - shown_r, LIMIT - 2));
     $display("tb_proto_sub %s: %0s, %0d clocks, %0d writes and %0d reads completed, %0d and %0d behind an older open one",
              test_name, errors == 0 ? "PASS" : "FAIL", cycle, done_w, done_r, behind_w, behind_r);
     $display("  at most %0d writes and %0d reads outstanding, %0d and %0d clocks waiting at the limit",
@@ -979,9 +992,10 @@ module tb_proto_sub;
              losses, failures, drained_w, drained_r, failed_w, failed_r);
     $display("  at losses: %0d writes owing W, %0d reads part delivered, %0d answers dropped, %0d completed behind an open one, %0d entries popped with the link down",
              lost_owing, lost_partial, lost_answered, holes_at_loss, pops_down);
-    $display("  %0d W beats pushed, %0d R beats delivered, AWREADY and ARREADY wrongly low in %0d and %0d stretches of %0d and %0d clocks, %0d errors",
-             pushed_beats, delivered_beats, stretches_w, stretches_r, stuck_w_clocks, stuck_r_clocks, errors);
-    if (errors != 0) $fatal(1, "tb_proto_sub %s failed", test_name);
+    $display("  %0d W beats pushed, %0d R beats delivered, AWREADY and ARREADY wrongly low in %0d and %0d stretches of %0d and %0d clocks, of which %0d and %0d with fewer than %0d taken since the oldest open one, %0d errors",
+             pushed_beats, delivered_beats, stretches_w, stretches_r, stuck_w_clocks, stuck_r_clocks,
+             other_w, other_r, LIMIT - 2, errors);
+    if (errors != 0) $fatal(1, "tb_proto_sub %s: %0d errors", test_name, errors);
     $finish;
   endtask
 
