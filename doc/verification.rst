@@ -203,6 +203,107 @@ Each property is also bound into the unit testbenches as concurrent SVA
 ``flit_tx_props_x64``, ``flit_tx_props_x32``, ``flit_tx_props_half_x32``,
 ``bond_turns``, and the ``train_seq`` and ``train_seq_bond`` tests).
 
+Subordinate port bench
+======================
+
+The subordinate port (``rd2d_proto_sub``) is also tested alone, from
+``dv/unit/proto_sub/tb_proto_sub.f``. A random AXI manager drives its
+subordinate side, and a partner model answers the pushes into its send queues
+through two receive buffers, which the bench models as FIFOs. The manager
+takes IDs from a pool of four and from all 256, lengths of 0 to 15 and now and
+then of 16 to 255, random gaps before every valid and random BREADY and RREADY.
+It presents W beats in AW order, at times ahead of their AW. The partner
+answers a write once all its W beats are pushed and a read with ARLEN + 1
+beats, keeps the order of each ID, interleaves the beats of reads of
+different IDs and can hold chosen IDs for thousands of clocks. The link inputs
+follow normal operation, a loss with a later link-up and a still later
+``i_active``, and a loss into ``TS_FAILED`` with a later recovery. At a loss
+the partner forgets what it holds and the receive buffers are emptied, in
+the same clock or, with ``+clear_delay=N``, up to N clocks later.
+
+The bench's reference model checks the following in every clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Check
+     - Rule
+   * - count
+     - A write is counted from its AW handshake to its B handshake and a read
+       from its AR handshake to its last R handshake. No request is taken at
+       64 of its class, with the link down, before ``i_active``, while its
+       class still holds a transaction from before the last loss, or in
+       ``TS_FAILED`` while its class holds one.
+   * - ready
+     - AWREADY (ARREADY) is high in every clock where the link is up, active
+       and not failed in this and the previous clock, the drain of the class
+       ended before this clock (in the first clock with nothing outstanding,
+       the link up and active and not failed), the class held fewer than 64 in this and the
+       previous clock, and its send queue is ready. This allows one clock of
+       lag after a completion and after the end of a drain.
+   * - sending
+     - Each AW and AR push comes in the clock of its handshake, every W beat
+       taken for a sent write is pushed unchanged and in order, and nothing
+       is pushed with the link down or for a write that was open at a loss.
+       A W beat is taken only for a write whose AW is taken, in the same
+       clock at the earliest.
+   * - responses
+     - Each B and R beat belongs to the oldest open transaction of its ID. A
+       B is shown only after the last W beat of its write was taken. R beats
+       carry the partner's RDATA and RRESP unchanged, with RLAST on the last
+       beat of each read. Valid and payload hold until the handshake.
+   * - drain
+     - Every transaction open at a loss completes exactly once with SLVERR, a
+       read with its beats not yet delivered, each with RDATA zero. Only the
+       response shown in the first clock with the link down may still be
+       the partner's. Requests taken in ``TS_FAILED`` are answered the same
+       way.
+   * - end
+     - Every request is completed and no response is left in the buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Seed
+     - Content
+   * - ``proto_sub_random``, ``_s2``, ``_s3``
+     - 521, 522, 526
+     - 24 phases of random settings, some with a held ID, each ended by a
+       loss, a loss into ``TS_FAILED`` or nothing
+   * - ``proto_sub_held``
+     - 523
+     - four rounds in which one to three IDs are held for 6,000 clocks while
+       other IDs complete at least 128 writes or reads behind them
+   * - ``proto_sub_drain``
+     - 524
+     - twelve losses, four of them into ``TS_FAILED``, each with held IDs,
+       transactions completed behind them, W beats owed and reads part
+       delivered, and in the last two rounds more than 64 completed behind
+       the held IDs
+   * - ``proto_sub_drain_late_clear``
+     - 525
+     - the drain test with the receive buffers emptied up to three clocks
+       after each loss
+
+Each test runs in a few seconds. On this tree all six fail in the simulator
+and under Verilator, and every error comes from a wrongly low AWREADY or
+ARREADY with fewer than 64 of the class open. In most stretches at least 62
+transactions of the class had been taken since its oldest open one (in the
+first stretch of ``proto_sub_held``, 56 writes were open and 64 taken). The
+others, with 54 to 61 taken, start in the clock after the oldest open
+transaction of the class completed. The port thus keeps the slot of a
+completed transaction while an older one of another ID is open, which fits a
+port that frees its slots in issue order. For the same reason
+``proto_sub_held`` falls short of the 128 completions behind the held IDs that
+each round asks for. One stretch of ``proto_sub_drain_late_clear`` in the
+simulator (clock 41,930) differs. There ARREADY stays low in the second clock
+after a drain of reads ended with the link already active and no read open,
+one clock later than the check allows. The count, sending, response and drain
+checks pass in all six.
+
 Two-die tests
 =============
 
