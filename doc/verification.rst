@@ -292,8 +292,8 @@ Each test runs in a few seconds. On this tree all six fail in the simulator
 and under Verilator, and every error comes from a wrongly low AWREADY or
 ARREADY with fewer than 64 of the class open. In most stretches at least 62
 transactions of the class had been taken since its oldest open one (in the
-first stretch of ``proto_sub_held``, 56 writes were open and 64 taken). The
-others, with 54 to 61 taken, start in the clock after the oldest open
+first stretch of ``proto_sub_held``, 56 writes were open and 64 taken). Every
+other stretch, with 3 to 61 taken, starts in the clock after the oldest open
 transaction of the class completed. The port thus keeps the slot of a
 completed transaction while an older one of another ID is open, which fits a
 port that frees its slots in issue order. For the same reason
