@@ -293,16 +293,16 @@ and under Verilator, and every error comes from a wrongly low AWREADY or
 ARREADY with fewer than 64 of the class open. In most stretches at least 62
 transactions of the class had been taken since its oldest open one (in the
 first stretch of ``proto_sub_held``, 56 writes were open and 64 taken). Every
-other stretch, with 3 to 61 taken, starts in the clock after the oldest open
-transaction of the class completed. The port thus keeps the slot of a
-completed transaction while an older one of another ID is open, which fits a
-port that frees its slots in issue order. For the same reason
+other stretch but one, with 3 to 61 taken, starts in the clock after the
+oldest open transaction of the class completed. The port thus keeps the slot
+of a completed transaction while an older one of another ID is open, which
+fits a port that frees its slots in issue order. For the same reason
 ``proto_sub_held`` falls short of the 128 completions behind the held IDs that
-each round asks for. One stretch of ``proto_sub_drain_late_clear`` in the
-simulator (clock 41,930) differs. There ARREADY stays low in the second clock
-after a drain of reads ended with the link already active and no read open,
-one clock later than the check allows. The count, sending, response and drain
-checks pass in all six.
+each round asks for. In the remaining one, of ``proto_sub_drain_late_clear``
+in the simulator (clock 41,930), ARREADY stays low in the second clock after a
+drain of reads ended with the link already active and no read open, one clock
+later than the check allows. The count, sending, response and drain checks
+pass in all six.
 
 Two-die tests
 =============
