@@ -46,28 +46,69 @@ module rd2d_proto_sub
 
   localparam int unsigned TAB_W = $clog2(MAX_OUTSTANDING);
   localparam int unsigned TAB_PTR_W = TAB_W + 1;
-  localparam int unsigned IDS = 1 << ID_W;
 
   typedef logic [TAB_PTR_W-1:0] tab_ptr_t;
+  typedef logic [TAB_W-1:0] slot_t;
+  typedef logic [MAX_OUTSTANDING-1:0] slot_mask_t;
 
-  // outstanding tables in issue order
+  function automatic slot_t slot_of(slot_mask_t one_hot);
+    slot_t slot = '0;
+    for (int index = 0; index < int'(MAX_OUTSTANDING); index++) begin
+      if (one_hot[index]) slot = slot | slot_t'(index);
+    end
+    return slot;
+  endfunction
+
+  // Outstanding transactions hold slots of a pool, taken from a list of free
+  // slots and given back at completion. The slots of one id are chained from its
+  // oldest to its newest. Each slot also counts the older slots of its class, so
+  // that a link loss completes them in issue order.
+  slot_mask_t wr_valid_r;
+  slot_mask_t wr_oldest_r;
+  slot_mask_t wr_newest_r;
   logic [MAX_OUTSTANDING-1:0][ID_W-1:0] wr_id_r;
-  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] wr_len_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] wr_next_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] wr_age_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] wr_free_r;
+  tab_ptr_t wr_free_get_r;
+  tab_ptr_t wr_free_put_r;
+  tab_ptr_t wr_used_r;
+  slot_mask_t rd_valid_r;
+  slot_mask_t rd_oldest_r;
+  slot_mask_t rd_newest_r;
   logic [MAX_OUTSTANDING-1:0][ID_W-1:0] rd_id_r;
-  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] rd_len_r;
-  tab_ptr_t wr_head_r;
-  tab_ptr_t wr_tail_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] rd_next_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] rd_age_r;
+  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] rd_left_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] rd_free_r;
+  tab_ptr_t rd_free_get_r;
+  tab_ptr_t rd_free_put_r;
+  tab_ptr_t rd_used_r;
+
+  // A request waits a cycle before it takes a slot, so the late AXI inputs and
+  // send-queue readies load a single register. Its answer cannot come back
+  // within that cycle.
+  logic wr_staged_r;
+  logic [ID_W-1:0] wr_staged_id_r;
+  logic rd_staged_r;
+  logic [ID_W-1:0] rd_staged_id_r;
+  logic [LEN_W-1:0] rd_staged_len_r;
+
+  // ages are corrected a cycle after a slot is freed
+  logic wr_age_fix_r;
+  slot_t wr_age_gone_r;
+  logic rd_age_fix_r;
+  slot_t rd_age_gone_r;
+
+  // outstanding counts, the staged request included
+  tab_ptr_t wr_count_r;
+  tab_ptr_t rd_count_r;
+
+  // burst lengths in AW order for the W beats
+  logic [MAX_OUTSTANDING-1:0][LEN_W-1:0] wr_len_r;
+  tab_ptr_t wr_len_put_r;
   tab_ptr_t wr_data_r;
   logic [LEN_W-1:0] wr_beat_r;
-  tab_ptr_t rd_head_r;
-  tab_ptr_t rd_tail_r;
-
-  // per-id answers not yet retired and beats of the open read
-  logic [IDS-1:0][TAB_PTR_W-1:0] b_pend_r;
-  logic [IDS-1:0][TAB_PTR_W-1:0] r_pend_r;
-  logic [IDS-1:0] b_owed_r;
-  logic [IDS-1:0] r_owed_r;
-  logic [IDS-1:0][LEN_W-1:0] r_beats_r;
 
   logic wr_drain_r;
   logic rd_drain_r;
@@ -76,8 +117,8 @@ module rd2d_proto_sub
   logic wr_empty_r;
   logic rd_empty_r;
 
-  assign wr_busy = wr_head_r != wr_tail_r;
-  assign rd_busy = rd_head_r != rd_tail_r;
+  assign wr_busy = wr_count_r != '0;
+  assign rd_busy = rd_count_r != '0;
 
   // write address
   logic wr_space;
@@ -86,9 +127,9 @@ module rd2d_proto_sub
   logic aw_take;
 
   // In FAILED a new write is taken only into an empty table, so writes from before
-  // the loss that still owe W beats are answered first. The empty flag lags by a
-  // clock because wr_busy sits on the per-id counter path and must take no more load.
-  assign wr_space = tab_ptr_t'(wr_tail_r - wr_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
+  // the loss that still owe W beats are answered first. The empty flag is a
+  // register, a clock behind the count, so the FAILED ready comes from a flop.
+  assign wr_space = wr_count_r != tab_ptr_t'(MAX_OUTSTANDING);
   assign aw_normal = i_up && !wr_drain_r && i_aw_ready && wr_space;
   assign aw_failed = i_failed && wr_drain_r && wr_empty_r;
   assign o_s_axi_awready = aw_normal || aw_failed;
@@ -101,7 +142,7 @@ module rd2d_proto_sub
   logic w_take;
   logic w_beat_last;
 
-  assign w_owed = wr_data_r != wr_tail_r;
+  assign w_owed = wr_data_r != wr_len_put_r;
   assign w_normal = i_up && !wr_drain_r && i_w_ready && w_owed;
   assign o_s_axi_wready = w_normal || (wr_drain_r && w_owed);
   assign o_w_push = i_s_axi_wvalid && w_normal;
@@ -115,7 +156,7 @@ module rd2d_proto_sub
   logic ar_failed;
   logic ar_take;
 
-  assign rd_space = tab_ptr_t'(rd_tail_r - rd_head_r) != tab_ptr_t'(MAX_OUTSTANDING);
+  assign rd_space = rd_count_r != tab_ptr_t'(MAX_OUTSTANDING);
   assign ar_normal = i_up && !rd_drain_r && i_ar_ready && rd_space;
   assign ar_failed = i_failed && rd_drain_r && rd_empty_r;
   assign o_s_axi_arready = ar_normal || ar_failed;
@@ -157,25 +198,31 @@ module rd2d_proto_sub
   );
 
   // write completion
-  logic [ID_W-1:0] wr_head_id;
-  logic [ID_W-1:0] wr_head_id_r;
-  tab_ptr_t wr_head_next;
-  logic wr_head_step;
-  logic wr_head_answered;
-  logic wr_retire_quiet;
+  logic wr_done;
+  logic wr_retire_r;
+  logic [ID_W-1:0] wr_retire_id_r;
+  tab_ptr_t wr_unsent;
+  slot_mask_t wr_first;
+  logic [ID_W-1:0] wr_first_id;
   logic wr_err_valid_r;
   logic [ID_W-1:0] wr_err_id_r;
   logic wr_err_start;
   logic wr_err_done;
   logic b_link_done;
 
-  assign wr_head_id = wr_head_id_r;
-  assign wr_head_next = wr_head_r + 1'b1;
-  assign wr_head_step = wr_retire_quiet || wr_err_done;
-  assign wr_head_answered = b_owed_r[wr_head_id];
-  assign wr_retire_quiet = wr_busy && wr_head_answered && !wr_err_valid_r;
-  assign wr_err_start = wr_drain_r && wr_busy && !wr_head_answered && !wr_err_valid_r &&
-      !b_hold_valid && (wr_head_r != wr_data_r);
+  always_comb begin
+    wr_first_id = '0;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      wr_first[slot] = wr_valid_r[slot] && (wr_age_r[slot] == '0);
+      if (wr_first[slot]) wr_first_id = wr_first_id | wr_id_r[slot];
+    end
+  end
+
+  // The writes that still owe W beats are the youngest, so the oldest write has
+  // all its beats whenever fewer writes owe beats than are outstanding.
+  assign wr_unsent = wr_len_put_r - wr_data_r;
+  assign wr_err_start = wr_drain_r && (wr_used_r != '0) && !wr_err_valid_r && !b_hold_valid &&
+      !wr_retire_r && !wr_age_fix_r && (wr_unsent != wr_count_r);
 
   assign o_s_axi_bvalid = b_hold_valid || wr_err_valid_r;
   assign o_s_axi_bid = b_hold_valid ? b_hold_rsp.id : wr_err_id_r;
@@ -183,15 +230,16 @@ module rd2d_proto_sub
   assign b_hold_ready = i_s_axi_bready;
   assign b_link_done = b_hold_valid && i_s_axi_bready;
   assign wr_err_done = wr_err_valid_r && !b_hold_valid && i_s_axi_bready;
+  assign wr_done = b_link_done || wr_err_done;
 
   // read completion
-  logic [ID_W-1:0] rd_head_id;
-  logic [ID_W-1:0] rd_head_id_r;
-  tab_ptr_t rd_head_next;
-  logic rd_head_step;
-  logic [LEN_W-1:0] rd_head_len;
-  logic rd_head_answered;
-  logic rd_retire_quiet;
+  logic rd_done;
+  logic rd_beat_r;
+  logic rd_beat_last_r;
+  logic [ID_W-1:0] rd_beat_id_r;
+  slot_mask_t rd_first;
+  logic [ID_W-1:0] rd_first_id;
+  logic [LEN_W-1:0] rd_first_left;
   logic rd_err_valid_r;
   logic [ID_W-1:0] rd_err_id_r;
   logic [LEN_W-1:0] rd_err_left_r;
@@ -199,15 +247,22 @@ module rd2d_proto_sub
   logic rd_err_beat;
   logic rd_err_done;
   logic r_link_done;
+  logic r_link_last;
 
-  assign rd_head_id = rd_head_id_r;
-  assign rd_head_next = rd_head_r + 1'b1;
-  assign rd_head_step = rd_retire_quiet || rd_err_done;
-  assign rd_head_len = rd_len_r[TAB_W'(rd_head_r)];
-  assign rd_head_answered = r_owed_r[rd_head_id];
-  assign rd_retire_quiet = rd_busy && rd_head_answered && !rd_err_valid_r;
-  assign rd_err_start = rd_drain_r && rd_busy && !rd_head_answered && !rd_err_valid_r &&
-      !r_hold_valid;
+  always_comb begin
+    rd_first_id   = '0;
+    rd_first_left = '0;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      rd_first[slot] = rd_valid_r[slot] && (rd_age_r[slot] == '0);
+      if (rd_first[slot]) begin
+        rd_first_id   = rd_first_id | rd_id_r[slot];
+        rd_first_left = rd_first_left | rd_left_r[slot];
+      end
+    end
+  end
+
+  assign rd_err_start = rd_drain_r && (rd_used_r != '0) && !rd_err_valid_r && !r_hold_valid &&
+      !rd_beat_r && !rd_age_fix_r;
 
   assign o_s_axi_rvalid = r_hold_valid || rd_err_valid_r;
   assign o_s_axi_rid = r_hold_valid ? r_hold_beat.id : rd_err_id_r;
@@ -216,8 +271,10 @@ module rd2d_proto_sub
   assign o_s_axi_rlast = r_hold_valid ? r_hold_beat.last : (rd_err_left_r == '0);
   assign r_hold_ready = i_s_axi_rready;
   assign r_link_done = r_hold_valid && i_s_axi_rready;
+  assign r_link_last = r_link_done && r_hold_beat.last;
   assign rd_err_beat = rd_err_valid_r && !r_hold_valid && i_s_axi_rready;
   assign rd_err_done = rd_err_beat && (rd_err_left_r == '0);
+  assign rd_done = r_link_last || rd_err_done;
 
   // drain from a link loss until the table is empty and the link is active
   always_ff @(posedge i_clk) begin
@@ -242,17 +299,95 @@ module rd2d_proto_sub
     end
   end
 
+  // A completion reaches the table the cycle after its handshake, by a registered
+  // id, because the response id comes late from the receive buffer. It frees the
+  // oldest slot of its id, whose successor becomes the oldest. The counts change
+  // at the handshake, so the readies do not wait for the table.
+  slot_mask_t wr_gone;
+  slot_mask_t wr_behind;
+  logic wr_hit;
+  logic wr_heir;
+  logic wr_link;
+  slot_t wr_gone_slot;
+  slot_t wr_gone_next;
+  slot_t wr_gone_age;
+  slot_t wr_new_slot;
+  logic wr_free_any;
+  logic wr_freed_r;
+  slot_t wr_freed_slot_r;
+  slot_t wr_free_head_r;
+  tab_ptr_t wr_free_get_next;
+  slot_t wr_free_at_get;
+  slot_t wr_free_after_get;
+
+  always_comb begin
+    wr_gone_next = '0;
+    wr_gone_age  = '0;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      wr_gone[slot] = wr_retire_r && wr_valid_r[slot] && wr_oldest_r[slot] &&
+          (wr_id_r[slot] == wr_retire_id_r);
+      if (wr_gone[slot]) begin
+        wr_gone_next = wr_gone_next | wr_next_r[slot];
+        wr_gone_age  = wr_gone_age | wr_age_r[slot];
+      end
+    end
+  end
+
+  assign wr_hit = wr_gone != '0;
+  assign wr_heir = wr_hit && ((wr_gone & wr_newest_r) == '0);
+  assign wr_gone_slot = slot_of(wr_gone);
+
+  // The staged request joins behind the newest slot of its id, unless that slot
+  // is freed in the same cycle.
+  always_comb begin
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      wr_behind[slot] = wr_valid_r[slot] && wr_newest_r[slot] && !wr_gone[slot] &&
+          (wr_id_r[slot] == wr_staged_id_r);
+    end
+  end
+
+  assign wr_free_any = (wr_free_get_r != wr_free_put_r) || wr_freed_r;
+  assign wr_link = wr_staged_r && wr_free_any;
+  assign wr_new_slot = wr_free_get_r != wr_free_put_r ? wr_free_head_r : wr_freed_slot_r;
+
   // write table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_head_r <= '0;
-      wr_tail_r <= '0;
+      wr_valid_r <= '0;
+      wr_staged_r <= 1'b0;
+      wr_retire_r <= 1'b0;
+      wr_count_r <= '0;
+      wr_used_r <= '0;
+      wr_free_get_r <= '0;
+      wr_free_put_r <= tab_ptr_t'(MAX_OUTSTANDING);
+      wr_freed_r <= 1'b0;
+      wr_age_fix_r <= 1'b0;
+      wr_len_put_r <= '0;
       wr_data_r <= '0;
       wr_beat_r <= '0;
       wr_err_valid_r <= 1'b0;
     end else begin
+      wr_staged_r <= aw_take || (wr_staged_r && !wr_link);
+      wr_retire_r <= wr_done;
+      wr_count_r <= wr_count_r + tab_ptr_t'(aw_take) - tab_ptr_t'(wr_done);
+      wr_used_r <= wr_used_r + tab_ptr_t'(wr_link) - tab_ptr_t'(wr_freed_r);
+      for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+        if (wr_gone[slot]) begin
+          wr_valid_r[slot] <= 1'b0;
+        end else if (wr_link && wr_new_slot == slot_t'(slot)) begin
+          wr_valid_r[slot] <= 1'b1;
+        end
+      end
+      if (wr_link) begin
+        wr_free_get_r <= wr_free_get_next;
+      end
+      wr_freed_r <= wr_hit;
+      wr_age_fix_r <= wr_hit;
+      if (wr_freed_r) begin
+        wr_free_put_r <= wr_free_put_r + 1'b1;
+      end
       if (aw_take) begin
-        wr_tail_r <= wr_tail_r + 1'b1;
+        wr_len_put_r <= wr_len_put_r + 1'b1;
       end
       if (w_take) begin
         if (w_beat_last) begin
@@ -262,9 +397,6 @@ module rd2d_proto_sub
           wr_beat_r <= wr_beat_r + 1'b1;
         end
       end
-      if (wr_head_step) begin
-        wr_head_r <= wr_head_next;
-      end
       if (wr_err_start) begin
         wr_err_valid_r <= 1'b1;
       end else if (wr_err_done) begin
@@ -273,54 +405,143 @@ module rd2d_proto_sub
     end
   end
 
+  // The head of the free list is read a cycle ahead into a register, which takes
+  // the slot freed in the cycle where it lands at the head. Both possible heads
+  // are read from registers, and the late link only picks one.
+  assign wr_free_get_next = wr_free_get_r + 1'b1;
+  assign wr_free_at_get = wr_freed_r && wr_free_put_r == wr_free_get_r ? wr_freed_slot_r :
+      wr_free_r[TAB_W'(wr_free_get_r)];
+  assign wr_free_after_get = wr_freed_r && wr_free_put_r == wr_free_get_next ?
+      wr_freed_slot_r : wr_free_r[TAB_W'(wr_free_get_next)];
+
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+        wr_free_r[slot] <= slot_t'(slot);
+      end
+      wr_free_head_r <= '0;
+    end else begin
+      if (wr_freed_r) begin
+        wr_free_r[TAB_W'(wr_free_put_r)] <= wr_freed_slot_r;
+      end
+      wr_free_head_r <= wr_link ? wr_free_after_get : wr_free_at_get;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      if (wr_link && wr_new_slot == slot_t'(slot)) begin
+        wr_id_r[slot] <= wr_staged_id_r;
+        wr_oldest_r[slot] <= wr_behind == '0;
+        wr_newest_r[slot] <= 1'b1;
+        wr_age_r[slot] <= slot_t'(wr_used_r - tab_ptr_t'(wr_freed_r));
+      end else begin
+        if (wr_heir && wr_gone_next == slot_t'(slot)) begin
+          wr_oldest_r[slot] <= 1'b1;
+        end
+        if (wr_link && wr_behind[slot]) begin
+          wr_newest_r[slot] <= 1'b0;
+          wr_next_r[slot]   <= wr_new_slot;
+        end
+        if (wr_age_fix_r && wr_age_r[slot] > wr_age_gone_r) begin
+          wr_age_r[slot] <= wr_age_r[slot] - 1'b1;
+        end
+      end
+    end
     if (aw_take) begin
-      wr_id_r[TAB_W'(wr_tail_r)]  <= i_s_axi_awid;
-      wr_len_r[TAB_W'(wr_tail_r)] <= i_s_axi_awlen;
+      wr_staged_id_r <= i_s_axi_awid;
+      wr_len_r[TAB_W'(wr_len_put_r)] <= i_s_axi_awlen;
+    end
+    if (wr_done) begin
+      wr_retire_id_r <= b_hold_valid ? b_hold_rsp.id : wr_err_id_r;
+    end
+    if (wr_hit) begin
+      wr_freed_slot_r <= wr_gone_slot;
+      wr_age_gone_r <= wr_gone_age - slot_t'(wr_age_fix_r && wr_gone_age > wr_age_gone_r);
     end
     if (wr_err_start) begin
-      wr_err_id_r <= wr_head_id;
+      wr_err_id_r <= wr_first_id;
     end
   end
 
-  // The head id is kept in a register, loaded from the entry behind the head as
-  // it retires, or from the request when that entry is written in the same cycle.
-  // This takes the table read off the per-id counter path. Both next ids are
-  // formed ahead of the head step, which settles last, behind the per-id lookup.
-  // The id is read only while the table is busy, so the request loads it on its
-  // valid alone, which keeps the late ready of the send queue off this register.
-  logic [ID_W-1:0] wr_id_if_step;
-  logic [ID_W-1:0] wr_id_if_stay;
+  // read table, where a beat before the last counts down the beats of its read
+  slot_mask_t rd_target;
+  slot_mask_t rd_gone;
+  slot_mask_t rd_behind;
+  logic rd_hit;
+  logic rd_heir;
+  logic rd_link;
+  slot_t rd_gone_slot;
+  slot_t rd_gone_next;
+  slot_t rd_gone_age;
+  slot_t rd_new_slot;
+  logic rd_free_any;
+  logic rd_freed_r;
+  slot_t rd_freed_slot_r;
+  slot_t rd_free_head_r;
+  tab_ptr_t rd_free_get_next;
+  slot_t rd_free_at_get;
+  slot_t rd_free_after_get;
 
-  assign wr_id_if_step = i_s_axi_awvalid && wr_tail_r == wr_head_next ? i_s_axi_awid
-      : wr_id_r[TAB_W'(wr_head_next)];
-  assign wr_id_if_stay = i_s_axi_awvalid && wr_tail_r == wr_head_r ? i_s_axi_awid : wr_head_id_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_head_id_r <= '0;
-    end else begin
-      wr_head_id_r <= wr_head_step ? wr_id_if_step : wr_id_if_stay;
+  always_comb begin
+    rd_gone_next = '0;
+    rd_gone_age  = '0;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      rd_target[slot] = rd_beat_r && rd_valid_r[slot] && rd_oldest_r[slot] &&
+          (rd_id_r[slot] == rd_beat_id_r);
+      rd_gone[slot] = rd_target[slot] && rd_beat_last_r;
+      if (rd_gone[slot]) begin
+        rd_gone_next = rd_gone_next | rd_next_r[slot];
+        rd_gone_age  = rd_gone_age | rd_age_r[slot];
+      end
+      rd_behind[slot] = rd_valid_r[slot] && rd_newest_r[slot] && !rd_gone[slot] &&
+          (rd_id_r[slot] == rd_staged_id_r);
     end
   end
 
-  // read table
+  assign rd_hit = rd_gone != '0;
+  assign rd_heir = rd_hit && ((rd_gone & rd_newest_r) == '0);
+  assign rd_gone_slot = slot_of(rd_gone);
+  assign rd_free_any = (rd_free_get_r != rd_free_put_r) || rd_freed_r;
+  assign rd_link = rd_staged_r && rd_free_any;
+  assign rd_new_slot = rd_free_get_r != rd_free_put_r ? rd_free_head_r : rd_freed_slot_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_head_r <= '0;
-      rd_tail_r <= '0;
+      rd_valid_r <= '0;
+      rd_staged_r <= 1'b0;
+      rd_beat_r <= 1'b0;
+      rd_count_r <= '0;
+      rd_used_r <= '0;
+      rd_free_get_r <= '0;
+      rd_free_put_r <= tab_ptr_t'(MAX_OUTSTANDING);
+      rd_freed_r <= 1'b0;
+      rd_age_fix_r <= 1'b0;
       rd_err_valid_r <= 1'b0;
       rd_err_left_r <= '0;
     end else begin
-      if (ar_take) begin
-        rd_tail_r <= rd_tail_r + 1'b1;
+      rd_staged_r <= ar_take || (rd_staged_r && !rd_link);
+      rd_beat_r <= r_link_done || rd_err_done;
+      rd_count_r <= rd_count_r + tab_ptr_t'(ar_take) - tab_ptr_t'(rd_done);
+      rd_used_r <= rd_used_r + tab_ptr_t'(rd_link) - tab_ptr_t'(rd_freed_r);
+      for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+        if (rd_gone[slot]) begin
+          rd_valid_r[slot] <= 1'b0;
+        end else if (rd_link && rd_new_slot == slot_t'(slot)) begin
+          rd_valid_r[slot] <= 1'b1;
+        end
       end
-      if (rd_head_step) begin
-        rd_head_r <= rd_head_next;
+      if (rd_link) begin
+        rd_free_get_r <= rd_free_get_next;
+      end
+      rd_freed_r <= rd_hit;
+      rd_age_fix_r <= rd_hit;
+      if (rd_freed_r) begin
+        rd_free_put_r <= rd_free_put_r + 1'b1;
       end
       if (rd_err_start) begin
         rd_err_valid_r <= 1'b1;
-        rd_err_left_r  <= rd_head_len - r_beats_r[rd_head_id];
+        rd_err_left_r  <= rd_first_left;
       end else if (rd_err_done) begin
         rd_err_valid_r <= 1'b0;
       end else if (rd_err_beat) begin
@@ -329,74 +550,67 @@ module rd2d_proto_sub
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ar_take) begin
-      rd_id_r[TAB_W'(rd_tail_r)]  <= i_s_axi_arid;
-      rd_len_r[TAB_W'(rd_tail_r)] <= i_s_axi_arlen;
-    end
-    if (rd_err_start) begin
-      rd_err_id_r <= rd_head_id;
-    end
-  end
-
-  // read head id, formed as on the write side
-  logic [ID_W-1:0] rd_id_if_step;
-  logic [ID_W-1:0] rd_id_if_stay;
-
-  assign rd_id_if_step = i_s_axi_arvalid && rd_tail_r == rd_head_next ? i_s_axi_arid
-      : rd_id_r[TAB_W'(rd_head_next)];
-  assign rd_id_if_stay = i_s_axi_arvalid && rd_tail_r == rd_head_r ? i_s_axi_arid : rd_head_id_r;
+  // The head of the free list is read a cycle ahead into a register, which takes
+  // the slot freed in the cycle where it lands at the head. Both possible heads
+  // are read from registers, and the late link only picks one.
+  assign rd_free_get_next = rd_free_get_r + 1'b1;
+  assign rd_free_at_get = rd_freed_r && rd_free_put_r == rd_free_get_r ? rd_freed_slot_r :
+      rd_free_r[TAB_W'(rd_free_get_r)];
+  assign rd_free_after_get = rd_freed_r && rd_free_put_r == rd_free_get_next ?
+      rd_freed_slot_r : rd_free_r[TAB_W'(rd_free_get_next)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_head_id_r <= '0;
+      for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+        rd_free_r[slot] <= slot_t'(slot);
+      end
+      rd_free_head_r <= '0;
     end else begin
-      rd_head_id_r <= rd_head_step ? rd_id_if_step : rd_id_if_stay;
-    end
-  end
-
-  // per-id counters, with a registered non-zero flag for the head test
-  logic [IDS-1:0] b_up;
-  logic [IDS-1:0] b_down;
-  logic [IDS-1:0] r_up;
-  logic [IDS-1:0] r_down;
-
-  always_comb begin
-    for (int id = 0; id < IDS; id++) begin
-      b_up[id]   = b_link_done && (b_hold_rsp.id == ID_W'(id));
-      b_down[id] = wr_retire_quiet && (wr_head_id == ID_W'(id));
-      r_up[id]   = r_link_done && r_hold_beat.last && (r_hold_beat.id == ID_W'(id));
-      r_down[id] = rd_retire_quiet && (rd_head_id == ID_W'(id));
+      if (rd_freed_r) begin
+        rd_free_r[TAB_W'(rd_free_put_r)] <= rd_freed_slot_r;
+      end
+      rd_free_head_r <= rd_link ? rd_free_after_get : rd_free_at_get;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_pend_r  <= '0;
-      r_pend_r  <= '0;
-      b_owed_r  <= '0;
-      r_owed_r  <= '0;
-      r_beats_r <= '0;
-    end else begin
-      for (int id = 0; id < IDS; id++) begin
-        b_pend_r[id] <= b_pend_r[id] + tab_ptr_t'(b_up[id]) - tab_ptr_t'(b_down[id]);
-        r_pend_r[id] <= r_pend_r[id] + tab_ptr_t'(r_up[id]) - tab_ptr_t'(r_down[id]);
-        if (b_up[id] && !b_down[id]) begin
-          b_owed_r[id] <= 1'b1;
-        end else if (b_down[id] && !b_up[id]) begin
-          b_owed_r[id] <= b_pend_r[id] != tab_ptr_t'(1);
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      if (rd_link && rd_new_slot == slot_t'(slot)) begin
+        rd_id_r[slot] <= rd_staged_id_r;
+        rd_left_r[slot] <= rd_staged_len_r;
+        rd_oldest_r[slot] <= rd_behind == '0;
+        rd_newest_r[slot] <= 1'b1;
+        rd_age_r[slot] <= slot_t'(rd_used_r - tab_ptr_t'(rd_freed_r));
+      end else begin
+        if (rd_target[slot] && !rd_beat_last_r) begin
+          rd_left_r[slot] <= rd_left_r[slot] - 1'b1;
         end
-        if (r_up[id] && !r_down[id]) begin
-          r_owed_r[id] <= 1'b1;
-        end else if (r_down[id] && !r_up[id]) begin
-          r_owed_r[id] <= r_pend_r[id] != tab_ptr_t'(1);
+        if (rd_heir && rd_gone_next == slot_t'(slot)) begin
+          rd_oldest_r[slot] <= 1'b1;
         end
-        if (r_link_done && (r_hold_beat.id == ID_W'(id))) begin
-          r_beats_r[id] <= r_hold_beat.last ? '0 : r_beats_r[id] + 1'b1;
-        end else if (rd_err_done && (rd_err_id_r == ID_W'(id))) begin
-          r_beats_r[id] <= '0;
+        if (rd_link && rd_behind[slot]) begin
+          rd_newest_r[slot] <= 1'b0;
+          rd_next_r[slot]   <= rd_new_slot;
+        end
+        if (rd_age_fix_r && rd_age_r[slot] > rd_age_gone_r) begin
+          rd_age_r[slot] <= rd_age_r[slot] - 1'b1;
         end
       end
+    end
+    if (ar_take) begin
+      rd_staged_id_r  <= i_s_axi_arid;
+      rd_staged_len_r <= i_s_axi_arlen;
+    end
+    if (r_link_done || rd_err_done) begin
+      rd_beat_id_r   <= r_hold_valid ? r_hold_beat.id : rd_err_id_r;
+      rd_beat_last_r <= !r_hold_valid || r_hold_beat.last;
+    end
+    if (rd_hit) begin
+      rd_freed_slot_r <= rd_gone_slot;
+      rd_age_gone_r <= rd_gone_age - slot_t'(rd_age_fix_r && rd_gone_age > rd_age_gone_r);
+    end
+    if (rd_err_start) begin
+      rd_err_id_r <= rd_first_id;
     end
   end
 
@@ -420,44 +634,93 @@ module rd2d_proto_sub
   ));
   a_wlast_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> i_s_axi_wlast == w_beat_last);
-  a_wr_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tab_ptr_t'(wr_data_r - wr_head_r) <= tab_ptr_t'(wr_tail_r - wr_head_r));
   a_wr_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tab_ptr_t'(wr_tail_r - wr_head_r) <= tab_ptr_t'(MAX_OUTSTANDING));
+    wr_count_r <= tab_ptr_t'(MAX_OUTSTANDING));
   a_rd_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tab_ptr_t'(rd_tail_r - rd_head_r) <= tab_ptr_t'(MAX_OUTSTANDING));
+    rd_count_r <= tab_ptr_t'(MAX_OUTSTANDING));
+  a_wr_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_unsent <= wr_count_r);
+  a_wr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_count_r == wr_used_r - tab_ptr_t'(wr_freed_r) + tab_ptr_t'(wr_staged_r) -
+        tab_ptr_t'(wr_retire_r));
+  a_rd_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_count_r == rd_used_r - tab_ptr_t'(rd_freed_r) + tab_ptr_t'(rd_staged_r) -
+        tab_ptr_t'(rd_beat_r && rd_beat_last_r));
+  a_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(wr_used_r) - int'(wr_freed_r) == $countones(wr_valid_r) &&
+        int'(rd_used_r) - int'(rd_freed_r) == $countones(rd_valid_r));
+  a_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_free_put_r - wr_free_get_r == tab_ptr_t'(MAX_OUTSTANDING) - wr_used_r &&
+        rd_free_put_r - rd_free_get_r == tab_ptr_t'(MAX_OUTSTANDING) - rd_used_r);
+  a_staged_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(aw_take && wr_staged_r && !wr_link) && !(ar_take && rd_staged_r && !rd_link));
   a_b_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_link_done |-> wr_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_retire_r |-> $onehot(wr_gone));
   a_r_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_link_done |-> rd_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_beat_r |-> $onehot(rd_target));
+  a_b_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_link_done |-> wr_unsent != wr_count_r);
+
+  // every chain runs from older to younger slots of one id, and the ages of the
+  // slots in use are exactly 0 to one less than their number
+  logic tables_sound;
+
+  always_comb begin
+    slot_mask_t wr_ages;
+    slot_mask_t rd_ages;
+    tables_sound = 1'b1;
+    wr_ages = '0;
+    rd_ages = '0;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      if (wr_valid_r[slot]) begin
+        wr_ages[wr_age_r[slot]] = 1'b1;
+        if (!wr_newest_r[slot] && !(wr_valid_r[wr_next_r[slot]] &&
+            !wr_oldest_r[wr_next_r[slot]] && wr_id_r[wr_next_r[slot]] == wr_id_r[slot] &&
+            wr_age_r[wr_next_r[slot]] > wr_age_r[slot]))
+          tables_sound = 1'b0;
+      end
+      if (rd_valid_r[slot]) begin
+        rd_ages[rd_age_r[slot]] = 1'b1;
+        if (!rd_newest_r[slot] && !(rd_valid_r[rd_next_r[slot]] &&
+            !rd_oldest_r[rd_next_r[slot]] && rd_id_r[rd_next_r[slot]] == rd_id_r[slot] &&
+            rd_age_r[rd_next_r[slot]] > rd_age_r[slot]))
+          tables_sound = 1'b0;
+      end
+    end
+    if (!wr_freed_r && wr_ages != slot_mask_t'((65'd1 << wr_used_r) - 1'b1))
+      tables_sound = 1'b0;
+    if (!rd_freed_r && rd_ages != slot_mask_t'((65'd1 << rd_used_r) - 1'b1))
+      tables_sound = 1'b0;
+  end
+
+  a_tables_sound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tables_sound);
+
+  logic r_beat_owed;
+
+  always_comb begin
+    r_beat_owed = 1'b1;
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      if (rd_target[slot] && rd_left_r[slot] == '0) r_beat_owed = 1'b0;
+    end
+  end
+
+  a_r_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_beat_r && !rd_beat_last_r |-> r_beat_owed);
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_aw_push |-> i_aw_ready) and (o_w_push |-> i_w_ready) and (o_ar_push |-> i_ar_ready));
   a_empty_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_empty_r |-> !wr_busy) and (rd_empty_r |-> !rd_busy));
-  a_wr_head_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_busy |-> wr_head_id_r == wr_id_r[TAB_W'(wr_head_r)]);
-  a_rd_head_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_busy |-> rd_head_id_r == rd_id_r[TAB_W'(rd_head_r)]);
-  logic [IDS-1:0] b_owed_check;
-  logic [IDS-1:0] r_owed_check;
-
-  always_comb begin
-    for (int id = 0; id < IDS; id++) begin
-      b_owed_check[id] = b_pend_r[id] != '0;
-      r_owed_check[id] = r_pend_r[id] != '0;
-    end
-  end
-
-  a_owed_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_owed_r == b_owed_check && r_owed_r == r_owed_check);
   a_aw_after_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_take && wr_drain_r |-> i_failed && !wr_busy);
