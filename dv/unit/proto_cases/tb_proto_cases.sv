@@ -325,6 +325,12 @@ module tb_proto_cases;
   bit rready_hold = 1'b0;
   int ready_pct = 70;
 
+  // outstanding-limit check, counted per class (writes, reads)
+  bit limit_check = 1'b0;
+  int limit_below[2] = '{0, 0};
+  int limit_at[2] = '{0, 0};
+  int limit_misses = 0;
+
   // Entries of every channel are carried in one width. W, R and stream beats keep
   // their LAST flag in the top bit.
   typedef logic [$bits(w_beat_t)-1:0] entry_t;
@@ -336,6 +342,10 @@ module tb_proto_cases;
   bit link_auto = 1'b1;
   ax_req_t link_aw_seen[$];
   int link_w_count = 0;
+
+  // requests the link has taken and left for a test to answer
+  ax_req_t link_b_owed[$];
+  ax_req_t link_r_owed[$];
 
   function automatic void dump_state();
     $display(
@@ -708,6 +718,8 @@ module tb_proto_cases;
     exp_txq_r.delete();
     link_aw_seen.delete();
     link_w_count = 0;
+    link_b_owed.delete();
+    link_r_owed.delete();
     session++;
 
     s_loss_due = 1'b1;
@@ -883,6 +895,7 @@ module tb_proto_cases;
   // fabric handshakes into the model
   always @(posedge fab_clk) begin
     if (fab_rst_n) begin
+      if (limit_check) check_outstanding_limit();
       if (s_awvalid && o_s_axi_awready) note($sformatf("sub AW id %0d len %0d", s_aw.id, s_aw.len));
       if (s_wvalid && o_s_axi_wready) note($sformatf("sub W last %0d", s_w.last));
       if (s_arvalid && o_s_axi_arready) note($sformatf("sub AR id %0d len %0d", s_ar.id, s_ar.len));
@@ -1046,6 +1059,7 @@ module tb_proto_cases;
   function automatic void link_answer_writes();
     while (link_aw_seen.size() > 0 && link_w_count >= int'(link_aw_seen[0].len) + 1) begin
       if (link_auto) link_send_b('{id: link_aw_seen[0].id, resp: RESP_OKAY});
+      else link_b_owed.push_back(link_aw_seen[0]);
       link_w_count -= int'(link_aw_seen[0].len) + 1;
       void'(link_aw_seen.pop_front());
     end
@@ -1063,6 +1077,7 @@ module tb_proto_cases;
     if (link_auto)
       for (int beat = 0; beat <= int'(req.len); beat++)
       link_send_r(make_r(req.id, RESP_OKAY, beat == int'(req.len)));
+    else link_r_owed.push_back(req);
   endfunction
 
   function automatic void link_popped_b(b_rsp_t rsp);
@@ -1151,7 +1166,7 @@ module tb_proto_cases;
 
   // receive buffer writes, committed two link clocks later
   function automatic bit rxb_room(int s, int ch, int depth);
-    return ((rx_wpos[s][ch] - int'(rxb_rdptr[s][ch])) & 127) < depth;
+    return ((rx_wpos[s][ch] - int'(rxb_rdptr[s][ch])) & ((1 << RXB_PTR_W) - 1)) < depth;
   endfunction
 
   int rx_depth[NUM_CH] = '{
@@ -1198,7 +1213,7 @@ module tb_proto_cases;
         rxb_s_data[s][port] <= value[$bits(s_beat_t)-1:0];
       end
     endcase
-    rx_wpos[s][ch] = (rx_wpos[s][ch] + 1) % 128;
+    rx_wpos[s][ch] = (rx_wpos[s][ch] + 1) % (1 << RXB_PTR_W);
   endtask
 
   always @(posedge link_clk) begin
@@ -1748,6 +1763,197 @@ module tb_proto_cases;
     check_drop_count();
   endtask
 
+  // The port must take a request whenever fewer than MAX_OUTSTANDING of its class are
+  // outstanding, counted from the AW or AR handshake to the B or last R handshake,
+  // and the send queue and the link are ready for it.
+  function automatic void limit_miss(string what);
+    limit_misses++;
+    if (limit_misses <= 10) `FAIL(what)
+    else errors++;
+  endfunction
+
+  function automatic void check_outstanding_limit();
+    bit link_ready = ll_ctrl.active && dut.fab_up;
+    checks++;
+    if (s_awvalid && link_ready && dut.s_aw_ready) begin
+      if (sub_wr.size() < MAX_OUTSTANDING) begin
+        limit_below[0]++;
+        if (!o_s_axi_awready)
+          limit_miss($sformatf("AW ready low with %0d writes outstanding", sub_wr.size()));
+      end else begin
+        limit_at[0]++;
+      end
+    end
+    if (s_arvalid && link_ready && dut.s_ar_ready) begin
+      if (sub_rd.size() < MAX_OUTSTANDING) begin
+        limit_below[1]++;
+        if (!o_s_axi_arready)
+          limit_miss($sformatf("AR ready low with %0d reads outstanding", sub_rd.size()));
+      end else begin
+        limit_at[1]++;
+      end
+    end
+    if (sub_wr.size() > MAX_OUTSTANDING || sub_rd.size() > MAX_OUTSTANDING)
+      limit_miss($sformatf("%0d writes and %0d reads outstanding", sub_wr.size(), sub_rd.size()));
+  endfunction
+
+  // The partner's fabric answers what the link has taken: each ID in its issue order,
+  // different IDs in any order, and the R beats of up to three reads of different IDs
+  // interleaved. The requests of held_id are never answered here.
+  bit answer_on = 1'b0;
+  logic [ID_W-1:0] held_id = 8'h2A;
+  ax_req_t r_open[$];
+  int r_open_beat[$];
+
+  function automatic bit oldest_of_id(ax_req_t list[$], int index);
+    for (int i = 0; i < index; i++) if (list[i].id == list[index].id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void answer_step();
+    int picks[$];
+    int pick;
+    foreach (link_b_owed[i])
+    if (link_b_owed[i].id != held_id && oldest_of_id(link_b_owed, i)) picks.push_back(i);
+    if (picks.size() > 0) begin
+      pick = picks[$urandom_range(picks.size() - 1)];
+      link_send_b('{id: link_b_owed[pick].id, resp: RESP_OKAY});
+      link_b_owed.delete(pick);
+    end
+    picks.delete();
+    if (r_open.size() < 3) begin
+      foreach (link_r_owed[i]) begin
+        bit busy = 1'b0;
+        foreach (r_open[j]) if (r_open[j].id == link_r_owed[i].id) busy = 1'b1;
+        if (!busy && link_r_owed[i].id != held_id && oldest_of_id(link_r_owed, i))
+          picks.push_back(i);
+      end
+      if (picks.size() > 0) begin
+        pick = picks[$urandom_range(picks.size() - 1)];
+        r_open.push_back(link_r_owed[pick]);
+        r_open_beat.push_back(0);
+        link_r_owed.delete(pick);
+      end
+    end
+    if (r_open.size() > 0) begin
+      pick = $urandom_range(r_open.size() - 1);
+      link_send_r(make_r(r_open[pick].id, RESP_OKAY, r_open_beat[pick] == int'(r_open[pick].len)));
+      r_open_beat[pick]++;
+      if (r_open_beat[pick] > int'(r_open[pick].len)) begin
+        r_open.delete(pick);
+        r_open_beat.delete(pick);
+      end
+    end
+  endfunction
+
+  always @(posedge fab_clk) if (answer_on) answer_step();
+
+  function automatic int owed_of(ax_req_t list[$], logic [ID_W-1:0] id);
+    int n = 0;
+    foreach (list[i]) if (list[i].id == id) n++;
+    return n;
+  endfunction
+
+  task automatic issue_write(logic [ID_W-1:0] id, logic [LEN_W-1:0] len, int beats_held = 0,
+                             ref w_beat_t held[$]);
+    drv_aw.push_back(make_req(id, len));
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      w_beat_t w = make_w(beat == int'(len), beat % 2 == 1);
+      if (beat > int'(len) - beats_held) held.push_back(w);
+      else drv_w.push_back(w);
+    end
+  endtask
+
+  task automatic others(int count, ref w_beat_t held[$]);
+    for (int i = 0; i < count; i++) begin
+      issue_write(8'h10 + 8'(i % 8), 8'($urandom_range(3)), 0, held);
+      drv_ar.push_back(make_req(8'h18 + 8'(i % 8), 8'($urandom_range(3))));
+    end
+  endtask
+
+  // One write and one read of held_id are held by the partner while many of other IDs
+  // are answered out of order. The port must still take a request whenever fewer than
+  // the limit of its class are outstanding. A link loss then meets held_id and other
+  // IDs outstanding, with reads delivered in part and a write owing W beats.
+  task automatic test_held_id();
+    w_beat_t held[$];
+    bring_up();
+    link_auto = 1'b0;
+    limit_check = 1'b1;
+
+    // the held pair
+    issue_write(held_id, 8'd1, 0, held);
+    drv_ar.push_back(make_req(held_id, 8'd3));
+    `WAIT_FAB(owed_of(link_b_owed, held_id) == 1 && owed_of(link_r_owed, held_id) == 1, 2000,
+              "the held write and read to reach the link")
+
+    // the port fills to its limit while nothing is answered
+    others(70, held);
+    `WAIT_FAB(sub_wr.size() == MAX_OUTSTANDING && sub_rd.size() == MAX_OUTSTANDING &&
+              exp_txq_aw.size() == 0 && exp_txq_ar.size() == 0, 5000,
+              "both classes to reach the limit")
+    repeat (100) @(posedge fab_clk);
+    `CHECK(drv_aw.size() > 0 && drv_ar.size() > 0 && limit_at[0] > 50 && limit_at[1] > 50,
+           $sformatf("requests not held at the limit (%0d and %0d cycles)", limit_at[0],
+                     limit_at[1]))
+
+    // every other request answered at once, and many more after them
+    answer_on = 1'b1;
+    others(60, held);
+    `WAIT_FAB(drv_aw.size() == 0 && drv_ar.size() == 0 && drv_w.size() == 0 &&
+              sub_wr.size() == 1 && sub_rd.size() == 1 && exp_b.size() == 0 &&
+              exp_r.size() == 0, 20000, "every request but the held pair to complete")
+    answer_on = 1'b0;
+    $display("tb_proto_cases %s: requests offered below the limit in %0d and %0d cycles, at it in %0d and %0d",
+             test_name, limit_below[0], limit_below[1], limit_at[0], limit_at[1]);
+    `CHECK(limit_below[0] > 100 && limit_below[1] > 100, "too few requests offered below the limit")
+
+    // the held pair answered last
+    link_send_b('{id: held_id, resp: RESP_OKAY});
+    link_b_owed.delete();
+    for (int beat = 0; beat < 4; beat++) link_send_r(make_r(held_id, RESP_OKAY, beat == 3));
+    link_r_owed.delete();
+    drain(2000, "the held pair");
+
+    // a link loss with held_id held, other IDs answered in part, and reads delivered in part
+    issue_write(held_id, 8'd1, 0, held);
+    drv_ar.push_back(make_req(held_id, 8'd2));
+    issue_write(8'h31, 8'd2, 0, held);
+    issue_write(8'h32, 8'd0, 0, held);
+    issue_write(8'h31, 8'd1, 0, held);
+    drv_ar.push_back(make_req(8'h41, 8'd3));
+    drv_ar.push_back(make_req(8'h42, 8'd5));
+    drv_ar.push_back(make_req(8'h41, 8'd1));
+    drv_ar.push_back(make_req(8'h43, 8'd0));
+    issue_write(8'h33, 8'd3, 2, held);
+    `WAIT_FAB(link_b_owed.size() == 4 && link_r_owed.size() == 5 && exp_txq_w.size() == 0 &&
+              drv_w.size() == 0 && !s_wvalid, 3000, "the requests to reach the link")
+    link_send_b('{id: 8'h32, resp: RESP_OKAY});
+    link_send_b('{id: 8'h31, resp: RESP_OKAY});
+    link_send_r(make_r(8'h42, RESP_OKAY, 1'b0));
+    link_send_r(make_r(8'h41, RESP_OKAY, 1'b0));
+    link_send_r(make_r(8'h43, RESP_OKAY, 1'b1));
+    link_send_r(make_r(8'h42, RESP_OKAY, 1'b0));
+    link_send_r(make_r(8'h41, RESP_OKAY, 1'b0));
+    link_send_r(make_r(8'h42, RESP_OKAY, 1'b0));
+    `WAIT_FAB(exp_b.size() == 0 && exp_r.size() == 0, 2000, "the answers to be delivered")
+    `CHECK(sub_wr.size() == 3 && sub_rd.size() == 4,
+           $sformatf("%0d writes and %0d reads open before the loss, expected 3 and 4",
+                     sub_wr.size(), sub_rd.size()))
+    limit_check = 1'b0;
+    fork
+      link_reset_pulse(100);
+      begin
+        repeat (60) @(posedge fab_clk);
+        while (held.size() > 0) drv_w.push_back(held.pop_front());
+      end
+    join
+    link_auto = 1'b1;
+    drain(4000, "the completions of the link loss");
+    fresh_traffic(8'h2A);
+    check_drop_count();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "copy_deadlock";
     verbose = $test$plusargs("verbose");
@@ -1759,6 +1965,7 @@ module tb_proto_cases;
       "fabric_reset": test_fabric_reset();
       "dealt_after_reset": test_dealt_after_reset();
       "stream_after_reset": test_stream_after_reset();
+      "held_id": test_held_id();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (errors == 0) $display("tb_proto_cases %s: PASS, %0d checks", test_name, checks);
