@@ -1478,6 +1478,14 @@ module tb_proto;
     retrain = 1'b0;
     run_fab(3000);
 
+    // Whether a loss above met a stream packet open at the output is left to chance, so
+    // where none did, further losses are timed to meet one.
+    for (int attempt = 0; attempt < 8 && s_closed == 0; attempt++) begin
+      for (int waited = 0; waited < 3000 && !to_open; waited++) run_fab(1);
+      link_reset_event(60);
+      run_fab(3000);
+    end
+
     // saturated single channels
     drain(3000);
     saturate("write data", 1'b1, 1'b0, 1'b0, beats);
