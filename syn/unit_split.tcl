@@ -3,186 +3,186 @@
 # Split point of the period at each port group of each layout unit, in ps.
 set ::port_split {
   rd2d_bond_xbar {
-    i_mod_rx_flit 222.3
-    i_mod_rx_flit_valid 286.5
-    i_mod_rx_slot 289.2
-    i_mod_tx_flit_en 201.2
-    i_mod_tx_slot 182.8
-    i_rst_n 1522.2
-    i_rx_place 569.3
-    i_stk_tx_flit 481.0
-    i_tx_place 262.6
-    o_mod_tx_flit 1303.6
-    o_stk_flit_en 670.0
-    o_stk_rx_flit 534.5
-    o_stk_rx_flit_valid 796.3
+    i_mod_rx_flit 220.2
+    i_mod_rx_flit_valid 294.8
+    i_mod_rx_slot 298.3
+    i_mod_tx_flit_en 215.3
+    i_mod_tx_slot 193.4
+    i_rst_n 1588.2
+    i_rx_place 573.6
+    i_stk_tx_flit 481.6
+    i_tx_place 261.8
+    o_mod_tx_flit 1408.4
+    o_stk_flit_en 646.4
+    o_stk_rx_flit 546.6
+    o_stk_rx_flit_valid 851.5
   }
   rd2d_clk_cal {
-    i_hyst 287.3
-    i_rst_n 1254.6
-    i_start 693.2
-    i_step_allow 201.2
+    i_hyst 292.2
+    i_rst_n 1268.4
+    i_start 695.3
+    i_step_allow 314.9
     i_track_data 375.0
     i_track_edge 375.0
-    i_track_enable 232.6
+    i_track_enable 243.6
     o_ccode 1500.0
-    o_done 299.0
-    o_drift_dir 338.1
-    o_drift_retrain 353.2
-    o_drift_step 620.7
-    o_fail 308.6
+    o_done 268.4
+    o_drift_dir 323.4
+    o_drift_retrain 328.5
+    o_drift_step 598.6
+    o_fail 285.9
   }
   rd2d_deskew {
-    i_lane_exclude 788.2
-    i_rst_n 637.3
+    i_lane_exclude 791.8
+    i_rst_n 819.0
     i_rx_data 375.0
-    i_start 374.9
-    o_done 247.8
-    o_lane_fail 1325.6
-    o_phase 755.0
-    o_word 1335.6
+    i_start 409.9
+    o_done 223.7
+    o_lane_fail 1322.4
+    o_phase 682.7
+    o_word 1337.0
   }
   rd2d_deskew_x128 {
-    i_lane_exclude 730.3
-    i_rst_n 375.0
+    i_lane_exclude 748.7
+    i_rst_n 1096.5
     i_rx_data 375.0
-    i_start 427.6
-    o_done 240.8
-    o_lane_fail 1387.4
-    o_phase 775.5
-    o_word 1347.4
+    i_start 475.9
+    o_done 242.2
+    o_lane_fail 1387.3
+    o_phase 778.9
+    o_word 1342.8
   }
   rd2d_eye_sweep {
-    i_drift_dir 338.2
-    i_drift_step 620.8
-    i_dwell 287.3
-    i_min_eye 801.3
-    i_rst_n 1045.4
+    i_drift_dir 323.5
+    i_drift_step 598.7
+    i_dwell 292.2
+    i_min_eye 816.4
+    i_rst_n 1070.7
     i_rx_data 375.0
-    i_settle 287.3
-    i_start 292.8
+    i_settle 292.2
+    i_start 331.4
     o_dcode 681.2
-    o_done 291.6
-    o_lane_fail 321.7
+    o_done 284.3
+    o_lane_fail 331.0
     o_window 980.2
   }
   rd2d_flit_rx {
-    i_chk_accept 1014.2
-    i_exp_seq 232.5
-    i_half_rate 691.4
-    i_lat_det 287.3
-    i_ll_ctrl 410.4
-    i_lock_drop 928.5
-    i_mf_cnt 256.9
-    i_offset 287.3
-    i_rst_n 1086.7
-    i_rx_enable 448.6
-    i_rx_flit 534.6
-    i_rx_flit_valid 796.4
-    i_rxb_rdptr 376.7
-    o_chk_ack 321.2
-    o_chk_crc_ok 493.2
-    o_chk_drop 283.9
-    o_chk_force 1422.3
-    o_chk_kind 282.3
+    i_chk_accept 946.8
+    i_exp_seq 249.8
+    i_half_rate 709.4
+    i_lat_det 292.2
+    i_ll_ctrl 430.9
+    i_lock_drop 1004.1
+    i_mf_cnt 1239.5
+    i_offset 292.2
+    i_rst_n 1124.3
+    i_rx_enable 439.6
+    i_rx_flit 546.7
+    i_rx_flit_valid 851.6
+    i_rxb_rdptr 369.6
+    o_chk_ack 317.6
+    o_chk_crc_ok 503.5
+    o_chk_drop 276.3
+    o_chk_force 1334.5
+    o_chk_kind 266.2
     o_chk_nak 1094.4
-    o_chk_seq 249.5
-    o_chk_valid 681.7
-    o_credit_ret_ch 340.6
-    o_credit_ret_count 419.6
-    o_credit_ret_valid 611.2
-    o_ev_crc 881.4
+    o_chk_seq 249.3
+    o_chk_valid 654.5
+    o_credit_ret_ch 333.3
+    o_credit_ret_count 414.7
+    o_credit_ret_valid 618.8
+    o_ev_crc 840.5
     o_ev_late 1000.6
-    o_lock_drop 928.4
-    o_marker_latency 255.8
-    o_marker_seen 772.4
-    o_offset_small 810.6
-    o_rxb_ar_addr 359.1
-    o_rxb_ar_data 1002.2
-    o_rxb_ar_we 289.0
-    o_rxb_aw_addr 381.0
-    o_rxb_aw_data 709.3
-    o_rxb_aw_we 360.6
-    o_rxb_b_addr 267.0
-    o_rxb_b_data 420.4
-    o_rxb_b_we 248.9
-    o_rxb_commit 324.6
-    o_rxb_r_addr 532.1
-    o_rxb_r_data 535.8
-    o_rxb_r_we 375.4
-    o_rxb_s_addr 590.0
-    o_rxb_s_data 600.7
-    o_rxb_s_we 423.0
+    o_lock_drop 1004.0
+    o_marker_latency 265.3
+    o_marker_seen 580.0
+    o_offset_small 811.8
+    o_rxb_ar_addr 344.6
+    o_rxb_ar_data 1015.1
+    o_rxb_ar_we 300.1
+    o_rxb_aw_addr 356.2
+    o_rxb_aw_data 1007.8
+    o_rxb_aw_we 350.5
+    o_rxb_b_addr 279.3
+    o_rxb_b_data 585.7
+    o_rxb_b_we 257.0
+    o_rxb_commit 329.6
+    o_rxb_r_addr 547.6
+    o_rxb_r_data 563.5
+    o_rxb_r_we 372.9
+    o_rxb_s_addr 590.2
+    o_rxb_s_data 594.8
+    o_rxb_s_we 383.6
     o_rxb_w_addr 590.1
-    o_rxb_w_data 599.5
-    o_rxb_w_we 400.1
+    o_rxb_w_data 600.2
+    o_rxb_w_we 345.8
   }
   rd2d_flit_tx {
-    i_ar 1085.1
-    i_ar_valid 401.8
-    i_aw 1111.5
-    i_aw_valid 385.7
-    i_b 1394.9
-    i_b_age 287.3
-    i_b_valid 531.6
-    i_body_kind 272.2
-    i_body_seq 364.5
-    i_body_slots 662.9
-    i_body_tags 708.7
-    i_credit_init 734.6
-    i_credit_load 573.4
-    i_credit_ret_ch 340.7
-    i_credit_ret_count 419.7
-    i_credit_ret_valid 611.3
-    i_flit_en 670.1
-    i_half_rate 321.1
-    i_hdr_ack 361.5
-    i_hdr_nak 360.1
-    i_ll_ctrl 463.3
-    i_marker_req 925.7
-    i_mf_cnt 256.9
-    i_pack_ready 248.2
-    i_r 381.4
-    i_r_valid 334.3
+    i_ar 1077.3
+    i_ar_valid 422.0
+    i_aw 1075.6
+    i_aw_valid 405.8
+    i_b 1391.6
+    i_b_age 292.2
+    i_b_valid 543.3
+    i_body_kind 255.4
+    i_body_seq 358.0
+    i_body_slots 663.7
+    i_body_tags 684.6
+    i_credit_init 732.5
+    i_credit_load 556.5
+    i_credit_ret_ch 333.4
+    i_credit_ret_count 414.8
+    i_credit_ret_valid 618.9
+    i_flit_en 646.5
+    i_half_rate 322.6
+    i_hdr_ack 386.0
+    i_hdr_nak 392.6
+    i_ll_ctrl 448.7
+    i_marker_req 998.9
+    i_mf_cnt 250.5
+    i_pack_ready 256.8
+    i_r 380.4
+    i_r_valid 355.5
     i_rst_n 375.0
-    i_rxb_rdptr 376.7
-    i_s 366.3
-    i_s_valid 359.9
-    i_w 376.9
-    i_w_valid 348.0
-    i_weight_axi 287.3
-    i_weight_stream 287.3
-    o_ar_pop 1150.6
-    o_aw_pop 1153.6
-    o_b_pop 1054.9
-    o_marker_sent 1007.1
+    i_rxb_rdptr 369.6
+    i_s 369.9
+    i_s_valid 345.2
+    i_w 360.0
+    i_w_valid 358.3
+    i_weight_axi 292.2
+    i_weight_stream 292.2
+    o_ar_pop 1169.8
+    o_aw_pop 1159.2
+    o_b_pop 1054.2
+    o_marker_sent 832.4
     o_pack_slots 1014.0
-    o_pack_tags 1009.8
-    o_pack_valid 301.4
-    o_r_pop 1403.5
-    o_s_pop 1410.8
-    o_tx_flit 480.9
-    o_w_pop 1378.9
+    o_pack_tags 1009.7
+    o_pack_valid 325.8
+    o_r_pop 1375.8
+    o_s_pop 1363.4
+    o_tx_flit 481.5
+    o_w_pop 1290.8
   }
   rd2d_lane_map {
-    i_rst_n 760.7
-    i_rx_map 339.6
-    i_rx_phase 775.6
-    i_rx_word 1347.5
-    i_tx_flit 1303.7
-    i_tx_map 352.3
-    i_tx_mode 288.0
+    i_rst_n 754.7
+    i_rx_map 344.5
+    i_rx_phase 779.0
+    i_rx_word 1342.9
+    i_tx_flit 1408.5
+    i_tx_map 338.5
+    i_tx_mode 303.7
     o_phy_tx_data 1500.0
-    o_rx_flit 222.2
-    o_rx_flit_valid 286.4
-    o_rx_slot 289.1
-    o_tx_flit_en 201.1
-    o_tx_slot 182.7
+    o_rx_flit 220.1
+    o_rx_flit_valid 294.7
+    o_rx_slot 298.2
+    o_tx_flit_en 215.2
+    o_tx_slot 193.3
   }
   rd2d_proto {
     i_fab_rst_n 450.0
-    i_link_rst_n 953.0
-    i_ll_ctrl 410.4
+    i_link_rst_n 997.4
+    i_ll_ctrl 1115.5
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -195,29 +195,29 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 359.2
-    i_rxb_ar_data 1002.3
-    i_rxb_ar_we 289.1
-    i_rxb_aw_addr 381.1
-    i_rxb_aw_data 709.4
-    i_rxb_aw_we 360.7
-    i_rxb_b_addr 267.1
-    i_rxb_b_data 420.5
-    i_rxb_b_we 249.0
-    i_rxb_commit 324.7
-    i_rxb_r_addr 532.2
-    i_rxb_r_data 535.9
-    i_rxb_r_we 375.5
-    i_rxb_s_addr 590.1
-    i_rxb_s_data 600.8
-    i_rxb_s_we 423.1
+    i_rxb_ar_addr 344.7
+    i_rxb_ar_data 1015.2
+    i_rxb_ar_we 300.2
+    i_rxb_aw_addr 356.3
+    i_rxb_aw_data 1007.9
+    i_rxb_aw_we 350.6
+    i_rxb_b_addr 279.4
+    i_rxb_b_data 585.8
+    i_rxb_b_we 257.1
+    i_rxb_commit 329.7
+    i_rxb_r_addr 547.7
+    i_rxb_r_data 563.6
+    i_rxb_r_we 373.0
+    i_rxb_s_addr 590.3
+    i_rxb_s_data 594.9
+    i_rxb_s_we 383.7
     i_rxb_w_addr 590.2
-    i_rxb_w_data 599.6
-    i_rxb_w_we 400.2
+    i_rxb_w_data 600.3
+    i_rxb_w_we 345.9
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
-    i_s_axi_arid 1273.7
+    i_s_axi_arid 450.0
     i_s_axi_arlen 450.0
     i_s_axi_arlock 450.0
     i_s_axi_arprot 450.0
@@ -229,7 +229,7 @@ set ::port_split {
     i_s_axi_awburst 450.0
     i_s_axi_awcache 450.0
     i_s_axi_awid 450.0
-    i_s_axi_awlen 450.0
+    i_s_axi_awlen 1378.7
     i_s_axi_awlock 450.0
     i_s_axi_awprot 450.0
     i_s_axi_awqos 450.0
@@ -247,14 +247,14 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1150.7
-    i_txq_aw_pop 1153.7
-    i_txq_b_pop 1055.0
-    i_txq_r_pop 1403.6
-    i_txq_s_pop 1410.9
-    i_txq_w_pop 1379.0
-    o_cnt_stream_drop 989.0
-    o_fab_down 380.7
+    i_txq_ar_pop 1169.9
+    i_txq_aw_pop 1159.3
+    i_txq_b_pop 1054.3
+    i_txq_r_pop 1375.9
+    i_txq_s_pop 1363.5
+    i_txq_w_pop 1290.9
+    o_cnt_stream_drop 988.6
+    o_fab_down 404.6
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -288,7 +288,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 376.6
+    o_rxb_rdptr 365.1
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -301,23 +301,23 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1085.0
-    o_txq_ar_valid 352.0
-    o_txq_aw 1071.8
-    o_txq_aw_valid 345.2
-    o_txq_b 1330.1
-    o_txq_b_valid 515.6
-    o_txq_r 381.3
-    o_txq_r_valid 331.1
-    o_txq_s 366.2
-    o_txq_s_valid 335.2
-    o_txq_w 376.8
-    o_txq_w_valid 327.9
+    o_txq_ar 1067.8
+    o_txq_ar_valid 421.9
+    o_txq_aw 1071.7
+    o_txq_aw_valid 404.2
+    o_txq_b 1332.3
+    o_txq_b_valid 543.2
+    o_txq_r 380.3
+    o_txq_r_valid 355.4
+    o_txq_s 369.8
+    o_txq_s_valid 345.1
+    o_txq_w 359.9
+    o_txq_w_valid 358.2
   }
   rd2d_proto_x128 {
     i_fab_rst_n 450.0
-    i_link_rst_n 1227.2
-    i_ll_ctrl 1200.2
+    i_link_rst_n 1273.0
+    i_ll_ctrl 1159.3
     i_m_axi_arready 450.0
     i_m_axi_awready 450.0
     i_m_axi_bid 450.0
@@ -330,30 +330,30 @@ set ::port_split {
     i_m_axi_rvalid 450.0
     i_m_axi_wready 450.0
     i_m_axis_tready 450.0
-    i_rxb_ar_addr 359.2
-    i_rxb_ar_data 1002.3
-    i_rxb_ar_we 289.1
-    i_rxb_aw_addr 381.1
-    i_rxb_aw_data 709.4
-    i_rxb_aw_we 360.7
-    i_rxb_b_addr 267.1
-    i_rxb_b_data 420.5
-    i_rxb_b_we 249.0
-    i_rxb_commit 324.7
-    i_rxb_r_addr 532.2
-    i_rxb_r_data 535.9
-    i_rxb_r_we 375.5
-    i_rxb_s_addr 590.1
-    i_rxb_s_data 600.8
-    i_rxb_s_we 423.1
+    i_rxb_ar_addr 344.7
+    i_rxb_ar_data 1015.2
+    i_rxb_ar_we 300.2
+    i_rxb_aw_addr 356.3
+    i_rxb_aw_data 1007.9
+    i_rxb_aw_we 350.6
+    i_rxb_b_addr 279.4
+    i_rxb_b_data 585.8
+    i_rxb_b_we 257.1
+    i_rxb_commit 329.7
+    i_rxb_r_addr 547.7
+    i_rxb_r_data 563.6
+    i_rxb_r_we 373.0
+    i_rxb_s_addr 590.3
+    i_rxb_s_data 594.9
+    i_rxb_s_we 383.7
     i_rxb_w_addr 590.2
-    i_rxb_w_data 599.6
-    i_rxb_w_we 400.2
+    i_rxb_w_data 600.3
+    i_rxb_w_we 345.9
     i_s_axi_araddr 450.0
     i_s_axi_arburst 450.0
     i_s_axi_arcache 450.0
-    i_s_axi_arid 1280.7
-    i_s_axi_arlen 1381.0
+    i_s_axi_arid 450.0
+    i_s_axi_arlen 450.0
     i_s_axi_arlock 450.0
     i_s_axi_arprot 450.0
     i_s_axi_arqos 450.0
@@ -364,7 +364,7 @@ set ::port_split {
     i_s_axi_awburst 450.0
     i_s_axi_awcache 450.0
     i_s_axi_awid 450.0
-    i_s_axi_awlen 450.0
+    i_s_axi_awlen 1381.1
     i_s_axi_awlock 450.0
     i_s_axi_awprot 450.0
     i_s_axi_awqos 450.0
@@ -382,15 +382,15 @@ set ::port_split {
     i_s_axis_tlast 450.0
     i_s_axis_tuser 450.0
     i_s_axis_tvalid 450.0
-    i_txq_ar_pop 1150.7
-    i_txq_aw_pop 1153.7
-    i_txq_b_pop 1055.0
-    i_txq_r_pop 1403.6
-    i_txq_s_pop 1410.9
-    i_txq_w_pop 1379.0
+    i_txq_ar_pop 1169.9
+    i_txq_aw_pop 1159.3
+    i_txq_b_pop 1054.3
+    i_txq_r_pop 1375.9
+    i_txq_s_pop 1363.5
+    i_txq_w_pop 1290.9
     o_cnt_stream_drop 993.1
-    o_ev_held 925.7
-    o_fab_down 340.0
+    o_ev_held 927.2
+    o_fab_down 379.2
     o_m_axi_araddr 1425.0
     o_m_axi_arburst 1425.0
     o_m_axi_arcache 1425.0
@@ -424,7 +424,7 @@ set ::port_split {
     o_m_axis_tlast 1425.0
     o_m_axis_tuser 1425.0
     o_m_axis_tvalid 1425.0
-    o_rxb_rdptr 357.0
+    o_rxb_rdptr 369.5
     o_s_axi_arready 1425.0
     o_s_axi_awready 1425.0
     o_s_axi_bid 1425.0
@@ -437,367 +437,367 @@ set ::port_split {
     o_s_axi_rvalid 1425.0
     o_s_axi_wready 1425.0
     o_s_axis_tready 1425.0
-    o_txq_ar 1079.7
-    o_txq_ar_valid 401.7
-    o_txq_aw 1111.4
-    o_txq_aw_valid 385.6
-    o_txq_b 1394.8
-    o_txq_b_valid 531.5
-    o_txq_r 363.7
-    o_txq_r_valid 334.2
-    o_txq_s 344.5
-    o_txq_s_valid 359.8
-    o_txq_w 342.3
-    o_txq_w_valid 347.9
+    o_txq_ar 1077.2
+    o_txq_ar_valid 373.0
+    o_txq_aw 1075.5
+    o_txq_aw_valid 405.7
+    o_txq_b 1391.5
+    o_txq_b_valid 467.4
+    o_txq_r 361.1
+    o_txq_r_valid 339.6
+    o_txq_s 352.3
+    o_txq_s_valid 342.1
+    o_txq_w 339.6
+    o_txq_w_valid 347.0
   }
   rd2d_regs {
-    i_active 1173.4
+    i_active 1157.0
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 551.4
-    i_cnt_stream_drop 989.1
-    i_ev_crc 881.5
+    i_cnt_sb_retx 547.9
+    i_cnt_stream_drop 988.7
+    i_ev_crc 840.6
     i_ev_late 1000.7
     i_ev_replay 1000.7
-    i_ev_retrain 1000.7
+    i_ev_retrain 1001.9
     i_ev_timer 1000.7
-    i_failed 1191.8
-    i_lane_stat 1325.7
-    i_latency 255.9
-    i_link_rst_n 773.0
+    i_failed 1229.6
+    i_lane_stat 1322.5
+    i_latency 265.4
+    i_link_rst_n 824.0
     i_linkup_cycles 980.3
-    i_offset_small 810.7
-    i_rate 1112.1
-    i_rra_ready 4374.5
-    i_rra_rsp 2061.6
-    i_rra_rsp_valid 1938.7
-    i_rri_req 3970.9
-    i_rri_valid 3150.9
-    i_rx_map 321.3
+    i_offset_small 811.9
+    i_rate 1103.5
+    i_rra_ready 4384.3
+    i_rra_rsp 2066.5
+    i_rra_rsp_valid 1970.4
+    i_rri_req 3969.8
+    i_rri_valid 3120.3
+    i_rx_map 340.7
     i_sb_rst_n 1875.0
-    i_sb_up 807.9
-    i_state 1031.0
-    i_tx_map 331.0
+    i_sb_up 814.4
+    i_state 1035.7
+    i_tx_map 334.5
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 570.3
-    o_cfg_seen 526.0
+    o_cfg_pending 584.6
+    o_cfg_seen 476.4
     o_irq 5625.0
     o_rra_req 3921.0
-    o_rra_valid 1896.9
+    o_rra_valid 2437.5
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1417.1
-    o_sb_timeout 756.1
-    o_sw_retrain 432.5
+    o_rri_rsp_valid 1398.6
+    o_sb_timeout 816.6
+    o_sw_retrain 478.0
   }
   rd2d_regs_x128 {
-    i_active 1092.1
+    i_active 1170.6
     i_apb_paddr 1875.0
     i_apb_penable 1875.0
     i_apb_psel 1875.0
     i_apb_pstrb 1875.0
     i_apb_pwdata 1875.0
     i_apb_pwrite 1875.0
-    i_cnt_sb_retx 551.4
+    i_cnt_sb_retx 547.9
     i_cnt_stream_drop 993.2
-    i_ev_crc 881.5
-    i_ev_held 1203.4
+    i_ev_crc 840.6
+    i_ev_held 1160.4
     i_ev_late 1000.7
     i_ev_replay 1000.7
     i_ev_retrain 1000.7
     i_ev_timer 1000.7
-    i_failed 1171.3
-    i_lane_stat 1387.5
-    i_latency 255.9
-    i_link_rst_n 1074.1
-    i_linkup_cycles 984.1
-    i_offset_small 965.1
-    i_rate 1112.1
-    i_rra_ready 4374.5
-    i_rra_rsp 2061.6
-    i_rra_rsp_valid 1938.7
-    i_rri_req 3970.9
-    i_rri_valid 3150.9
-    i_rx_map 339.6
-    i_rx_place 569.3
+    i_failed 1193.8
+    i_lane_stat 1387.4
+    i_latency 265.4
+    i_link_rst_n 1094.5
+    i_linkup_cycles 1011.1
+    i_offset_small 967.3
+    i_rate 1103.5
+    i_rra_ready 4384.3
+    i_rra_rsp 2066.5
+    i_rra_rsp_valid 1970.4
+    i_rri_req 3969.8
+    i_rri_valid 3120.3
+    i_rx_map 344.5
+    i_rx_place 573.6
     i_sb_rst_n 1875.0
-    i_sb_up 807.9
-    i_state 1030.4
-    i_tx_map 352.3
-    i_tx_place 262.6
+    i_sb_up 814.4
+    i_state 1038.2
+    i_tx_map 338.5
+    i_tx_place 261.8
     o_apb_prdata 5625.0
     o_apb_pready 5625.0
     o_apb_pslverr 5625.0
-    o_cfg_pending 737.3
-    o_cfg_seen 722.4
+    o_cfg_pending 589.8
+    o_cfg_seen 536.4
     o_irq 5625.0
-    o_rra_req 3741.8
-    o_rra_valid 2063.0
+    o_rra_req 3740.8
+    o_rra_valid 2005.8
     o_rri_rdata 3882.8
-    o_rri_rsp_valid 1383.2
-    o_sb_timeout 797.8
-    o_sw_retrain 492.0
+    o_rri_rsp_valid 1481.1
+    o_sb_timeout 831.5
+    o_sw_retrain 488.1
   }
   rd2d_retry {
-    i_chk_ack 321.3
-    i_chk_crc_ok 493.3
-    i_chk_drop 284.0
-    i_chk_force 1422.4
-    i_chk_kind 282.4
+    i_chk_ack 317.7
+    i_chk_crc_ok 503.6
+    i_chk_drop 276.4
+    i_chk_force 1334.6
+    i_chk_kind 266.3
     i_chk_nak 1094.5
-    i_chk_seq 249.6
-    i_chk_valid 681.8
-    i_flit_en 858.2
-    i_ll_ctrl 526.4
+    i_chk_seq 249.4
+    i_chk_valid 654.6
+    i_flit_en 856.1
+    i_ll_ctrl 504.2
     i_pack_slots 1014.1
-    i_pack_tags 1009.9
-    i_pack_valid 301.5
-    i_replay_timer 287.3
-    i_rst_n 1248.7
-    i_timer_retrain 287.3
-    o_body_kind 272.1
-    o_body_seq 364.4
-    o_body_slots 662.8
-    o_body_tags 708.6
-    o_chk_accept 1014.1
+    i_pack_tags 1009.8
+    i_pack_valid 325.9
+    i_replay_timer 292.2
+    i_rst_n 1283.7
+    i_timer_retrain 292.2
+    o_body_kind 255.3
+    o_body_seq 357.9
+    o_body_slots 663.6
+    o_body_tags 684.5
+    o_chk_accept 946.7
     o_ev_replay 1000.6
     o_ev_timer 1000.6
-    o_exp_seq 232.4
-    o_hdr_ack 361.4
-    o_hdr_nak 360.0
-    o_pack_ready 248.1
-    o_retrain_req 309.7
+    o_exp_seq 249.7
+    o_hdr_ack 385.9
+    o_hdr_nak 392.5
+    o_pack_ready 256.7
+    o_retrain_req 304.8
   }
   rd2d_sideband {
-    i_link_rst_n 1398.7
+    i_link_rst_n 1428.4
     i_msg 980.3
-    i_msg_valid 618.7
+    i_msg_valid 607.1
     i_rra_req 3921.1
-    i_rra_valid 2063.1
+    i_rra_valid 2437.6
     i_rri_rdata 3882.9
-    i_rri_rsp_valid 1417.2
+    i_rri_rsp_valid 1481.2
     i_sb_rst_n 1875.0
-    i_timeout 797.9
-    o_cnt_retx 551.3
-    o_link_up 298.3
-    o_msg 280.0
-    o_msg_ready 906.7
-    o_msg_valid 328.8
-    o_partner_new 345.6
-    o_rra_ready 4374.4
-    o_rra_rsp 2061.5
-    o_rra_rsp_valid 1938.6
-    o_rri_req 3970.8
-    o_rri_valid 3150.8
+    i_timeout 831.6
+    o_cnt_retx 547.8
+    o_link_up 335.0
+    o_msg 312.6
+    o_msg_ready 986.1
+    o_msg_valid 365.3
+    o_partner_new 395.2
+    o_rra_ready 4384.2
+    o_rra_rsp 2066.4
+    o_rra_rsp_valid 1970.3
+    o_rri_req 3969.7
+    o_rri_valid 3120.2
     o_sb_tx_clk 5625.0
     o_sb_tx_data 5625.0
-    o_sb_up 807.8
+    o_sb_up 814.3
   }
   rd2d_train_seq {
-    i_cal_done 299.1
-    i_cal_fail 308.7
-    i_cfg_pending 570.4
-    i_cfg_seen 526.1
-    i_drift_retrain 353.3
-    i_dsk_done 247.9
-    i_dsk_fail 1325.7
-    i_epoch_rst_n 645.3
-    i_eye_done 291.7
-    i_eye_fail 321.8
-    i_fab_down 380.8
-    i_marker_seen 772.5
-    i_marker_sent 1007.2
+    i_cal_done 268.5
+    i_cal_fail 286.0
+    i_cfg_pending 584.7
+    i_cfg_seen 476.5
+    i_drift_retrain 328.6
+    i_dsk_done 223.8
+    i_dsk_fail 1322.5
+    i_epoch_rst_n 642.5
+    i_eye_done 284.4
+    i_eye_fail 331.1
+    i_fab_down 404.7
+    i_marker_seen 580.1
+    i_marker_sent 832.5
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 309.8
-    i_rst_n 758.6
-    i_sb_msg 280.1
-    i_sb_msg_ready 906.8
-    i_sb_msg_valid 328.9
-    i_sb_partner_new 345.7
-    i_sb_up 298.4
-    i_sw_retrain 432.6
-    o_active 1173.3
-    o_cal_start 692.0
-    o_cfg 284.4
-    o_credit_init 734.5
-    o_credit_load 516.7
-    o_dsk_exclude 788.1
-    o_dsk_start 374.8
-    o_ev_retrain 1000.6
-    o_eye_start 292.7
-    o_failed 1191.7
+    i_retry_retrain 304.9
+    i_rst_n 837.8
+    i_sb_msg 312.7
+    i_sb_msg_ready 986.2
+    i_sb_msg_valid 365.4
+    i_sb_partner_new 395.3
+    i_sb_up 335.1
+    i_sw_retrain 478.1
+    o_active 1156.9
+    o_cal_start 695.2
+    o_cfg 283.2
+    o_credit_init 732.4
+    o_credit_load 463.9
+    o_dsk_exclude 791.7
+    o_dsk_start 409.8
+    o_ev_retrain 1001.8
+    o_eye_start 291.5
+    o_failed 1229.5
     o_linkup_cycles 980.2
-    o_ll_ctrl 410.3
-    o_marker_req 877.7
-    o_mf_cnt 256.8
+    o_ll_ctrl 347.5
+    o_marker_req 923.0
+    o_mf_cnt 230.9
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
-    o_rate 1112.0
-    o_rx_enable 372.5
-    o_rx_map 321.2
+    o_rate 1103.4
+    o_rx_enable 402.7
+    o_rx_map 340.6
     o_sb_msg 980.2
-    o_sb_msg_valid 617.3
-    o_state 1030.9
-    o_track_enable 232.5
-    o_tx_map 330.9
-    o_tx_mode 287.9
+    o_sb_msg_valid 602.3
+    o_state 1035.6
+    o_track_enable 243.5
+    o_tx_map 334.4
+    o_tx_mode 303.6
   }
   rd2d_train_seq_x128 {
-    i_cal_done 299.1
-    i_cal_fail 308.7
-    i_cfg_pending 737.4
-    i_cfg_seen 722.5
-    i_drift_retrain 353.3
-    i_dsk_done 240.9
-    i_dsk_fail 1387.5
-    i_epoch_rst_n 644.2
-    i_eye_done 291.7
-    i_eye_fail 321.8
-    i_fab_down 340.1
-    i_marker_latency 255.9
-    i_marker_seen 772.5
-    i_marker_sent 1007.2
+    i_cal_done 268.5
+    i_cal_fail 286.0
+    i_cfg_pending 589.9
+    i_cfg_seen 536.5
+    i_drift_retrain 328.6
+    i_dsk_done 242.3
+    i_dsk_fail 1387.4
+    i_epoch_rst_n 645.3
+    i_eye_done 284.4
+    i_eye_fail 331.1
+    i_fab_down 379.3
+    i_marker_latency 265.4
+    i_marker_seen 580.1
+    i_marker_sent 832.5
     i_phy_cal_done 375.0
     i_phy_ready 375.0
     i_ref_pulse 375.0
-    i_retry_retrain 309.8
-    i_rst_n 929.9
-    i_sb_msg 280.1
-    i_sb_msg_ready 906.8
-    i_sb_msg_valid 328.9
-    i_sb_partner_new 345.7
-    i_sb_up 298.4
-    i_sw_retrain 492.1
-    o_active 1092.0
-    o_cal_start 693.1
-    o_cfg 287.2
-    o_credit_init 653.2
-    o_credit_load 573.3
-    o_dsk_exclude 730.2
-    o_dsk_start 427.5
+    i_retry_retrain 304.9
+    i_rst_n 1041.5
+    i_sb_msg 312.7
+    i_sb_msg_ready 986.2
+    i_sb_msg_valid 365.4
+    i_sb_partner_new 395.3
+    i_sb_up 335.1
+    i_sw_retrain 488.2
+    o_active 1170.5
+    o_cal_start 683.0
+    o_cfg 292.1
+    o_credit_init 681.5
+    o_credit_load 556.4
+    o_dsk_exclude 748.6
+    o_dsk_start 475.8
     o_ev_retrain 1000.6
-    o_eye_start 282.0
-    o_failed 1171.2
-    o_linkup_cycles 984.0
-    o_ll_ctrl 366.6
-    o_marker_req 925.6
-    o_mf_cnt 250.7
+    o_eye_start 331.3
+    o_failed 1193.7
+    o_linkup_cycles 1011.0
+    o_ll_ctrl 362.9
+    o_marker_req 998.8
+    o_mf_cnt 250.4
     o_phy_cal_req 1500.0
     o_phy_rate 1500.0
-    o_rate 1112.0
-    o_rx_enable 448.5
-    o_rx_map 339.5
-    o_rx_place 569.2
+    o_rate 1103.4
+    o_rx_enable 439.5
+    o_rx_map 344.4
+    o_rx_place 573.5
     o_sb_msg 980.2
-    o_sb_msg_valid 618.6
-    o_state 1030.3
-    o_track_enable 231.7
-    o_tx_map 352.2
-    o_tx_mode 282.5
-    o_tx_place 262.5
+    o_sb_msg_valid 607.0
+    o_state 1038.1
+    o_track_enable 206.5
+    o_tx_map 338.4
+    o_tx_mode 268.6
+    o_tx_place 261.7
   }
 }
 # Most delay from an input group to an output group without a register, in ps.
 set ::port_through {
   rd2d_bond_xbar {
-    {i_mod_rx_flit o_stk_rx_flit 312.3}
-    {i_mod_rx_flit_valid o_stk_rx_flit_valid 509.9}
-    {i_mod_rx_slot o_stk_rx_flit_valid 507.1}
-    {i_mod_tx_flit_en o_stk_flit_en 468.8}
-    {i_mod_tx_slot o_mod_tx_flit 1120.9}
-    {i_mod_tx_slot o_stk_flit_en 487.2}
-    {i_stk_tx_flit o_mod_tx_flit 822.7}
+    {i_mod_rx_flit o_stk_rx_flit 326.4}
+    {i_mod_rx_flit_valid o_stk_rx_flit_valid 556.8}
+    {i_mod_rx_slot o_stk_rx_flit_valid 553.3}
+    {i_mod_tx_flit_en o_stk_flit_en 431.2}
+    {i_mod_tx_slot o_mod_tx_flit 1215.0}
+    {i_mod_tx_slot o_stk_flit_en 453.0}
+    {i_stk_tx_flit o_mod_tx_flit 926.8}
   }
   rd2d_clk_cal {
-    {i_step_allow o_drift_step 419.6}
-    {i_track_enable o_drift_step 388.1}
+    {i_step_allow o_drift_step 283.8}
+    {i_track_enable o_drift_step 355.0}
   }
   rd2d_deskew {
-    {i_lane_exclude o_lane_fail 537.4}
-    {i_rx_data o_word 960.6}
+    {i_lane_exclude o_lane_fail 530.7}
+    {i_rx_data o_word 962.0}
   }
   rd2d_deskew_x128 {
-    {i_lane_exclude o_lane_fail 657.1}
-    {i_rx_data o_word 972.4}
+    {i_lane_exclude o_lane_fail 638.6}
+    {i_rx_data o_word 967.8}
   }
   rd2d_flit_rx {
-    {i_exp_seq o_lock_drop 695.9}
-    {i_lat_det o_chk_force 1135.0}
-    {i_lat_det o_lock_drop 641.1}
-    {i_ll_ctrl o_chk_force 1055.6}
-    {i_ll_ctrl o_chk_valid 271.4}
-    {i_ll_ctrl o_lock_drop 561.7}
-    {i_lock_drop o_chk_force 493.9}
+    {i_exp_seq o_lock_drop 754.2}
+    {i_lat_det o_chk_force 1042.3}
+    {i_lat_det o_lock_drop 711.8}
+    {i_ll_ctrl o_chk_force 903.7}
+    {i_ll_ctrl o_chk_valid 223.6}
+    {i_ll_ctrl o_lock_drop 573.1}
+    {i_lock_drop o_chk_force 330.5}
   }
   rd2d_flit_tx {
-    {i_ar_valid o_ar_pop 748.8}
-    {i_ar_valid o_aw_pop 751.8}
-    {i_ar_valid o_r_pop 1001.7}
-    {i_ar_valid o_s_pop 1009.0}
-    {i_ar_valid o_w_pop 977.1}
-    {i_aw_valid o_ar_pop 765.0}
-    {i_aw_valid o_aw_pop 767.9}
-    {i_aw_valid o_r_pop 1017.9}
-    {i_aw_valid o_s_pop 1025.1}
-    {i_aw_valid o_w_pop 993.3}
-    {i_b_valid o_b_pop 523.3}
-    {i_body_kind o_marker_sent 734.9}
-    {i_flit_en o_ar_pop 480.6}
-    {i_flit_en o_aw_pop 483.5}
-    {i_flit_en o_marker_sent 337.0}
-    {i_flit_en o_r_pop 733.5}
-    {i_flit_en o_s_pop 740.7}
-    {i_flit_en o_w_pop 708.9}
-    {i_half_rate o_marker_sent 686.0}
-    {i_ll_ctrl o_ar_pop 687.3}
-    {i_ll_ctrl o_aw_pop 690.3}
-    {i_ll_ctrl o_b_pop 591.6}
-    {i_ll_ctrl o_r_pop 940.2}
-    {i_ll_ctrl o_s_pop 947.5}
-    {i_ll_ctrl o_w_pop 915.6}
-    {i_mf_cnt o_marker_sent 750.2}
-    {i_pack_ready o_ar_pop 902.5}
-    {i_pack_ready o_aw_pop 905.4}
-    {i_pack_ready o_r_pop 1155.4}
-    {i_pack_ready o_s_pop 1162.6}
-    {i_pack_ready o_w_pop 1130.8}
-    {i_r o_r_pop 1022.2}
-    {i_r o_s_pop 1029.4}
-    {i_r o_w_pop 997.6}
-    {i_r_valid o_ar_pop 816.4}
-    {i_r_valid o_aw_pop 819.4}
-    {i_r_valid o_r_pop 1069.3}
-    {i_r_valid o_s_pop 1076.6}
-    {i_r_valid o_w_pop 1044.7}
-    {i_rst_n o_ar_pop 775.6}
-    {i_rst_n o_aw_pop 778.6}
-    {i_rst_n o_b_pop 679.9}
-    {i_rst_n o_r_pop 1028.5}
-    {i_rst_n o_s_pop 1035.8}
-    {i_rst_n o_w_pop 1003.9}
-    {i_s o_r_pop 1037.3}
-    {i_s o_s_pop 1044.6}
-    {i_s o_w_pop 1012.7}
-    {i_s_valid o_ar_pop 790.8}
-    {i_s_valid o_aw_pop 793.7}
-    {i_s_valid o_r_pop 1043.7}
-    {i_s_valid o_s_pop 1050.9}
-    {i_s_valid o_w_pop 1019.1}
-    {i_w o_r_pop 1026.6}
-    {i_w o_s_pop 1033.9}
-    {i_w o_w_pop 1002.0}
-    {i_w_valid o_ar_pop 802.7}
-    {i_w_valid o_aw_pop 805.7}
-    {i_w_valid o_r_pop 1055.6}
-    {i_w_valid o_s_pop 1062.9}
-    {i_w_valid o_w_pop 1031.0}
+    {i_ar_valid o_ar_pop 747.9}
+    {i_ar_valid o_aw_pop 737.2}
+    {i_ar_valid o_r_pop 953.8}
+    {i_ar_valid o_s_pop 941.5}
+    {i_ar_valid o_w_pop 868.9}
+    {i_aw_valid o_ar_pop 764.1}
+    {i_aw_valid o_aw_pop 753.4}
+    {i_aw_valid o_r_pop 970.0}
+    {i_aw_valid o_s_pop 957.7}
+    {i_aw_valid o_w_pop 885.1}
+    {i_b_valid o_b_pop 510.9}
+    {i_body_kind o_marker_sent 577.1}
+    {i_flit_en o_ar_pop 523.4}
+    {i_flit_en o_aw_pop 512.7}
+    {i_flit_en o_marker_sent 186.0}
+    {i_flit_en o_r_pop 729.3}
+    {i_flit_en o_s_pop 717.0}
+    {i_flit_en o_w_pop 644.4}
+    {i_half_rate o_marker_sent 509.9}
+    {i_ll_ctrl o_ar_pop 721.2}
+    {i_ll_ctrl o_aw_pop 710.5}
+    {i_ll_ctrl o_b_pop 605.5}
+    {i_ll_ctrl o_r_pop 927.1}
+    {i_ll_ctrl o_s_pop 914.8}
+    {i_ll_ctrl o_w_pop 842.2}
+    {i_mf_cnt o_marker_sent 581.9}
+    {i_pack_ready o_ar_pop 913.1}
+    {i_pack_ready o_aw_pop 902.4}
+    {i_pack_ready o_r_pop 1119.0}
+    {i_pack_ready o_s_pop 1106.7}
+    {i_pack_ready o_w_pop 1034.1}
+    {i_r o_r_pop 995.5}
+    {i_r o_s_pop 983.1}
+    {i_r o_w_pop 910.5}
+    {i_r_valid o_ar_pop 814.3}
+    {i_r_valid o_aw_pop 803.7}
+    {i_r_valid o_r_pop 1020.3}
+    {i_r_valid o_s_pop 1008.0}
+    {i_r_valid o_w_pop 935.3}
+    {i_rst_n o_ar_pop 794.8}
+    {i_rst_n o_aw_pop 784.2}
+    {i_rst_n o_b_pop 679.2}
+    {i_rst_n o_r_pop 1000.8}
+    {i_rst_n o_s_pop 988.4}
+    {i_rst_n o_w_pop 915.8}
+    {i_s o_r_pop 1005.9}
+    {i_s o_s_pop 993.5}
+    {i_s o_w_pop 920.9}
+    {i_s_valid o_ar_pop 824.7}
+    {i_s_valid o_aw_pop 814.0}
+    {i_s_valid o_r_pop 1030.6}
+    {i_s_valid o_s_pop 1018.3}
+    {i_s_valid o_w_pop 945.7}
+    {i_w o_r_pop 1015.8}
+    {i_w o_s_pop 1003.4}
+    {i_w o_w_pop 930.8}
+    {i_w_valid o_ar_pop 811.5}
+    {i_w_valid o_aw_pop 800.9}
+    {i_w_valid o_r_pop 1017.5}
+    {i_w_valid o_s_pop 1005.1}
+    {i_w_valid o_w_pop 932.5}
   }
   rd2d_proto {
     {i_fab_rst_n o_m_axi_arvalid 975.0}
@@ -860,9 +860,9 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5073.6}
+    {i_cnt_sb_retx o_apb_prdata 5077.1}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4817.1}
+    {i_sb_up o_apb_prdata 4810.6}
   }
   rd2d_regs_x128 {
     {i_apb_paddr o_apb_prdata 3750.0}
@@ -873,22 +873,22 @@ set ::port_through {
     {i_apb_psel o_apb_pslverr 3750.0}
     {i_apb_pwrite o_apb_prdata 3750.0}
     {i_apb_pwrite o_apb_pslverr 3750.0}
-    {i_cnt_sb_retx o_apb_prdata 5073.6}
+    {i_cnt_sb_retx o_apb_prdata 5077.1}
     {i_sb_rst_n o_apb_pready 3750.0}
-    {i_sb_up o_apb_prdata 4817.1}
+    {i_sb_up o_apb_prdata 4810.6}
   }
   rd2d_retry {
-    {i_chk_crc_ok o_chk_accept 520.8}
-    {i_chk_drop o_chk_accept 730.2}
-    {i_chk_kind o_chk_accept 731.8}
-    {i_chk_seq o_chk_accept 764.6}
-    {i_chk_valid o_chk_accept 332.3}
-    {i_ll_ctrl o_chk_accept 487.8}
+    {i_chk_crc_ok o_chk_accept 443.2}
+    {i_chk_drop o_chk_accept 670.3}
+    {i_chk_kind o_chk_accept 680.4}
+    {i_chk_seq o_chk_accept 697.3}
+    {i_chk_valid o_chk_accept 292.2}
+    {i_ll_ctrl o_chk_accept 442.6}
   }
   rd2d_train_seq {
-    {i_eye_fail o_dsk_exclude 466.4}
+    {i_eye_fail o_dsk_exclude 460.6}
   }
   rd2d_train_seq_x128 {
-    {i_eye_fail o_dsk_exclude 408.5}
+    {i_eye_fail o_dsk_exclude 417.5}
   }
 }
