@@ -331,15 +331,6 @@ Missed targets and weaknesses
   only in a training, and an assertion of ``rd2d_flit_rx_release`` checks
   each.
 
-- Subordinate port reads: the port frees the slots of its 64 reads in the
-  order of their AR handshakes, so a read whose last R beat has been taken
-  keeps its slot while an older read is still open. With a fabric that
-  answers reads out of order, fewer than 64 reads are then outstanding by
-  the count of Subordinate port in the interface when a new AR waits. This
-  was found by reading the RTL and by a probe with a memory that reorders
-  its answers, in which R into a bonded die still ran at 0.985 to 0.998
-  beats per fabric clock. No test of ``make test`` measures it.
-
 - Stream classes of the crypto build: after a fabric reset the stream input
   takes no packet before the agreed matchers have crossed to the fabric
   side, but no test fails without that wait. The crypto benches of the
@@ -430,32 +421,6 @@ The crypto tests below fail on the tree that wires the crypto units into
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
-
-The tests of the subordinate port's outstanding limit fail on this design,
-each run once on its listed seed (``make test``). As seen at the port, a
-read or write that has completed still counts against the limit while an
-older one of another ID is open, so the port stops taking requests with far
-fewer than 64 outstanding.
-
-- ``top_outstanding_held``: die A takes the held read and write and 63 of
-  each of other IDs, which all complete, and then holds ARREADY and AWREADY
-  low for 60,080 fabric clocks from link cycle 63,416, until the held pair is
-  answered, with 43 reads and 45 writes outstanding at the start of the wait
-  and none at its end. Within 10,000 link clocks of the offer 64 of the 128
-  reads and of the 128 writes are taken, against all of them. The held pair
-  is then answered with the right data and responses, and the rest complete.
-  It fails with the message ``expected high within 64 fabric clocks``, the
-  message ``128 writes expected taken`` and the message ``128 reads expected
-  taken``.
-- ``top_bond_outstanding_held``: as above on the bonded build, with ARREADY
-  and AWREADY low for 60,092 fabric clocks from link cycle 68,049, with 55
-  reads and 57 writes outstanding at the start. It fails with the message
-  ``expected high within 64 fabric clocks``, the message ``128 writes
-  expected taken`` and the message ``128 reads expected taken``.
-- ``top_outstanding_random``: ready is held low with fewer than 64
-  outstanding for up to 11,038 fabric clocks (AWREADY) and 7,065 (ARREADY),
-  in 7 and 22 waits past the tolerance. It fails with the message
-  ``expected high within 64 fabric clocks``.
 
 Failing in the coverage build
 =============================
