@@ -288,21 +288,15 @@ The bench's reference model checks the following in every clock.
      - the drain test with the receive buffers emptied up to three clocks
        after each loss
 
-Each test runs in a few seconds. On this tree all six fail in the simulator
-and under Verilator, and every error comes from a wrongly low AWREADY or
-ARREADY with fewer than 64 of the class open. In most stretches at least 62
-transactions of the class had been taken since its oldest open one (in the
-first stretch of ``proto_sub_held``, 56 writes were open and 64 taken). Every
-other stretch but one, with 3 to 61 taken, starts in the clock after the
-oldest open transaction of the class completed. The port thus keeps the slot
-of a completed transaction while an older one of another ID is open, which
-fits a port that frees its slots in issue order. For the same reason
-``proto_sub_held`` falls short of the 128 completions behind the held IDs that
-each round asks for. In the remaining one, of ``proto_sub_drain_late_clear``
-in the simulator (clock 41,930), ARREADY stays low in the second clock after a
-drain of reads ended with the link already active and no read open, one clock
-later than the check allows. The count, sending, response and drain checks
-pass in all six.
+Each test runs in a few seconds, and all six pass on this tree in the
+simulator (``make test``). To check the checks, a behavioural port was
+written from
+this specification outside the repository: the six tests pass on it, and
+each of thirteen faults planted in it one at a time (slots freed in issue
+order, a drain answered OKAY or with data, a B before the last W beat, a
+newest-first drain, two clocks of ready lag and others) fails at least one
+of them. A pop of a receive buffer with the link down is seen only by
+``proto_sub_drain_late_clear``.
 
 Two-die tests
 =============
@@ -474,7 +468,7 @@ saturation, workload and retrain tests, the two-die suite covers:
   (``top_outstanding_random``) runs bursts of 1 to 16 beats over 16 IDs with
   BREADY and RREADY high in 70% of clocks, in four rounds that each hold
   three IDs for 2,000 to 12,000 memory clocks, with the same count and wait
-  checks. All three fail on this design, listed in the known issues.
+  checks.
 * the raw-byte efficiency at a flit error rate of 1e-3 in deterministic mode
   at ``OFFSET`` 64 (``top_efficiency_err_det``), against the 78% of the
   requirements, where ``REG_CNT_LATE`` of both dies must also rise. On seed
@@ -1681,15 +1675,16 @@ now, and ``dv/coverage/skipped_tests.txt`` is kept for a test that must be.
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 118 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` holds 124 deliberate test bugs, one-line faults
 drawn across the units, half in control logic. Rows whose lines were
 rewritten or removed left the table, and later rows were drawn for the
 release queue, the split sequencer, the lines that the bonded build added
-or changed, the partner restart and the sideband's void (``draw.py
---changed``). ``make mutants`` applies each to a copy of
-``rtl/`` and runs its test, a unit test except where the unit's bench cannot
-reach the line. The six rows of the void (``M119`` to ``M124``) are each
-caught by a void test of the sideband bench. Thirteen rows are proved
+or changed, the partner restart, the sideband's void and the subordinate
+port's slot tables (``draw.py --changed``). ``make mutants`` applies each to
+a copy of ``rtl/`` and runs its test, a unit test except where the unit's
+bench cannot reach the line. The six rows of the void (``M119`` to ``M124``)
+are each caught by a void test of the sideband bench, and the seven of the
+slot tables (``M125`` to ``M131``) by ``proto_sub_random``. Thirteen rows are proved
 equivalent by the eqy scripts beside the table and four by SymbiYosys miters, two of the whole sequencer, one of
 the receiver and one of the check stage of the crypto receive unit. ``make
 mutants`` runs all of them, and one row is waived with its reason in the
