@@ -553,8 +553,23 @@ checked in the retrain rounds, in the error rounds of
 
 ``top_bond_port_rate_det`` checks the port rate of ``top_bond_port_rate``
 in deterministic mode at ``OFFSET`` 64, against 95% of one beat per fabric
-clock on each of the six ports. On seed 222 every port took 99.9% or 100.0%
-under ``make test``, and so did every port on seed 2.
+clock on each of the six ports. At 17.07 GT/s the memory behind each manager
+port answers the reads of different IDs out of order and interleaves their
+R beats at random. On seed 222 every port took 99.9% or 100.0% under ``make
+test``.
+
+The port-rate tests under read and write load (``top_bond_port_rate_rw_det``,
+``top_bond_port_rate_rw`` and the x64 ``top_port_rate_rw_det``) answer each
+read 2 to 8 fabric clocks after its AR and send every R beat from the read
+opened last, so the older reads of other IDs stay open longest, which AXI
+allows. The port monitor counts the subordinate port's outstanding reads and
+writes from its handshakes and prints, for each class, the fabric clocks of
+the window in which a request waited with fewer than 64 outstanding. The
+tests fail if a class ever holds more than 64. On seeds 1 to 20 and 406,
+``top_bond_port_rate_rw_det`` carried R at 0.998 to 1.000 beats per fabric
+clock on both dies and W at 1.000, and no AR waited. A write waits one clock
+after a completion whenever 64 are outstanding, since the count is a
+register, so the x64 test shows such waits with 63 outstanding.
 
 ``top_bond_efficiency_12g8_err_det`` measures the raw-byte efficiency at
 12.8 GT/s and a flit error rate of 1e-3 in deterministic mode at ``OFFSET``
