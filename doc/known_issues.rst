@@ -56,22 +56,27 @@ Missed targets and weaknesses
 =============================
 
 - Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 44 ps (``make synth``, 473,496 cells), the fabric clock with
-  46 ps and the sideband clock with 2,059 ps. Synthesis trades slack for
+  corner with 89 ps (``make synth``, 459,426 cells), the fabric clock with
+  40 ps and the sideband clock with 2,208 ps. Synthesis trades slack for
   area against its own estimate, so these figures move by up to 140 ps
-  between small changes (the fabric clock's fell from 140 ps to 46 ps with
-  a change of the sideband alone), and the margin is not proven against the
-  next change.
-- Synthesis of the bonded top (``make synth-bonded``, 897,756 cells) meets
-  the link clock with 48 ps at the slow corner, the fabric clock with 147 ps
-  and the sideband clock with 1,936 ps. Its worst link path has been the
-  saturating add of the register file's held counter of stack 1
+  between small changes, and the margin is not proven against the next
+  change.
+- Synthesis of the bonded top (``make synth-bonded``, 881,994 cells) misses
+  the fabric clock by 10.3 ps at the slow corner, and meets the link clock
+  with 20 ps and the sideband clock with 1,939 ps. The failing path runs
+  from the subordinate port's registered R beat ID (``rd_beat_id_r``),
+  which drives 65 loads unbuffered, through the compare with the ID of every
+  read slot to the age of the freed slot (``rd_age_gone_r``). The bonded
+  protocol unit synthesized alone meets the fabric clock with 82 ps, and its
+  layout (``rd2d_proto_x128``, ``make pnr``) meets it in the subordinate
+  port with at least 99.4 ps at WC. No second attempt was made, because any
+  change of the RTL or of synthesis moves the port budgets of every unit
+  and would call for every layout again. The bonded top's worst link path
+  is the saturating add of the register file's held counter of stack 1
   (``cnt_held_r`` of ``rd2d_regs``), whose carry and saturation run through
-  about 30 gates, and the same RTL of that counter missed the link clock by
-  129.1 ps in the run before, so the bonded margin is not proven either. The
-  same counters miss by 18.2 ps in the bonded register unit synthesized
-  alone, and its layout (``rd2d_regs_x128``, ``make pnr``) meets setup with
-  241.3 ps.
+  about 30 gates and which has missed the link clock by up to 129.1 ps in
+  earlier runs of the same RTL, so the bonded link margin is not proven
+  either. Its layout (``rd2d_regs_x128``) meets setup with 232.2 ps.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
@@ -187,36 +192,33 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which ``make regress`` runs,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
-- Layout: the protocol unit misses setup at WC by 66.1 ps, and with two
-  stacks by 210.6 ps at WC and 45.3 ps at BC (``make pnr``), on the send
-  queues' loop through the packer. In the x64 unit the valid of a queue's
-  first port, which compares the head bank's Gray pointers and selects by the
-  head, misses its output budget by 66.1 ps (``o_txq_r_valid``), the pop
-  misses the read address of the S queue's macros by 33.1 ps, and the
-  queue's data miss ``o_txq_s`` by 8.5 ps. With two stacks the pop misses by
-  210.6 ps, the data by 147.1 ps and the valid by 163.5 ps, most of it in
-  repeaters across the larger die. The loop has had its two attempts (the
-  queues' RAM per port, and the tree built without the port delays), so a
-  fix needs the RTL or the split into units: each bank's Gray compare
-  registered ahead of the valid, the pop made earlier in the packer or the
-  address select split per group of macros, and for two stacks each stack's
-  queues kept beside their own ports ("Layout and sign-off", Results).
-- Layout: ``rd2d_proto_x128`` misses the fabric clock at WC by 60.6 ps from
-  ``i_s_axi_arlen`` to the subordinate's length table (``make pnr``). The
-  port budget gives that input a split of 1,381.0 ps, because synthesis of
-  the bonded top places inverters after the chip input, and the budget takes
-  them for logic of the top, so the unit is left less of the period than the
-  chip input's arrival of 450 ps would leave it.
+- Layout: the protocol unit misses setup at WC by 108.2 ps, and with two
+  stacks by 190.6 ps at WC and 57.4 ps at BC (``make pnr``), on the send
+  queues' loop through the packer. In the x64 unit the pop misses the read
+  address of the S queue's macros by 108.2 ps, and the valid of a queue's
+  first port, which compares the head bank's Gray pointers and selects by
+  the head, misses its output budget by up to 95.5 ps (``o_txq_w_valid``).
+  The queues' data meet their outputs by 1.4 ps or more. With two stacks the
+  pop misses by 190.6 ps, the valid by 183.4 ps and the data by 182.0 ps,
+  most of it in repeaters across the larger die. The loop has had its two
+  attempts (the queues' RAM per port, and the tree built without the port
+  delays), so a fix needs the RTL or the split into units: each bank's Gray
+  compare registered ahead of the valid, the pop made earlier in the packer
+  or the address select split per group of macros, and for two stacks each
+  stack's queues kept beside their own ports ("Layout and sign-off",
+  Results).
 - Synthesis of units alone under the unit constraints misses some paths
-  that their layouts meet. ``rd2d_proto`` (its step of ``make synth``) misses the fabric clock
-  by 59.1 ps from ``i_s_axi_arid`` to the subordinate's read head, with the
-  input driving 66 loads unbuffered, and its layout meets that path with
-  197.3 ps. With two stacks (``make synth-bonded``) it misses the link clock
-  by 41.8 ps from the R queue's pop to its Gray pointer and the fabric clock
-  by 53.0 ps on the same input path. ``rd2d_flit_rx`` misses the link clock
-  by 67.7 ps from its reset input, and the bonded sequencer by 40.9 ps from
-  its reset input, and the layouts of both meet setup. The slack of such paths moves by up to about 100 ps when
-  logic elsewhere in the unit changes, because synthesis maps the unit anew.
+  that their layouts meet (``make synth`` and ``make synth-bonded``). On the
+  link clock ``rd2d_proto`` misses by 4.1 ps from the AW queue's pop to its
+  Gray pointer, and with two stacks by 17.0 ps from the R queue's pop.
+  ``rd2d_flit_rx`` misses by 83.7 ps from its flit input to its B end
+  registers, ``rd2d_eye_sweep`` by 17.4 ps from its drift step input to a
+  lane's dwell count, and the bonded sequencer by 90.8 ps from its reset
+  input. The layouts of the receiver, the eye sweep and the sequencer meet
+  setup, and those of the protocol units miss it on the send queues' loop
+  (the layout item above). The slack of
+  such paths moves by up to about 100 ps when logic elsewhere in the unit
+  changes, because synthesis maps the unit anew.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
   meet hold, and the flit transmitter a hold repair margin of 25 ps to meet
