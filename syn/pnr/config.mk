@@ -75,9 +75,11 @@ ifeq ($(DESIGN_NICKNAME),rd2d_proto_x128)
 export HOLD_SLACK_MARGIN = 25
 endif
 # With 10 ps the flit transmitter ended 1.1 ps short of hold at BC from an
-# input (i_body_slots) to the covered flags, whose clock arrives 10 ps after the
-# reference register there, so it is repaired to 25 ps as well.
-ifeq ($(DESIGN_NICKNAME),rd2d_flit_tx)
+# input (i_body_slots) to the covered flags, and the bonded deskew unit 1.2 ps
+# short from an input (i_rx_data) to a lane's raw register. In both the
+# capturing clock arrives 10 to 12 ps after the reference register at BC, so
+# they are repaired to 25 ps as well.
+ifneq ($(filter rd2d_flit_tx rd2d_deskew_x128,$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = 25
 endif
 export TNS_END_PERCENT = 100
