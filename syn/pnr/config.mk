@@ -64,6 +64,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifeq ($(DESIGN_NICKNAME),rd2d_retry)
 export BUFFER_PORTS_ARGS = -inputs
 endif
+# The flit enable of the flit transmitter reaches its MARKER flag output
+# through one gate with 186 ps of the period, so its outputs go unbuffered too.
+ifeq ($(DESIGN_NICKNAME),rd2d_flit_tx)
+export BUFFER_PORTS_ARGS = -inputs
+endif
 
 # timing repair
 export SETUP_SLACK_MARGIN = 0
