@@ -221,8 +221,10 @@ Missed targets and weaknesses
   changes, because synthesis maps the unit anew.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
-  meet hold, and the flit transmitter a hold repair margin of 25 ps to meet
-  hold at BC.
+  meet hold, the flit transmitter and the bonded deskew unit a hold repair
+  margin of 25 ps to meet hold at BC, and the flit transmitter buffers only
+  on its inputs to meet the 186 ps that the port budgets leave its path from
+  ``i_flit_en`` to ``o_marker_sent``. Each was set after a layout missed.
 - The replay unit testbench and the replay unit proof hold ``i_chk_force``
   low, so the replay unit's handling of a forced drop (no accept, a NAK,
   the ack still taken) is checked only by the ``flit_rx_lock`` tests, which
