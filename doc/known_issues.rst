@@ -219,6 +219,11 @@ Missed targets and weaknesses
   (the layout item above). The slack of
   such paths moves by up to about 100 ps when logic elsewhere in the unit
   changes, because synthesis maps the unit anew.
+- The subordinate port takes every B and R from the partner as the answer
+  of its ID's oldest outstanding transaction. A B or last R beat of an ID
+  with nothing outstanding, which a partner that keeps the protocol never
+  sends, lowers the count of outstanding transactions without freeing a
+  slot. Only the port's assertions, in simulation, see it.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
   meet hold, the flit transmitter and the bonded deskew unit a hold repair
