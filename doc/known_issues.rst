@@ -219,6 +219,16 @@ Missed targets and weaknesses
   (the layout item above). The slack of
   such paths moves by up to about 100 ps when logic elsewhere in the unit
   changes, because synthesis maps the unit anew.
+- ``proto_sub_held`` fails on seed 1008 (not its listed seed), where long
+  bursts fill the write table with the held IDs' writes and the W channel
+  is busy in 5,445 of the round's 6,000 clocks, so only 116 writes complete
+  behind the held IDs against the bench's threshold of 128. The threshold
+  does not allow for such bursts. The port's own checks pass on that seed.
+- The subordinate port's assertions do not check that each ID has exactly
+  one oldest and one newest slot, that the free list holds distinct slots
+  apart from the valid ones, or that a read's count of beats left reaches
+  zero on its last beat. Faults planted there were caught by the bench's
+  model, some of them only clocks later through another assertion.
 - The subordinate port takes every B and R from the partner as the answer
   of its ID's oldest outstanding transaction. A B or last R beat of an ID
   with nothing outstanding, which a partner that keeps the protocol never

@@ -287,8 +287,23 @@ The bench's reference model checks the following in every clock.
      - 525
      - the drain test with the receive buffers emptied up to three clocks
        after each loss
+   * - ``proto_sub_coincide``
+     - 601
+     - a second request of an ID offered 0 to 47 clocks after the first, so
+       that it is taken in the clock where the first completes
+   * - ``proto_sub_back_to_back``
+     - 602
+     - completions of one ID on consecutive clocks, with other IDs between
+   * - ``proto_sub_loss_sweep``
+     - 603
+     - a link loss, every third one into ``TS_FAILED``, at each clock from 0
+       to 59 after a burst of requests of two IDs
+   * - ``proto_sub_full_table``
+     - 604
+     - 64 writes and 64 reads of one held ID, then a release, so that a
+       completion and a new request follow on consecutive clocks
 
-Each test runs in a few seconds, and all six pass on this tree in the
+Each test runs in a few seconds, and all ten pass on this tree in the
 simulator (``make test``). To check the checks, a behavioural port was
 written from
 this specification outside the repository: the six tests pass on it, and
@@ -297,6 +312,15 @@ order, a drain answered OKAY or with data, a B before the last W beat, a
 newest-first drain, two clocks of ready lag and others) fails at least one
 of them. A pop of a receive buffer with the link down is seen only by
 ``proto_sub_drain_late_clear``.
+
+The table of the port was also checked outside the repository against a
+copy of the RTL with a shadow model, which gives each slot its issue number
+and checks in every clock the chains of each ID, the free list, the age of
+every slot, the beats left of every read and the counts. The ten tests and
+the protocol unit's tests passed with it, as did ``proto_sub_random``,
+``_held``, ``_drain`` and ``_drain_late_clear`` on seeds 1001 to 1020 but
+one (see the known issues). A bounded proof of that copy at 4 slots and
+2-bit IDs found no fault up to step 25 and was stopped undecided in step 26.
 
 Two-die tests
 =============

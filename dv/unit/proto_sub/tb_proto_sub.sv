@@ -200,6 +200,9 @@ module tb_proto_sub;
   logic prev_rlast;
 
   // figures
+  int joined_w = 0, joined_r = 0, b2b_w = 0, b2b_r = 0;
+  bit prev_b_done = 1'b0, prev_r_done = 1'b0;
+  logic [ID_W-1:0] prev_b_id, prev_r_id;
   int done_w = 0, done_r = 0;
   int drained_w = 0, drained_r = 0;
   int failed_w = 0, failed_r = 0;
@@ -759,6 +762,16 @@ module tb_proto_sub;
         grace_r = o_s_axi_rvalid;
       end
       check_ready();
+      if (awvalid && o_s_axi_awready && o_s_axi_bvalid && bready && o_s_axi_bid == awid
+          && out_w[awid].size() == 1) joined_w++;
+      if (arvalid && o_s_axi_arready && o_s_axi_rvalid && rready && o_s_axi_rlast && o_s_axi_rid == arid
+          && out_r[arid].size() == 1) joined_r++;
+      if (o_s_axi_bvalid && bready && prev_b_done && o_s_axi_bid == prev_b_id) b2b_w++;
+      if (o_s_axi_rvalid && rready && o_s_axi_rlast && prev_r_done && o_s_axi_rid == prev_r_id) b2b_r++;
+      prev_b_done = o_s_axi_bvalid && bready;
+      prev_b_id = o_s_axi_bid;
+      prev_r_done = o_s_axi_rvalid && rready && o_s_axi_rlast;
+      prev_r_id = o_s_axi_rid;
       take_pops();
       take_aw();
       take_w();
@@ -975,6 +988,101 @@ module tb_proto_sub;
                      holes_at_loss));
   endtask
 
+  task automatic directed_knobs();
+    aw_pct = 0;
+    ar_pct = 0;
+    gap_pct = 0;
+    w_gap_pct = 0;
+    bready_pct = 100;
+    rready_pct = 100;
+    queue_ready_pct = 100;
+    answer_pct = 100;
+    slverr_pct = 20;
+    long_pct = 0;
+    lat_min = 3;
+    lat_max = 3;
+  endtask
+
+  // a request of an ID taken in the clock where the only outstanding request of that ID completes
+  task automatic test_coincide();
+    logic [ID_W-1:0] id;
+    directed_knobs();
+    for (int len = 0; len < 3; len++) begin
+      for (int delay = 0; delay < 48; delay++) begin
+        id = ID_W'($urandom);
+        issue(1'b1, id, len);
+        issue(1'b0, id, len);
+        run(delay);
+        issue(1'b1, id, len);
+        issue(1'b0, id, len);
+        wait_quiet();
+      end
+    end
+    $display("coincide: %0d writes and %0d reads taken in the clock of the completion of the only one of their ID", joined_w, joined_r);
+    if (joined_w == 0 || joined_r == 0) fail("the coincidence was not reached");
+  endtask
+
+  // back-to-back completions of one ID, with other IDs between
+  task automatic test_back_to_back();
+    logic [ID_W-1:0] id;
+    directed_knobs();
+    for (int round = 0; round < 40; round++) begin
+      id = ID_W'($urandom);
+      repeat ($urandom_range(6, 2)) begin
+        issue(1'b1, id, 0);
+        issue(1'b0, id, 0);
+        if ($urandom_range(1)) begin
+          issue(1'b1, ID_W'($urandom), $urandom_range(2));
+          issue(1'b0, ID_W'($urandom), $urandom_range(2));
+        end
+      end
+      lat_min = $urandom_range(8, 1);
+      lat_max = lat_min;
+      wait_quiet();
+    end
+    $display("back_to_back: %0d and %0d back-to-back completions of one ID", b2b_w, b2b_r);
+    if (b2b_w == 0 || b2b_r == 0) fail("no back-to-back completions");
+  endtask
+
+  // a link loss at each clock around a completion
+  task automatic test_loss_sweep();
+    logic [ID_W-1:0] id;
+    directed_knobs();
+    for (int delay = 0; delay < 60; delay++) begin
+      id = ID_W'($urandom);
+      issue(1'b1, id, 1);
+      issue(1'b0, id, 1);
+      issue(1'b1, id, 0);
+      issue(1'b0, id, 2);
+      issue(1'b1, ID_W'(id + 1), 0);
+      issue(1'b0, ID_W'(id + 1), 0);
+      run(delay);
+      if (delay % 3 == 0) link_fail(1, 200, 5);
+      else link_loss(1 + delay % 4, 3);
+      wait_quiet();
+    end
+  endtask
+
+  // a full table, then a completion and a new request on consecutive clocks
+  task automatic test_full_table();
+    logic [ID_W-1:0] id;
+    directed_knobs();
+    for (int round = 0; round < 16; round++) begin
+      id = ID_W'($urandom);
+      held[id] = 1'b1;
+      for (int i = 0; i < LIMIT + 4; i++) begin
+        issue(1'b1, i < LIMIT ? id : ID_W'(id + 1 + i % 3), 0);
+        issue(1'b0, i < LIMIT ? id : ID_W'(id + 1 + i % 3), $urandom_range(1));
+      end
+      run(400);
+      if (count_w != LIMIT || count_r != LIMIT) fail($sformatf("table not full: %0d writes, %0d reads", count_w, count_r));
+      held[id] = 1'b0;
+      run($urandom_range(60, 1));
+      if (round % 4 == 3) link_loss(2, 4);
+      wait_quiet();
+    end
+  endtask
+
   task automatic finish();
     if (!quiet() || b_fifo.size() != 0 || r_fifo.size() != 0 || partner_w.size() != 0
         || partner_r.size() != 0) begin
@@ -1008,6 +1116,10 @@ module tb_proto_sub;
       "random": test_random();
       "held": test_held();
       "drain": test_drain();
+      "coincide": test_coincide();
+      "back_to_back": test_back_to_back();
+      "loss_sweep": test_loss_sweep();
+      "full_table": test_full_table();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
