@@ -1804,7 +1804,8 @@ alone.
        ``top_partner_reset``, ``top_remote``, ``top_fabric_reset``,
        ``top_reset_link_a``, ``top_fail_ports``, ``top_fail_settings``,
        ``top_det_link_reset``, ``top_traffic_macros``,
-       ``top_restart_lost_step3`` and ``top_restart_cut_step3``
+       ``top_restart_lost_step3``, ``top_restart_cut_step3`` and
+       ``top_outstanding_held``
    * - simulator, bonded and crypto builds
      - ``top_bond_linkup``, ``top_bond_dead_m0``, ``top_bond_regs_x64`` and
        ``top_crypt_linkup``
