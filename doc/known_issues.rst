@@ -440,6 +440,12 @@ The crypto tests below fail on the tree that wires the crypto units into
 - ``top_crypt_every_epoch``: 32 retrains with saturated secure traffic, one
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
+- ``top_crypt_det_latency``: 20 retrains with every stream secure take
+  900 to 1,070 s of processor time on a loaded machine, at the limit of a
+  test (900 s), so a run can end with the message ``timeout`` and no verdict
+  of its checks. Run alone with a limit of 3,000 s it passed in 912.6 s on
+  this tree and in 1,066.5 s on the tree before the subordinate port's slot
+  pools, with the machine loaded alike.
 
 Failing in the coverage build
 =============================
