@@ -162,17 +162,19 @@ Missed targets and weaknesses
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.
 - ``make regress`` on this tree: its Verilator lint of the bonded crypto
-  build passed and its mutant part passed (108 rows caught or proved, and
-  the two waived rows). Its simulator part was finished by a second run of
-  ``make test`` on a clone of the same tree for the 124 shortest tests it had
-  not yet reached, so every test of ``dv/tests.txt`` ran at least once: 325 passed
-  and the four listed failures (the bonded crypto link-up time and
-  ``top_crypt_every_epoch``). Its coverage part was stopped after 44 minutes,
-  while it still built the unit benches, to free its job slots for the
-  simulator part, and did not run to its end. The coverage figures of this
-  tree are therefore those of the coverage subset of continuous integration
-  (README), and ``c_fail_build`` and the cover points of every test outside
-  that subset were not measured on this tree.
+  build passed on the tree before the last test and document commits, with
+  the same RTL. Its simulator and mutant parts were run on their own
+  (``make regress-steps REGRESS_STEPS="test mutants"`` on six cores), after
+  a first run had to be stopped while its coverage part held four of its six
+  job slots. The mutant part passed (114 rows caught or proved, and the two
+  waived rows). In the simulator part all 344 tests of ``dv/tests.txt`` ran:
+  339 passed, the four listed failures failed as listed, and
+  ``top_crypt_det_latency`` ran out of its 900 s of processor time, which
+  led to its entry in the list of failing tests. The coverage part was not
+  run to its end, so the coverage figures of this tree are those of the
+  coverage subset of continuous integration (README), and ``c_fail_build``
+  and the cover points of every test outside that subset were not measured
+  on this tree.
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
