@@ -149,15 +149,20 @@ Missed targets and weaknesses
   start with both turns at stack 0 and must not span a link reset. It runs
   only in the split x64 tests named in Verification (Bonded build), not at
   unequal widths, on a shared module or across a link reset.
-- Continuous integration misses its aim of half an hour. On two pinned
-  cores (``.ci/run``, ``nproc`` giving 2) it took 82 minutes (4,923 s),
-  within the limit of 100 minutes, and it was not run on every core of the
-  machine on this tree. The margin to that limit is 18 minutes. The
-  coverage step alone took 4,671 s, against 3,817 s for the same subset in
-  a run of an earlier tree, most of it in its two bench builds (3,127 s and
-  2,127 s of wall-clock time, side by side), and the
-  estimate of Verification (Run time on two cores) was not made again for
-  the two void tests added to the simulator subset. Its subsets leave to ``make regress`` the two-die
+- Continuous integration misses its aim of half an hour, and on this tree
+  its limit of 100 minutes on two cores is not shown to hold. A run of
+  ``.ci/run`` on two pinned cores (``nproc`` giving 2), with the regression
+  on the other six cores for its first hour, had not finished after 112
+  minutes, when the work on this tree ended: lint had passed, and 106 tests
+  of the simulator subset and 7 of the 13 tests of the coverage subset had
+  passed, with no failure. Its coverage step built the x64 two-die bench in
+  4,783 s (4,167 s of processor time) and the bonded one in 3,065 s, side by
+  side, against 2,127 s and 3,127 s in the run of an earlier tree of this
+  release, which took 82 minutes in all. Most of either build is the one
+  file of some 51 MB that holds the testbench's initial blocks. Why the x64
+  build took twice as long was not traced, and the run was not repeated on
+  an idle machine. The estimate of Verification (Run time on two cores) was
+  not made again for the tests added to the simulator subset. Its subsets leave to ``make regress`` the two-die
   tests that README names, the mixed-build coverage bench with its cover
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.
@@ -171,10 +176,9 @@ Missed targets and weaknesses
   339 passed, the four listed failures failed as listed, and
   ``top_crypt_det_latency`` ran out of its 900 s of processor time, which
   led to its entry in the list of failing tests. The coverage part was not
-  run to its end, so the coverage figures of this tree are those of the
-  coverage subset of continuous integration (README), and ``c_fail_build``
-  and the cover points of every test outside that subset were not measured
-  on this tree.
+  run, and the coverage run of continuous integration did not finish (the
+  item above), so no line, branch or cover-point figure was measured on
+  this tree. The README gives those of an earlier tree of this release.
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
