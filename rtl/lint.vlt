@@ -14,9 +14,14 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_top.sv" -match "*'o_rx_ctr'*"
 // the reserved bits of a map body are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partner_map'*"
 
-// only the send queues read the synchronized Gray pointer
+// only the send queues read the synchronized Gray pointer, and only their valid registers
+// the next values of the pointer and of the up flag
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray_next'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gray'*"
+
+// a synchronizer's stage before the last is read only where a valid is registered ahead
+lint_off -rule PINMISSING -file "*" -match "*missing pin: 'o_q_next'*"
 
 // each crypto unit uses part of the crypto packages
 lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_crypt_pkg.sv"

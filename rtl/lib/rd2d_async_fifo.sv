@@ -13,6 +13,7 @@ module rd2d_async_fifo #(
     output logic [  PORTS-1:0]            o_wr_ready,
     input  logic                          i_rd_clk,
     input  logic                          i_rd_rst_n,
+    input  logic                          i_rd_rst_n_next,
     output logic [  PORTS-1:0]            o_rd_valid,
     output logic [  PORTS-1:0][WIDTH-1:0] o_rd_data,
     input  logic [COUNT_W-1:0]            i_rd_pop
@@ -21,28 +22,40 @@ module rd2d_async_fifo #(
   localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
   localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
   localparam int unsigned PTR_W = ROW_W + 1;
+  localparam int unsigned POPS = 1 << COUNT_W;
 
   logic wr_up;
   logic wr_clear;
   logic rd_up;
+  logic rd_up_next;
   logic rd_clear;
   logic [COUNT_W-1:0] push_count;
   logic wr_open;
-  logic rd_open;
+  logic [POPS-1:0][PORTS-1:0] rd_valid_ahead;
+  logic [PORTS-1:0] rd_valid_r;
 
   rd2d_async_fifo_rst u_rst (
-      .i_a_clk  (i_wr_clk),
-      .i_a_rst_n(i_wr_rst_n),
-      .o_a_up   (wr_up),
-      .o_a_clear(wr_clear),
-      .i_b_clk  (i_rd_clk),
-      .i_b_rst_n(i_rd_rst_n),
-      .o_b_up   (rd_up),
-      .o_b_clear(rd_clear)
+      .i_a_clk    (i_wr_clk),
+      .i_a_rst_n  (i_wr_rst_n),
+      .o_a_up     (wr_up),
+      .o_a_clear  (wr_clear),
+      .i_b_clk    (i_rd_clk),
+      .i_b_rst_n  (i_rd_rst_n),
+      .o_b_up     (rd_up),
+      .o_b_up_next(rd_up_next),
+      .o_b_clear  (rd_clear)
   );
 
   assign wr_open = wr_up && i_wr_rst_n;
-  assign rd_open = rd_up && i_rd_rst_n;
+
+  // The valids leave from a register so that the packer has them early in its cycle.
+  // Each variant below forms the next valids for every pop value from registers, and the
+  // pop and the next reset, which both arrive late, only select and gate them here.
+  always_ff @(posedge i_rd_clk) begin
+    rd_valid_r <= rd_valid_ahead[i_rd_pop] & {PORTS{i_rd_rst_n_next}};
+  end
+
+  assign o_rd_valid = rd_valid_r;
 
 `ifndef SYNTHESIS
   // Either reset can come from a register, so the checks of a side wait until that
@@ -61,6 +74,12 @@ module rd2d_async_fifo #(
       .i_rst_n(i_rd_rst_n),
       .o_seen (rd_reset_seen)
   );
+
+  // the valid as it was formed before it had a register
+  logic rd_open;
+  logic [PORTS-1:0] rd_valid_now;
+
+  assign rd_open = rd_up && i_rd_rst_n;
 `endif
 
   always_comb begin
@@ -89,10 +108,10 @@ module rd2d_async_fifo #(
     logic [BANKS-1:0][PTR_W-1:0] rd_after_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_seen_wr;
     logic [BANKS-1:0][PTR_W-1:0] rd_seen_gray;
+    logic [BANKS-1:0][PTR_W-1:0] rd_seen_gray_next;
     logic [BANKS-1:0] bank_we;
     logic [BANKS-1:0] bank_not_full;
     logic [BANKS-1:0] bank_pop;
-    logic [BANKS-1:0] bank_avail;
     logic wr_sel_r;
     logic rd_sel_r;
     logic [BANKS-1:0][PTR_W-1:0] rd_gray_r;
@@ -100,6 +119,10 @@ module rd2d_async_fifo #(
     logic [PORTS:0] rd_pop_hot;
     logic [STEPS-1:0][ADDR_W-1:0] rd_addr_r;
     logic [STEPS-1:0][ADDR_W-1:0] rd_addr_nxt;
+    logic [POPS-1:0] sel_ahead;
+    logic [POPS-1:0][BANKS-1:0] pop_ahead;
+    logic [POPS-1:0][BANKS-1:0][PTR_W-1:0] gray_ahead;
+    logic [POPS-1:0][BANKS-1:0] avail_ahead;
 
     // Full is tested on Gray codes, the read pointer one lap behind, so that the
     // Gray-to-binary chain stays off the fabric's ready paths.
@@ -147,16 +170,9 @@ module rd2d_async_fifo #(
     // read side
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
-        bank_avail[b] = rd_seen_gray[b] != rd_gray_r[b];
-        bank_pop[b]   = 1'b0;
+        bank_pop[b] = 1'b0;
       end
-      // the last port needs every bank, whichever is at the head
       for (int k = 0; k < PORTS; k++) begin
-        o_rd_valid[k] = rd_open;
-        for (int j = 0; j <= k; j++) begin
-          o_rd_valid[k] = o_rd_valid[k]
-              && (k == BANKS - 1 ? bank_avail[j] : bank_avail[(32'(rd_sel_r)+j)%BANKS]);
-        end
         if (32'(i_rd_pop) > k) begin
           bank_pop[(32'(rd_sel_r)+k)%BANKS] = 1'b1;
         end
@@ -165,6 +181,40 @@ module rd2d_async_fifo #(
         rd_ptr_nxt[b] = rd_ptr_r[b] + PTR_W'(bank_pop[b]);
         rd_gray_nxt[b] = bank_pop[b] ? rd_after_r[b] ^ (rd_after_r[b] >> 1)
             : rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1);
+      end
+    end
+
+    // The next head bank and read Gray pointers for each pop value repeat the register
+    // updates below, clear included, and meet the next synchronized write pointers.
+    always_comb begin
+      for (int p = 0; p < POPS; p++) begin
+        sel_ahead[p] = !rd_clear && (BANKS > 1 && p % 2 == 1 ? !rd_sel_r : rd_sel_r);
+        for (int b = 0; b < BANKS; b++) begin
+          pop_ahead[p][b] = 1'b0;
+        end
+        for (int k = 0; k < PORTS; k++) begin
+          if (p > k) begin
+            pop_ahead[p][(32'(rd_sel_r)+k)%BANKS] = 1'b1;
+          end
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          if (rd_clear) begin
+            gray_ahead[p][b] = '0;
+          end else if (pop_ahead[p][b]) begin
+            gray_ahead[p][b] = rd_after_r[b] ^ (rd_after_r[b] >> 1);
+          end else begin
+            gray_ahead[p][b] = rd_ptr_r[b] ^ (rd_ptr_r[b] >> 1);
+          end
+          avail_ahead[p][b] = rd_seen_gray_next[b] != gray_ahead[p][b];
+        end
+        // the last port needs every bank, whichever is at the head
+        for (int k = 0; k < PORTS; k++) begin
+          rd_valid_ahead[p][k] = rd_up_next;
+          for (int j = 0; j <= k; j++) begin
+            rd_valid_ahead[p][k] = rd_valid_ahead[p][k] && (k == BANKS - 1 ? avail_ahead[p][j]
+                : avail_ahead[p][(32'(sel_ahead[p])+j)%BANKS]);
+          end
+        end
       end
     end
 
@@ -241,28 +291,30 @@ module rd2d_async_fifo #(
           .PTR_W(PTR_W),
           .CHASE(CHASE)
       ) u_wr_ptr (
-          .i_src_clk  (i_wr_clk),
-          .i_src_rst_n(i_wr_rst_n),
-          .i_src_clear(wr_clear),
-          .i_src_ptr  (wr_ptr_nxt[b]),
-          .i_dst_clk  (i_rd_clk),
-          .i_dst_rst_n(i_rd_rst_n),
-          .o_dst_ptr  (rd_seen_wr[b]),
-          .o_dst_gray (rd_seen_gray[b])
+          .i_src_clk      (i_wr_clk),
+          .i_src_rst_n    (i_wr_rst_n),
+          .i_src_clear    (wr_clear),
+          .i_src_ptr      (wr_ptr_nxt[b]),
+          .i_dst_clk      (i_rd_clk),
+          .i_dst_rst_n    (i_rd_rst_n),
+          .o_dst_ptr      (rd_seen_wr[b]),
+          .o_dst_gray     (rd_seen_gray[b]),
+          .o_dst_gray_next(rd_seen_gray_next[b])
       );
 
       rd2d_async_fifo_ptr #(
           .PTR_W(PTR_W),
           .CHASE(CHASE)
       ) u_rd_ptr (
-          .i_src_clk  (i_rd_clk),
-          .i_src_rst_n(i_rd_rst_n),
-          .i_src_clear(rd_clear),
-          .i_src_ptr  (rd_ptr_nxt[b]),
-          .i_dst_clk  (i_wr_clk),
-          .i_dst_rst_n(i_wr_rst_n),
-          .o_dst_ptr  (wr_seen_rd[b]),
-          .o_dst_gray (wr_seen_gray[b])
+          .i_src_clk      (i_rd_clk),
+          .i_src_rst_n    (i_rd_rst_n),
+          .i_src_clear    (rd_clear),
+          .i_src_ptr      (rd_ptr_nxt[b]),
+          .i_dst_clk      (i_wr_clk),
+          .i_dst_rst_n    (i_wr_rst_n),
+          .o_dst_ptr      (wr_seen_rd[b]),
+          .o_dst_gray     (wr_seen_gray[b]),
+          .o_dst_gray_next()
       );
     end
 
@@ -270,6 +322,21 @@ module rd2d_async_fifo #(
     // global entry numbers of the write row and of the head, from the bank pointers
     logic [ADDR_W-1:0] wr_entry;
     logic [ADDR_W-1:0] rd_entry;
+    logic [BANKS-1:0] bank_avail;
+
+    // valid from this clock's pointers
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_avail[b] = rd_seen_gray[b] != rd_gray_r[b];
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        rd_valid_now[k] = rd_open;
+        for (int j = 0; j <= k; j++) begin
+          rd_valid_now[k] = rd_valid_now[k]
+              && (k == BANKS - 1 ? bank_avail[j] : bank_avail[(32'(rd_sel_r)+j)%BANKS]);
+        end
+      end
+    end
 
     assign wr_entry = ADDR_W'(32'(wr_ptr_r[wr_sel_r][ROW_W-1:0]) * BANKS + 32'(wr_sel_r));
     assign rd_entry = ADDR_W'(32'(rd_ptr_r[rd_sel_r][ROW_W-1:0]) * BANKS + 32'(rd_sel_r));
@@ -318,6 +385,7 @@ module rd2d_async_fifo #(
     logic [PTR_W-1:0] rd_ptr_nxt;
     logic [PTR_W-1:0] rd_seen_wr;
     logic [PTR_W-1:0] rd_seen_gray;
+    logic [PTR_W-1:0] rd_seen_gray_next;
 
     assign wr_free = PTR_W'(DEPTH) - PTR_W'(wr_ptr_r - wr_seen_rd);
     assign wr_ptr_nxt = wr_ptr_r + PTR_W'(push_count);
@@ -364,6 +432,7 @@ module rd2d_async_fifo #(
     logic [PORTS-1:0][PTR_W-1:0] rd_gray_nxt;
     logic [STEPS-1:0][PTR_W-1:0] rd_step;
     logic [STEPS-1:0][PTR_W-1:0] rd_step_gray;
+    logic [POPS-1:0][PORTS-1:0][PTR_W-1:0] gray_ahead;
 
     always_comb begin
       for (int i = 0; i < STEPS; i++) begin
@@ -381,11 +450,20 @@ module rd2d_async_fifo #(
 
     always_comb begin
       for (int k = 0; k < PORTS; k++) begin
-        o_rd_valid[k] = rd_open;
-        for (int j = 0; j <= k; j++) begin
-          o_rd_valid[k] = o_rd_valid[k] && rd_seen_gray != rd_gray_r[j];
-        end
         o_rd_data[k] = mem[rd_at_r[k][ROW_W-1:0]];
+      end
+    end
+
+    // next Gray copies for each pop value, as the registers below take them
+    always_comb begin
+      for (int p = 0; p < POPS; p++) begin
+        for (int k = 0; k < PORTS; k++) begin
+          gray_ahead[p][k] = rd_clear ? PTR_W'(k) ^ (PTR_W'(k) >> 1) : rd_step_gray[p+k];
+          rd_valid_ahead[p][k] = rd_up_next;
+          for (int j = 0; j <= k; j++) begin
+            rd_valid_ahead[p][k] = rd_valid_ahead[p][k] && rd_seen_gray_next != gray_ahead[p][j];
+          end
+        end
       end
     end
 
@@ -405,34 +483,46 @@ module rd2d_async_fifo #(
         .PTR_W(PTR_W),
         .CHASE(1'b1)
     ) u_wr_ptr (
-        .i_src_clk  (i_wr_clk),
-        .i_src_rst_n(i_wr_rst_n),
-        .i_src_clear(wr_clear),
-        .i_src_ptr  (wr_ptr_nxt),
-        .i_dst_clk  (i_rd_clk),
-        .i_dst_rst_n(i_rd_rst_n),
-        .o_dst_ptr  (rd_seen_wr),
-        .o_dst_gray (rd_seen_gray)
+        .i_src_clk      (i_wr_clk),
+        .i_src_rst_n    (i_wr_rst_n),
+        .i_src_clear    (wr_clear),
+        .i_src_ptr      (wr_ptr_nxt),
+        .i_dst_clk      (i_rd_clk),
+        .i_dst_rst_n    (i_rd_rst_n),
+        .o_dst_ptr      (rd_seen_wr),
+        .o_dst_gray     (rd_seen_gray),
+        .o_dst_gray_next(rd_seen_gray_next)
     );
 
     rd2d_async_fifo_ptr #(
         .PTR_W(PTR_W),
         .CHASE(1'b1)
     ) u_rd_ptr (
-        .i_src_clk  (i_rd_clk),
-        .i_src_rst_n(i_rd_rst_n),
-        .i_src_clear(rd_clear),
-        .i_src_ptr  (rd_ptr_nxt),
-        .i_dst_clk  (i_wr_clk),
-        .i_dst_rst_n(i_wr_rst_n),
-        .o_dst_ptr  (wr_seen_rd),
-        .o_dst_gray (wr_seen_gray)
+        .i_src_clk      (i_rd_clk),
+        .i_src_rst_n    (i_rd_rst_n),
+        .i_src_clear    (rd_clear),
+        .i_src_ptr      (rd_ptr_nxt),
+        .i_dst_clk      (i_wr_clk),
+        .i_dst_rst_n    (i_wr_rst_n),
+        .o_dst_ptr      (wr_seen_rd),
+        .o_dst_gray     (wr_seen_gray),
+        .o_dst_gray_next()
     );
 
 `ifndef SYNTHESIS
     logic [PTR_W-1:0] rd_count;
 
     assign rd_count = PTR_W'(rd_seen_wr - rd_ptr_r);
+
+    // valid from this clock's pointers
+    always_comb begin
+      for (int k = 0; k < PORTS; k++) begin
+        rd_valid_now[k] = rd_open;
+        for (int j = 0; j <= k; j++) begin
+          rd_valid_now[k] = rd_valid_now[k] && rd_seen_gray != rd_gray_r[j];
+        end
+      end
+    end
 
     a_rd_count_bound :
     assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
@@ -481,6 +571,13 @@ module rd2d_async_fifo #(
     assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_reset_seen)
       o_rd_valid[k] |-> o_rd_valid[k-1]);
   end
+
+  // The registered valid follows the pointers from the read side's first reset on. The
+  // reset's own next value is checked here as well, because the register relies on it.
+  a_rd_valid_now :
+  assert property (@(posedge i_rd_clk) rd_reset_seen |-> o_rd_valid == rd_valid_now);
+  a_rd_rst_next :
+  assert property (@(posedge i_rd_clk) rd_reset_seen |-> i_rd_rst_n == $past(i_rd_rst_n_next));
 
   for (genvar k = 0; k < PORTS; k++) begin : g_port_checks
     a_push_ready :

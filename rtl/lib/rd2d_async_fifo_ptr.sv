@@ -9,7 +9,8 @@ module rd2d_async_fifo_ptr #(
     input  logic             i_dst_clk,
     input  logic             i_dst_rst_n,
     output logic [PTR_W-1:0] o_dst_ptr,
-    output logic [PTR_W-1:0] o_dst_gray
+    output logic [PTR_W-1:0] o_dst_gray,
+    output logic [PTR_W-1:0] o_dst_gray_next
 );
 
   logic [PTR_W-1:0] pub_r;
@@ -37,10 +38,11 @@ module rd2d_async_fifo_ptr #(
   rd2d_sync #(
       .WIDTH(PTR_W)
   ) u_sync (
-      .i_clk  (i_dst_clk),
-      .i_rst_n(i_dst_rst_n),
-      .i_d    (gray_r),
-      .o_q    (gray_sync)
+      .i_clk   (i_dst_clk),
+      .i_rst_n (i_dst_rst_n),
+      .i_d     (gray_r),
+      .o_q     (gray_sync),
+      .o_q_next(o_dst_gray_next)
   );
 
   assign o_dst_gray = gray_sync;

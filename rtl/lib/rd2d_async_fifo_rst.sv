@@ -6,6 +6,7 @@ module rd2d_async_fifo_rst (
     input  logic i_b_clk,
     input  logic i_b_rst_n,
     output logic o_b_up,
+    output logic o_b_up_next,
     output logic o_b_clear
 );
 
@@ -18,6 +19,8 @@ module rd2d_async_fifo_rst (
   logic b_echo_r;
   logic b_ack_seen;
   logic b_peer_req_seen;
+  logic b_ack_next;
+  logic b_peer_req_next;
 
   // side a
   rd2d_sync #(
@@ -51,10 +54,11 @@ module rd2d_async_fifo_rst (
   rd2d_sync #(
       .WIDTH(2)
   ) u_b_sync (
-      .i_clk  (i_b_clk),
-      .i_rst_n(i_b_rst_n),
-      .i_d    ({a_echo_r, a_req_r}),
-      .o_q    ({b_ack_seen, b_peer_req_seen})
+      .i_clk   (i_b_clk),
+      .i_rst_n (i_b_rst_n),
+      .i_d     ({a_echo_r, a_req_r}),
+      .o_q     ({b_ack_seen, b_peer_req_seen}),
+      .o_q_next({b_ack_next, b_peer_req_next})
   );
 
   always_ff @(posedge i_b_clk) begin
@@ -71,6 +75,10 @@ module rd2d_async_fifo_rst (
 
   assign o_b_up = !b_req_r && !b_ack_seen && !b_peer_req_seen && !b_echo_r;
   assign o_b_clear = (b_req_r && b_ack_seen) || b_peer_req_seen;
+
+  // o_b_up of the next clock, for a reader that registers it
+  assign o_b_up_next = i_b_rst_n && !(b_req_r && !b_ack_seen) && !b_ack_next && !b_peer_req_next
+      && !b_peer_req_seen;
 
   // assertions
 `ifndef SYNTHESIS
@@ -97,6 +105,8 @@ module rd2d_async_fifo_rst (
   a_b_up_not_clear :
   assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n || !b_reset_seen)
     !(o_b_up && o_b_clear));
+  a_b_up_next :
+  assert property (@(posedge i_b_clk) b_reset_seen |-> o_b_up == $past(o_b_up_next));
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module rd2d_sync #(
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic [WIDTH-1:0] i_d,
-    output logic [WIDTH-1:0] o_q
+    output logic [WIDTH-1:0] o_q,
+    output logic [WIDTH-1:0] o_q_next
 );
 
   // each bit is synchronized on its own; a bus must change one bit at a time
@@ -21,6 +22,9 @@ module rd2d_sync #(
   end
 
   assign o_q = stage_r[STAGES-1];
+
+  // the stage before the last, which o_q takes at the next clock unless the reset is low
+  assign o_q_next = stage_r[STAGES-2];
 
   initial begin
     assert (STAGES >= 2)

@@ -25,6 +25,7 @@ module async_fifo_harness #(
   logic rd_clk = 1'b0;
   logic wr_rst_n = 1'b0;
   logic rd_rst_n = 1'b0;
+  logic rd_rst_n_next = 1'b0;
   logic [PORTS-1:0] wr_push = '0;
   logic [PORTS-1:0][WIDTH-1:0] wr_data = '0;
   logic [PORTS-1:0] wr_ready;
@@ -39,6 +40,7 @@ module async_fifo_harness #(
   bit marking = 1'b0;
   bit wr_cleared = 1'b0;
   bit rd_cleared = 1'b0;
+  bit rd_reset_seen = 1'b0;
   bit stop_push = 1'b0;
   bit done = 1'b0;
   int unsigned wr_burst = 0;
@@ -51,6 +53,10 @@ module async_fifo_harness #(
   always #(WR_PERIOD / 2) wr_clk = !wr_clk;
   always #(RD_PERIOD / 2) rd_clk = !rd_clk;
 
+  // The read-side reset comes from a register, as in the design, because the FIFO
+  // registers its valids from the reset's next value.
+  always @(posedge rd_clk) rd_rst_n <= rd_rst_n_next;
+
   rd2d_async_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
@@ -58,16 +64,17 @@ module async_fifo_harness #(
       .PORTS(PORTS),
       .CHASE(CHASE)
   ) u_dut (
-      .i_wr_clk  (wr_clk),
-      .i_wr_rst_n(wr_rst_n),
-      .i_wr_push (wr_push),
-      .i_wr_data (wr_data),
-      .o_wr_ready(wr_ready),
-      .i_rd_clk  (rd_clk),
-      .i_rd_rst_n(rd_rst_n),
-      .o_rd_valid(rd_valid),
-      .o_rd_data (rd_data),
-      .i_rd_pop  (rd_pop)
+      .i_wr_clk       (wr_clk),
+      .i_wr_rst_n     (wr_rst_n),
+      .i_wr_push      (wr_push),
+      .i_wr_data      (wr_data),
+      .o_wr_ready     (wr_ready),
+      .i_rd_clk       (rd_clk),
+      .i_rd_rst_n     (rd_rst_n),
+      .i_rd_rst_n_next(rd_rst_n_next),
+      .o_rd_valid     (rd_valid),
+      .o_rd_data      (rd_data),
+      .i_rd_pop       (rd_pop)
   );
 
   function automatic logic [WIDTH-1:0] payload(int unsigned seq);
@@ -142,7 +149,9 @@ module async_fifo_harness #(
       if (rd_valid != '0) $error("%s: read side valid in the first cycle after its reset", NAME);
     end
     if (rd_after_reset != 0) rd_after_reset--;
-    check_ports();
+    // the valids come from a register, which holds nothing until a clock edge in reset
+    if (rd_reset_seen) check_ports();
+    if (!rd_rst_n) rd_reset_seen = 1'b1;
     if (rd_rst_n) pop_sizes[rd_pop]++;
     for (int k = 0; k < 32'(rd_pop); k++) begin
       check_pop(rd_data[k]);
@@ -213,7 +222,7 @@ module async_fifo_harness #(
     repeat (5) @(negedge wr_clk);
     wr_rst_n = 1'b1;
     repeat (5) @(negedge rd_clk);
-    rd_rst_n = 1'b1;
+    rd_rst_n_next = 1'b1;
     for (int round = 0; round < 12; round++) begin
       repeat ($urandom_range(CYCLES / 16, CYCLES / 12)) @(negedge wr_clk);
       start_reset_event();
@@ -224,9 +233,10 @@ module async_fifo_harness #(
         wr_after_reset = 1;
       end else begin
         @(negedge rd_clk);
-        rd_rst_n = 1'b0;
+        rd_rst_n_next = 1'b0;
         repeat ($urandom_range(1, 20)) @(negedge rd_clk);
-        rd_rst_n = 1'b1;
+        rd_rst_n_next = 1'b1;
+        @(negedge rd_clk);
         rd_after_reset = 1;
       end
     end
