@@ -19,6 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rd2d_train_seq_map.sv" -match "*'i_partn
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/rd2d_async_fifo.sv" -match "*'o_dst_gray_next'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gray'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gray_next'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_b_up_next'*"
 
 // a synchronizer's stage before the last is read only where a valid is registered ahead
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'o_q_next'*"

@@ -153,6 +153,7 @@ module rd2d_proto
   logic fab_mon_up_r;
   logic fab_lost;
   logic fab_lost_r;
+  logic link_run_next;
   logic link_run_r;
   logic failed_r;
   logic active_r;
@@ -160,30 +161,37 @@ module rd2d_proto
 
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_async_fifo_rst u_fab_mon (
-      .i_a_clk  (i_fab_clk),
-      .i_a_rst_n(i_fab_rst_n),
-      .o_a_up   (),
-      .o_a_clear(),
-      .i_b_clk  (i_link_clk),
-      .i_b_rst_n(i_link_rst_n),
-      .o_b_up   (fab_mon_up),
-      .o_b_clear()
+      .i_a_clk    (i_fab_clk),
+      .i_a_rst_n  (i_fab_rst_n),
+      .o_a_up     (),
+      .o_a_clear  (),
+      .i_b_clk    (i_link_clk),
+      .i_b_rst_n  (i_link_rst_n),
+      .o_b_up     (fab_mon_up),
+      .o_b_up_next(),
+      .o_b_clear  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_lost = fab_lost_r || (fab_mon_up_r && !fab_mon_up);
 
+  // The send queues register their valids from the next value of the link-side reset,
+  // so link_run_r takes the same signal, port reset included.
+  assign link_run_next = i_link_rst_n && !i_ll_ctrl.link_reset && !i_ll_ctrl.failed && !fab_lost;
+
+  always_ff @(posedge i_link_clk) begin
+    link_run_r <= link_run_next;
+  end
+
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
       fab_mon_up_r <= 1'b0;
       fab_lost_r   <= 1'b0;
-      link_run_r   <= 1'b0;
       failed_r     <= 1'b0;
       active_r     <= 1'b0;
     end else begin
       fab_mon_up_r <= fab_mon_up;
       fab_lost_r   <= fab_lost && !i_ll_ctrl.link_reset;
-      link_run_r   <= !i_ll_ctrl.link_reset && !i_ll_ctrl.failed && !fab_lost;
       failed_r     <= i_ll_ctrl.failed;
       active_r     <= i_ll_ctrl.active && !i_ll_ctrl.link_reset && !i_ll_ctrl.failed && !fab_lost;
     end
@@ -210,14 +218,15 @@ module rd2d_proto
   // fabric side of this handshake only
   /* verilator lint_off PINCONNECTEMPTY */
   rd2d_async_fifo_rst u_status (
-      .i_a_clk  (i_fab_clk),
-      .i_a_rst_n(i_fab_rst_n),
-      .o_a_up   (fab_up_raw),
-      .o_a_clear(),
-      .i_b_clk  (i_link_clk),
-      .i_b_rst_n(link_side_rst_n),
-      .o_b_up   (),
-      .o_b_clear()
+      .i_a_clk    (i_fab_clk),
+      .i_a_rst_n  (i_fab_rst_n),
+      .o_a_up     (fab_up_raw),
+      .o_a_clear  (),
+      .i_b_clk    (i_link_clk),
+      .i_b_rst_n  (link_side_rst_n),
+      .o_b_up     (),
+      .o_b_up_next(),
+      .o_b_clear  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -505,87 +514,88 @@ module rd2d_proto
   rd2d_proto_bond #(
       .STACKS(STACKS)
   ) u_bond (
-      .i_fab_clk     (i_fab_clk),
-      .i_fab_rst_n   (i_fab_rst_n),
-      .i_link_clk    (i_link_clk),
-      .i_link_rst_n  (link_side_rst_n),
-      .i_restart     (turn_restart),
-      .i_tx_aw_push  (s_aw_push),
-      .i_tx_aw       (s_aw_req),
-      .o_tx_aw_ready (s_aw_ready),
-      .i_tx_w_push   (s_w_push),
-      .i_tx_w        (s_w_beat),
-      .o_tx_w_ready  (s_w_ready),
-      .i_tx_b_push   (m_b_push),
-      .i_tx_b        (m_b_rsp),
-      .o_tx_b_ready  (m_b_ready),
-      .i_tx_ar_push  (s_ar_push),
-      .i_tx_ar       (s_ar_req),
-      .o_tx_ar_ready (s_ar_ready),
-      .i_tx_r_push   (m_r_push),
-      .i_tx_r        (m_r_beat),
-      .o_tx_r_ready  (m_r_ready),
-      .i_tx_s_push   (st_tx_push),
-      .i_tx_s        (st_tx_beat),
-      .o_tx_s_ready  (st_tx_ready),
-      .o_rx_aw_valid (m_aw_valid),
-      .o_rx_aw       (m_aw_req),
-      .i_rx_aw_pop   (m_aw_pop),
-      .o_rx_w_valid  (m_w_valid),
-      .o_rx_w        (m_w_beat),
-      .i_rx_w_pop    (m_w_pop),
-      .o_rx_b_valid  (s_b_valid),
-      .o_rx_b        (s_b_rsp),
-      .i_rx_b_pop    (s_b_pop),
-      .o_rx_ar_valid (m_ar_valid),
-      .o_rx_ar       (m_ar_req),
-      .i_rx_ar_pop   (m_ar_pop),
-      .o_rx_r_valid  (s_r_valid),
-      .o_rx_r        (s_r_beat),
-      .i_rx_r_pop    (s_r_pop),
-      .o_rx_s_valid  (st_rx_valid),
-      .o_rx_s        (st_rx_beat),
-      .i_rx_s_pop    (st_rx_pop),
-      .o_txq_aw_valid(o_txq_aw_valid),
-      .o_txq_aw      (o_txq_aw),
-      .i_txq_aw_pop  (i_txq_aw_pop),
-      .o_txq_w_valid (o_txq_w_valid),
-      .o_txq_w       (o_txq_w),
-      .i_txq_w_pop   (i_txq_w_pop),
-      .o_txq_b_valid (o_txq_b_valid),
-      .o_txq_b       (o_txq_b),
-      .i_txq_b_pop   (i_txq_b_pop),
-      .o_txq_ar_valid(o_txq_ar_valid),
-      .o_txq_ar      (o_txq_ar),
-      .i_txq_ar_pop  (i_txq_ar_pop),
-      .o_txq_r_valid (o_txq_r_valid),
-      .o_txq_r       (o_txq_r),
-      .i_txq_r_pop   (i_txq_r_pop),
-      .o_txq_s_valid (o_txq_s_valid),
-      .o_txq_s       (o_txq_s),
-      .i_txq_s_pop   (i_txq_s_pop),
-      .i_rxb_aw_we   (i_rxb_aw_we),
-      .i_rxb_aw_addr (i_rxb_aw_addr),
-      .i_rxb_aw_data (i_rxb_aw_data),
-      .i_rxb_w_we    (i_rxb_w_we),
-      .i_rxb_w_addr  (i_rxb_w_addr),
-      .i_rxb_w_data  (i_rxb_w_data),
-      .i_rxb_b_we    (i_rxb_b_we),
-      .i_rxb_b_addr  (i_rxb_b_addr),
-      .i_rxb_b_data  (i_rxb_b_data),
-      .i_rxb_ar_we   (i_rxb_ar_we),
-      .i_rxb_ar_addr (i_rxb_ar_addr),
-      .i_rxb_ar_data (i_rxb_ar_data),
-      .i_rxb_r_we    (i_rxb_r_we),
-      .i_rxb_r_addr  (i_rxb_r_addr),
-      .i_rxb_r_data  (i_rxb_r_data),
-      .i_rxb_s_we    (i_rxb_s_we),
-      .i_rxb_s_addr  (i_rxb_s_addr),
-      .i_rxb_s_data  (i_rxb_s_data),
-      .i_rxb_commit  (i_rxb_commit),
-      .o_rxb_rdptr   (o_rxb_rdptr),
-      .o_rxb_open    (o_rxb_open),
-      .o_ev_held     (o_ev_held)
+      .i_fab_clk        (i_fab_clk),
+      .i_fab_rst_n      (i_fab_rst_n),
+      .i_link_clk       (i_link_clk),
+      .i_link_rst_n     (link_side_rst_n),
+      .i_link_rst_n_next(link_run_next),
+      .i_restart        (turn_restart),
+      .i_tx_aw_push     (s_aw_push),
+      .i_tx_aw          (s_aw_req),
+      .o_tx_aw_ready    (s_aw_ready),
+      .i_tx_w_push      (s_w_push),
+      .i_tx_w           (s_w_beat),
+      .o_tx_w_ready     (s_w_ready),
+      .i_tx_b_push      (m_b_push),
+      .i_tx_b           (m_b_rsp),
+      .o_tx_b_ready     (m_b_ready),
+      .i_tx_ar_push     (s_ar_push),
+      .i_tx_ar          (s_ar_req),
+      .o_tx_ar_ready    (s_ar_ready),
+      .i_tx_r_push      (m_r_push),
+      .i_tx_r           (m_r_beat),
+      .o_tx_r_ready     (m_r_ready),
+      .i_tx_s_push      (st_tx_push),
+      .i_tx_s           (st_tx_beat),
+      .o_tx_s_ready     (st_tx_ready),
+      .o_rx_aw_valid    (m_aw_valid),
+      .o_rx_aw          (m_aw_req),
+      .i_rx_aw_pop      (m_aw_pop),
+      .o_rx_w_valid     (m_w_valid),
+      .o_rx_w           (m_w_beat),
+      .i_rx_w_pop       (m_w_pop),
+      .o_rx_b_valid     (s_b_valid),
+      .o_rx_b           (s_b_rsp),
+      .i_rx_b_pop       (s_b_pop),
+      .o_rx_ar_valid    (m_ar_valid),
+      .o_rx_ar          (m_ar_req),
+      .i_rx_ar_pop      (m_ar_pop),
+      .o_rx_r_valid     (s_r_valid),
+      .o_rx_r           (s_r_beat),
+      .i_rx_r_pop       (s_r_pop),
+      .o_rx_s_valid     (st_rx_valid),
+      .o_rx_s           (st_rx_beat),
+      .i_rx_s_pop       (st_rx_pop),
+      .o_txq_aw_valid   (o_txq_aw_valid),
+      .o_txq_aw         (o_txq_aw),
+      .i_txq_aw_pop     (i_txq_aw_pop),
+      .o_txq_w_valid    (o_txq_w_valid),
+      .o_txq_w          (o_txq_w),
+      .i_txq_w_pop      (i_txq_w_pop),
+      .o_txq_b_valid    (o_txq_b_valid),
+      .o_txq_b          (o_txq_b),
+      .i_txq_b_pop      (i_txq_b_pop),
+      .o_txq_ar_valid   (o_txq_ar_valid),
+      .o_txq_ar         (o_txq_ar),
+      .i_txq_ar_pop     (i_txq_ar_pop),
+      .o_txq_r_valid    (o_txq_r_valid),
+      .o_txq_r          (o_txq_r),
+      .i_txq_r_pop      (i_txq_r_pop),
+      .o_txq_s_valid    (o_txq_s_valid),
+      .o_txq_s          (o_txq_s),
+      .i_txq_s_pop      (i_txq_s_pop),
+      .i_rxb_aw_we      (i_rxb_aw_we),
+      .i_rxb_aw_addr    (i_rxb_aw_addr),
+      .i_rxb_aw_data    (i_rxb_aw_data),
+      .i_rxb_w_we       (i_rxb_w_we),
+      .i_rxb_w_addr     (i_rxb_w_addr),
+      .i_rxb_w_data     (i_rxb_w_data),
+      .i_rxb_b_we       (i_rxb_b_we),
+      .i_rxb_b_addr     (i_rxb_b_addr),
+      .i_rxb_b_data     (i_rxb_b_data),
+      .i_rxb_ar_we      (i_rxb_ar_we),
+      .i_rxb_ar_addr    (i_rxb_ar_addr),
+      .i_rxb_ar_data    (i_rxb_ar_data),
+      .i_rxb_r_we       (i_rxb_r_we),
+      .i_rxb_r_addr     (i_rxb_r_addr),
+      .i_rxb_r_data     (i_rxb_r_data),
+      .i_rxb_s_we       (i_rxb_s_we),
+      .i_rxb_s_addr     (i_rxb_s_addr),
+      .i_rxb_s_data     (i_rxb_s_data),
+      .i_rxb_commit     (i_rxb_commit),
+      .o_rxb_rdptr      (o_rxb_rdptr),
+      .o_rxb_open       (o_rxb_open),
+      .o_ev_held        (o_ev_held)
   );
 
   // stream drop count, carried to the link clock as increments

@@ -40,14 +40,15 @@ module rd2d_proto_rxb
   logic pop;
 
   rd2d_async_fifo_rst u_rst (
-      .i_a_clk  (i_link_clk),
-      .i_a_rst_n(i_link_rst_n),
-      .o_a_up   (link_up),
-      .o_a_clear(link_clear),
-      .i_b_clk  (i_fab_clk),
-      .i_b_rst_n(i_fab_rst_n),
-      .o_b_up   (fab_up),
-      .o_b_clear(fab_clear)
+      .i_a_clk    (i_link_clk),
+      .i_a_rst_n  (i_link_rst_n),
+      .o_a_up     (link_up),
+      .o_a_clear  (link_clear),
+      .i_b_clk    (i_fab_clk),
+      .i_b_rst_n  (i_fab_rst_n),
+      .o_b_up     (fab_up),
+      .o_b_up_next(),
+      .o_b_clear  (fab_clear)
   );
 
   assign link_open   = link_up && i_link_rst_n;
@@ -100,14 +101,15 @@ module rd2d_proto_rxb
       .PTR_W(RXB_PTR_W),
       .CHASE(1'b0)
   ) u_rd_ptr (
-      .i_src_clk  (i_fab_clk),
-      .i_src_rst_n(i_fab_rst_n),
-      .i_src_clear(fab_clear),
-      .i_src_ptr  (rd_ptr_nxt),
-      .i_dst_clk  (i_link_clk),
-      .i_dst_rst_n(i_link_rst_n),
-      .o_dst_ptr  (rdptr_seen),
-      .o_dst_gray ()
+      .i_src_clk      (i_fab_clk),
+      .i_src_rst_n    (i_fab_rst_n),
+      .i_src_clear    (fab_clear),
+      .i_src_ptr      (rd_ptr_nxt),
+      .i_dst_clk      (i_link_clk),
+      .i_dst_rst_n    (i_link_rst_n),
+      .o_dst_ptr      (rdptr_seen),
+      .o_dst_gray     (),
+      .o_dst_gray_next()
   );
 
   always_ff @(posedge i_link_clk) begin
@@ -134,14 +136,15 @@ module rd2d_proto_rxb
         .PTR_W(RXB_PTR_W),
         .CHASE(1'b1)
     ) u_commit_ptr (
-        .i_src_clk  (i_link_clk),
-        .i_src_rst_n(i_link_rst_n),
-        .i_src_clear(link_clear),
-        .i_src_ptr  (commit_target),
-        .i_dst_clk  (i_fab_clk),
-        .i_dst_rst_n(i_fab_rst_n),
-        .o_dst_ptr  (visible),
-        .o_dst_gray ()
+        .i_src_clk      (i_link_clk),
+        .i_src_rst_n    (i_link_rst_n),
+        .i_src_clear    (link_clear),
+        .i_src_ptr      (commit_target),
+        .i_dst_clk      (i_fab_clk),
+        .i_dst_rst_n    (i_fab_rst_n),
+        .o_dst_ptr      (visible),
+        .o_dst_gray     (),
+        .o_dst_gray_next()
     );
 
     assign o_valid = fab_open && (visible != rd_ptr_r);
@@ -205,14 +208,15 @@ module rd2d_proto_rxb
           .PTR_W(BANK_PTR_W),
           .CHASE(1'b1)
       ) u_commit_ptr (
-          .i_src_clk  (i_link_clk),
-          .i_src_rst_n(i_link_rst_n),
-          .i_src_clear(link_clear),
-          .i_src_ptr  (bank_commit[b]),
-          .i_dst_clk  (i_fab_clk),
-          .i_dst_rst_n(i_fab_rst_n),
-          .o_dst_ptr  (bank_visible[b]),
-          .o_dst_gray ()
+          .i_src_clk      (i_link_clk),
+          .i_src_rst_n    (i_link_rst_n),
+          .i_src_clear    (link_clear),
+          .i_src_ptr      (bank_commit[b]),
+          .i_dst_clk      (i_fab_clk),
+          .i_dst_rst_n    (i_fab_rst_n),
+          .o_dst_ptr      (bank_visible[b]),
+          .o_dst_gray     (),
+          .o_dst_gray_next()
       );
     end
 

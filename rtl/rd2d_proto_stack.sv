@@ -5,6 +5,7 @@ module rd2d_proto_stack
     input  logic                                      i_fab_rst_n,
     input  logic                                      i_link_clk,
     input  logic                                      i_link_rst_n,
+    input  logic                                      i_link_rst_n_next,
     input  logic                                      i_tx_aw_push,
     input  ax_req_t                                   i_tx_aw,
     output logic                                      o_tx_aw_ready,
@@ -84,46 +85,47 @@ module rd2d_proto_stack
 
   // send queues, fabric to link
   rd2d_proto_txq u_txq (
-      .i_fab_clk     (i_fab_clk),
-      .i_fab_rst_n   (i_fab_rst_n),
-      .i_link_clk    (i_link_clk),
-      .i_link_rst_n  (i_link_rst_n),
-      .i_aw_push     (i_tx_aw_push),
-      .i_aw_req      (i_tx_aw),
-      .o_aw_ready    (o_tx_aw_ready),
-      .i_w_push      (i_tx_w_push),
-      .i_w_beat      (i_tx_w),
-      .o_w_ready     (o_tx_w_ready),
-      .i_b_push      (i_tx_b_push),
-      .i_b_rsp       (i_tx_b),
-      .o_b_ready     (o_tx_b_ready),
-      .i_ar_push     (i_tx_ar_push),
-      .i_ar_req      (i_tx_ar),
-      .o_ar_ready    (o_tx_ar_ready),
-      .i_r_push      (i_tx_r_push),
-      .i_r_beat      (i_tx_r),
-      .o_r_ready     (o_tx_r_ready),
-      .i_s_push      (i_tx_s_push),
-      .i_s_beat      (i_tx_s),
-      .o_s_ready     (o_tx_s_ready),
-      .o_txq_aw_valid(o_txq_aw_valid),
-      .o_txq_aw      (o_txq_aw),
-      .i_txq_aw_pop  (i_txq_aw_pop),
-      .o_txq_w_valid (o_txq_w_valid),
-      .o_txq_w       (o_txq_w),
-      .i_txq_w_pop   (i_txq_w_pop),
-      .o_txq_b_valid (o_txq_b_valid),
-      .o_txq_b       (o_txq_b),
-      .i_txq_b_pop   (i_txq_b_pop),
-      .o_txq_ar_valid(o_txq_ar_valid),
-      .o_txq_ar      (o_txq_ar),
-      .i_txq_ar_pop  (i_txq_ar_pop),
-      .o_txq_r_valid (o_txq_r_valid),
-      .o_txq_r       (o_txq_r),
-      .i_txq_r_pop   (i_txq_r_pop),
-      .o_txq_s_valid (o_txq_s_valid),
-      .o_txq_s       (o_txq_s),
-      .i_txq_s_pop   (i_txq_s_pop)
+      .i_fab_clk        (i_fab_clk),
+      .i_fab_rst_n      (i_fab_rst_n),
+      .i_link_clk       (i_link_clk),
+      .i_link_rst_n     (i_link_rst_n),
+      .i_link_rst_n_next(i_link_rst_n_next),
+      .i_aw_push        (i_tx_aw_push),
+      .i_aw_req         (i_tx_aw),
+      .o_aw_ready       (o_tx_aw_ready),
+      .i_w_push         (i_tx_w_push),
+      .i_w_beat         (i_tx_w),
+      .o_w_ready        (o_tx_w_ready),
+      .i_b_push         (i_tx_b_push),
+      .i_b_rsp          (i_tx_b),
+      .o_b_ready        (o_tx_b_ready),
+      .i_ar_push        (i_tx_ar_push),
+      .i_ar_req         (i_tx_ar),
+      .o_ar_ready       (o_tx_ar_ready),
+      .i_r_push         (i_tx_r_push),
+      .i_r_beat         (i_tx_r),
+      .o_r_ready        (o_tx_r_ready),
+      .i_s_push         (i_tx_s_push),
+      .i_s_beat         (i_tx_s),
+      .o_s_ready        (o_tx_s_ready),
+      .o_txq_aw_valid   (o_txq_aw_valid),
+      .o_txq_aw         (o_txq_aw),
+      .i_txq_aw_pop     (i_txq_aw_pop),
+      .o_txq_w_valid    (o_txq_w_valid),
+      .o_txq_w          (o_txq_w),
+      .i_txq_w_pop      (i_txq_w_pop),
+      .o_txq_b_valid    (o_txq_b_valid),
+      .o_txq_b          (o_txq_b),
+      .i_txq_b_pop      (i_txq_b_pop),
+      .o_txq_ar_valid   (o_txq_ar_valid),
+      .o_txq_ar         (o_txq_ar),
+      .i_txq_ar_pop     (i_txq_ar_pop),
+      .o_txq_r_valid    (o_txq_r_valid),
+      .o_txq_r          (o_txq_r),
+      .i_txq_r_pop      (i_txq_r_pop),
+      .o_txq_s_valid    (o_txq_s_valid),
+      .o_txq_s          (o_txq_s),
+      .i_txq_s_pop      (i_txq_s_pop)
   );
 
   // receive buffers, link to fabric
@@ -276,8 +278,17 @@ module rd2d_proto_stack
     )) <= RXB_PTR_W'(5));
   end
 
+  // The queue valids come from registers, which hold nothing before the first clock edge.
+  bit link_clocked;
+
+  initial link_clocked = 1'b0;
+
+  always @(posedge i_link_clk) begin
+    link_clocked <= 1'b1;
+  end
+
   a_txq_valid_in_reset :
-  assert property (@(posedge i_link_clk) !i_link_rst_n |-> o_txq_aw_valid == '0 &&
+  assert property (@(posedge i_link_clk) link_clocked && !i_link_rst_n |-> o_txq_aw_valid == '0 &&
     o_txq_w_valid == '0 && o_txq_b_valid == '0 && o_txq_ar_valid == '0 &&
     o_txq_r_valid == '0 && o_txq_s_valid == '0);
 `endif

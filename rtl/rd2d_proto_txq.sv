@@ -5,6 +5,7 @@ module rd2d_proto_txq
     input  logic                       i_fab_rst_n,
     input  logic                       i_link_clk,
     input  logic                       i_link_rst_n,
+    input  logic                       i_link_rst_n_next,
     input  logic                       i_aw_push,
     input  ax_req_t                    i_aw_req,
     output logic                       o_aw_ready,
@@ -63,16 +64,17 @@ module rd2d_proto_txq
       .PORTS(MSG_PER_FLIT),
       .CHASE(1'b1)
   ) u_txq_aw (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_aw_push}),
-      .i_wr_data ({i_aw_req, i_aw_req}),
-      .o_wr_ready(aw_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_aw_valid),
-      .o_rd_data (o_txq_aw),
-      .i_rd_pop  (i_txq_aw_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_aw_push}),
+      .i_wr_data      ({i_aw_req, i_aw_req}),
+      .o_wr_ready     (aw_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_aw_valid),
+      .o_rd_data      (o_txq_aw),
+      .i_rd_pop       (i_txq_aw_pop)
   );
 
   rd2d_async_fifo #(
@@ -81,16 +83,17 @@ module rd2d_proto_txq
       .BANKS(2),
       .PORTS(MSG_PER_FLIT)
   ) u_txq_w (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_w_push}),
-      .i_wr_data ({i_w_beat, i_w_beat}),
-      .o_wr_ready(w_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_w_valid),
-      .o_rd_data (o_txq_w),
-      .i_rd_pop  (i_txq_w_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_w_push}),
+      .i_wr_data      ({i_w_beat, i_w_beat}),
+      .o_wr_ready     (w_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_w_valid),
+      .o_rd_data      (o_txq_w),
+      .i_rd_pop       (i_txq_w_pop)
   );
 
   rd2d_async_fifo #(
@@ -100,16 +103,17 @@ module rd2d_proto_txq
       .PORTS(MSG_PER_FLIT),
       .CHASE(1'b1)
   ) u_txq_b (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_b_push}),
-      .i_wr_data ({i_b_rsp, i_b_rsp}),
-      .o_wr_ready(b_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_b_valid),
-      .o_rd_data (o_txq_b),
-      .i_rd_pop  (i_txq_b_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_b_push}),
+      .i_wr_data      ({i_b_rsp, i_b_rsp}),
+      .o_wr_ready     (b_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_b_valid),
+      .o_rd_data      (o_txq_b),
+      .i_rd_pop       (i_txq_b_pop)
   );
 
   rd2d_async_fifo #(
@@ -119,16 +123,17 @@ module rd2d_proto_txq
       .PORTS(MSG_PER_FLIT),
       .CHASE(1'b1)
   ) u_txq_ar (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_ar_push}),
-      .i_wr_data ({i_ar_req, i_ar_req}),
-      .o_wr_ready(ar_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_ar_valid),
-      .o_rd_data (o_txq_ar),
-      .i_rd_pop  (i_txq_ar_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_ar_push}),
+      .i_wr_data      ({i_ar_req, i_ar_req}),
+      .o_wr_ready     (ar_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_ar_valid),
+      .o_rd_data      (o_txq_ar),
+      .i_rd_pop       (i_txq_ar_pop)
   );
 
   rd2d_async_fifo #(
@@ -137,16 +142,17 @@ module rd2d_proto_txq
       .BANKS(2),
       .PORTS(MSG_PER_FLIT)
   ) u_txq_r (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_r_push}),
-      .i_wr_data ({i_r_beat, i_r_beat}),
-      .o_wr_ready(r_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_r_valid),
-      .o_rd_data (o_txq_r),
-      .i_rd_pop  (i_txq_r_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_r_push}),
+      .i_wr_data      ({i_r_beat, i_r_beat}),
+      .o_wr_ready     (r_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_r_valid),
+      .o_rd_data      (o_txq_r),
+      .i_rd_pop       (i_txq_r_pop)
   );
 
   rd2d_async_fifo #(
@@ -155,16 +161,17 @@ module rd2d_proto_txq
       .BANKS(2),
       .PORTS(MSG_PER_FLIT)
   ) u_txq_s (
-      .i_wr_clk  (i_fab_clk),
-      .i_wr_rst_n(i_fab_rst_n),
-      .i_wr_push ({1'b0, i_s_push}),
-      .i_wr_data ({i_s_beat, i_s_beat}),
-      .o_wr_ready(s_ready),
-      .i_rd_clk  (i_link_clk),
-      .i_rd_rst_n(i_link_rst_n),
-      .o_rd_valid(o_txq_s_valid),
-      .o_rd_data (o_txq_s),
-      .i_rd_pop  (i_txq_s_pop)
+      .i_wr_clk       (i_fab_clk),
+      .i_wr_rst_n     (i_fab_rst_n),
+      .i_wr_push      ({1'b0, i_s_push}),
+      .i_wr_data      ({i_s_beat, i_s_beat}),
+      .o_wr_ready     (s_ready),
+      .i_rd_clk       (i_link_clk),
+      .i_rd_rst_n     (i_link_rst_n),
+      .i_rd_rst_n_next(i_link_rst_n_next),
+      .o_rd_valid     (o_txq_s_valid),
+      .o_rd_data      (o_txq_s),
+      .i_rd_pop       (i_txq_s_pop)
   );
 
   assign o_aw_ready = aw_ready[0];

@@ -1414,7 +1414,7 @@ module tb_proto;
     repeat (4) @(posedge fab_clk);
     fab_rst_n = 1'b1;
     repeat (3) @(posedge link_clk);
-    link_rst_n = 1'b1;
+    link_rst_n <= 1'b1;
     repeat (40) @(posedge link_clk);
     ll_ctrl.link_reset <= 1'b0;
 
