@@ -23,7 +23,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_dst_gr
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rd2d_proto_rxb.sv" -match "*'o_b_up_next'*"
 
 // a synchronizer's stage before the last is read only where a valid is registered ahead
-lint_off -rule PINMISSING -file "*" -match "*missing pin: 'o_q_next'*"
+lint_off -rule PINCONNECTEMPTY -file "*" -match "*'o_q_next'*"
 
 // each crypto unit uses part of the crypto packages
 lint_off -rule UNUSEDPARAM -file "*rtl/rd2d_crypt_pkg.sv"

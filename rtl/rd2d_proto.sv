@@ -235,19 +235,21 @@ module rd2d_proto
   rd2d_sync #(
       .WIDTH(1)
   ) u_failed_sync (
-      .i_clk  (i_fab_clk),
-      .i_rst_n(i_fab_rst_n),
-      .i_d    (failed_r),
-      .o_q    (fab_failed)
+      .i_clk   (i_fab_clk),
+      .i_rst_n (i_fab_rst_n),
+      .i_d     (failed_r),
+      .o_q     (fab_failed),
+      .o_q_next()
   );
 
   rd2d_sync #(
       .WIDTH(1)
   ) u_active_sync (
-      .i_clk  (i_fab_clk),
-      .i_rst_n(i_fab_rst_n),
-      .i_d    (active_r),
-      .o_q    (fab_active)
+      .i_clk   (i_fab_clk),
+      .i_rst_n (i_fab_rst_n),
+      .i_d     (active_r),
+      .o_q     (fab_active),
+      .o_q_next()
   );
 
   // subordinate port

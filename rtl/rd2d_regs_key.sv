@@ -176,10 +176,11 @@ module rd2d_regs_key
   rd2d_sync #(
       .WIDTH(1)
   ) u_busy_sync (
-      .i_clk  (i_sb_clk),
-      .i_rst_n(i_sb_rst_n),
-      .i_d    (hold_r),
-      .o_q    (link_busy_sync)
+      .i_clk   (i_sb_clk),
+      .i_rst_n (i_sb_rst_n),
+      .i_d     (hold_r),
+      .o_q     (link_busy_sync),
+      .o_q_next()
   );
 
   // link domain: the commit is offered until the key engine takes it

@@ -111,10 +111,11 @@ module rd2d_regs_status
   rd2d_sync #(
       .WIDTH(1)
   ) u_link_run_sync (
-      .i_clk  (i_sb_clk),
-      .i_rst_n(i_sb_rst_n),
-      .i_d    (i_link_rst_n),
-      .o_q    (link_run_sync)
+      .i_clk   (i_sb_clk),
+      .i_rst_n (i_sb_rst_n),
+      .i_d     (i_link_rst_n),
+      .o_q     (link_run_sync),
+      .o_q_next()
   );
 
   always_ff @(posedge i_sb_clk) begin

@@ -134,19 +134,21 @@ module rd2d_sideband
   rd2d_sync #(
       .WIDTH(1)
   ) u_void_req_sync (
-      .i_clk  (i_sb_clk),
-      .i_rst_n(i_sb_rst_n),
-      .i_d    (void_req_r),
-      .o_q    (void_req_sync)
+      .i_clk   (i_sb_clk),
+      .i_rst_n (i_sb_rst_n),
+      .i_d     (void_req_r),
+      .o_q     (void_req_sync),
+      .o_q_next()
   );
 
   rd2d_sync #(
       .WIDTH(1)
   ) u_void_ack_sync (
-      .i_clk  (i_link_clk),
-      .i_rst_n(i_link_rst_n),
-      .i_d    (void_req_sync),
-      .o_q    (void_ack_sync)
+      .i_clk   (i_link_clk),
+      .i_rst_n (i_link_rst_n),
+      .i_d     (void_req_sync),
+      .o_q     (void_ack_sync),
+      .o_q_next()
   );
 
   // link to sideband mailbox; full levels in both directions give one message in flight
@@ -157,10 +159,11 @@ module rd2d_sideband
   rd2d_sync #(
       .WIDTH(2)
   ) u_link_status_sync (
-      .i_clk  (i_link_clk),
-      .i_rst_n(i_link_rst_n),
-      .i_d    ({sb_up_r, lmsg_full}),
-      .o_q    ({link_up_sync, lmsg_full_sync})
+      .i_clk   (i_link_clk),
+      .i_rst_n (i_link_rst_n),
+      .i_d     ({sb_up_r, lmsg_full}),
+      .o_q     ({link_up_sync, lmsg_full_sync}),
+      .o_q_next()
   );
 
   rd2d_cdc_bundle #(
@@ -207,10 +210,11 @@ module rd2d_sideband
   rd2d_sync #(
       .WIDTH(1)
   ) u_box_full_sync (
-      .i_clk  (i_sb_clk),
-      .i_rst_n(i_sb_rst_n),
-      .i_d    (box_full_r),
-      .o_q    (box_full_sync)
+      .i_clk   (i_sb_clk),
+      .i_rst_n (i_sb_rst_n),
+      .i_d     (box_full_r),
+      .o_q     (box_full_sync),
+      .o_q_next()
   );
 
   assign rmsg_ready = rx_src_ready && !box_full_sync;

@@ -120,19 +120,21 @@ module rd2d_sideband_phy
   rd2d_sync #(
       .WIDTH(1)
   ) u_rx_clk_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_sb_rx_clk),
-      .o_q    (rx_clk_sync)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_d     (i_sb_rx_clk),
+      .o_q     (rx_clk_sync),
+      .o_q_next()
   );
 
   rd2d_sync #(
       .WIDTH(1)
   ) u_rx_data_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_sb_rx_data),
-      .o_q    (rx_data_sync)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_d     (i_sb_rx_data),
+      .o_q     (rx_data_sync),
+      .o_q_next()
   );
 
   assign rx_edge = rx_clk_sync && !rx_clk_prev_r;

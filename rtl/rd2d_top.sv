@@ -511,10 +511,11 @@ module rd2d_top
   rd2d_sync #(
       .WIDTH(1)
   ) u_epoch_rst_sync (
-      .i_clk  (i_link_clk),
-      .i_rst_n(1'b1),
-      .i_d    (sb_rst_r),
-      .o_q    (epoch_rst_n)
+      .i_clk   (i_link_clk),
+      .i_rst_n (1'b1),
+      .i_d     (sb_rst_r),
+      .o_q     (epoch_rst_n),
+      .o_q_next()
   );
 
   rd2d_train_seq #(

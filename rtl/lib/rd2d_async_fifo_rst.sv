@@ -26,10 +26,11 @@ module rd2d_async_fifo_rst (
   rd2d_sync #(
       .WIDTH(2)
   ) u_a_sync (
-      .i_clk  (i_a_clk),
-      .i_rst_n(i_a_rst_n),
-      .i_d    ({b_echo_r, b_req_r}),
-      .o_q    ({a_ack_seen, a_peer_req_seen})
+      .i_clk   (i_a_clk),
+      .i_rst_n (i_a_rst_n),
+      .i_d     ({b_echo_r, b_req_r}),
+      .o_q     ({a_ack_seen, a_peer_req_seen}),
+      .o_q_next()
   );
 
   always_ff @(posedge i_a_clk) begin

@@ -43,20 +43,22 @@ module rd2d_cdc_bundle #(
   rd2d_sync #(
       .WIDTH(1)
   ) u_ack_sync (
-      .i_clk  (i_src_clk),
-      .i_rst_n(i_src_rst_n),
-      .i_d    (dst_ack_r),
-      .o_q    (src_ack_sync)
+      .i_clk   (i_src_clk),
+      .i_rst_n (i_src_rst_n),
+      .i_d     (dst_ack_r),
+      .o_q     (src_ack_sync),
+      .o_q_next()
   );
 
   // destination side
   rd2d_sync #(
       .WIDTH(1)
   ) u_req_sync (
-      .i_clk  (i_dst_clk),
-      .i_rst_n(i_dst_rst_n),
-      .i_d    (src_req_r),
-      .o_q    (dst_req_sync)
+      .i_clk   (i_dst_clk),
+      .i_rst_n (i_dst_rst_n),
+      .i_d     (src_req_r),
+      .o_q     (dst_req_sync),
+      .o_q_next()
   );
 
   always_ff @(posedge i_dst_clk) begin
