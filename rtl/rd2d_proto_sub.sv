@@ -87,7 +87,8 @@ module rd2d_proto_sub
 
   // A request waits a cycle before it takes a slot, so the late AXI inputs and
   // send-queue readies load a single register. Its answer cannot come back
-  // within that cycle.
+  // within that cycle. The count holds the staged request, so a free slot is
+  // always there for it.
   logic wr_staged_r;
   logic [ID_W-1:0] wr_staged_id_r;
   logic rd_staged_r;
@@ -95,9 +96,9 @@ module rd2d_proto_sub
   logic [LEN_W-1:0] rd_staged_len_r;
 
   // ages are corrected a cycle after a slot is freed
-  logic wr_age_fix_r;
+  logic wr_freed_r;
   slot_t wr_age_gone_r;
-  logic rd_age_fix_r;
+  logic rd_freed_r;
   slot_t rd_age_gone_r;
 
   // outstanding counts, the staged request included
@@ -222,7 +223,7 @@ module rd2d_proto_sub
   // all its beats whenever fewer writes owe beats than are outstanding.
   assign wr_unsent = wr_len_put_r - wr_data_r;
   assign wr_err_start = wr_drain_r && (wr_used_r != '0) && !wr_err_valid_r && !b_hold_valid &&
-      !wr_retire_r && !wr_age_fix_r && (wr_unsent != wr_count_r);
+      !wr_retire_r && !wr_freed_r && (wr_unsent != wr_count_r);
 
   assign o_s_axi_bvalid = b_hold_valid || wr_err_valid_r;
   assign o_s_axi_bid = b_hold_valid ? b_hold_rsp.id : wr_err_id_r;
@@ -262,7 +263,7 @@ module rd2d_proto_sub
   end
 
   assign rd_err_start = rd_drain_r && (rd_used_r != '0) && !rd_err_valid_r && !r_hold_valid &&
-      !rd_beat_r && !rd_age_fix_r;
+      !rd_beat_r && !rd_freed_r;
 
   assign o_s_axi_rvalid = r_hold_valid || rd_err_valid_r;
   assign o_s_axi_rid = r_hold_valid ? r_hold_beat.id : rd_err_id_r;
@@ -307,18 +308,27 @@ module rd2d_proto_sub
   slot_mask_t wr_behind;
   logic wr_hit;
   logic wr_heir;
-  logic wr_link;
   slot_t wr_gone_slot;
   slot_t wr_gone_next;
   slot_t wr_gone_age;
   slot_t wr_new_slot;
-  logic wr_free_any;
-  logic wr_freed_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] wr_age_fixed;
   slot_t wr_freed_slot_r;
   slot_t wr_free_head_r;
   tab_ptr_t wr_free_get_next;
   slot_t wr_free_at_get;
   slot_t wr_free_after_get;
+
+  // The age of the freed slot is taken after the pending correction, which is
+  // worked out beside the id compare rather than behind it.
+  always_comb begin
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      wr_age_fixed[slot] = wr_age_r[slot];
+      if (wr_freed_r && wr_age_r[slot] > wr_age_gone_r) begin
+        wr_age_fixed[slot] = wr_age_r[slot] - 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     wr_gone_next = '0;
@@ -328,7 +338,7 @@ module rd2d_proto_sub
           (wr_id_r[slot] == wr_retire_id_r);
       if (wr_gone[slot]) begin
         wr_gone_next = wr_gone_next | wr_next_r[slot];
-        wr_gone_age  = wr_gone_age | wr_age_r[slot];
+        wr_gone_age  = wr_gone_age | wr_age_fixed[slot];
       end
     end
   end
@@ -346,8 +356,6 @@ module rd2d_proto_sub
     end
   end
 
-  assign wr_free_any = (wr_free_get_r != wr_free_put_r) || wr_freed_r;
-  assign wr_link = wr_staged_r && wr_free_any;
   assign wr_new_slot = wr_free_get_r != wr_free_put_r ? wr_free_head_r : wr_freed_slot_r;
 
   // write table
@@ -361,28 +369,26 @@ module rd2d_proto_sub
       wr_free_get_r <= '0;
       wr_free_put_r <= tab_ptr_t'(MAX_OUTSTANDING);
       wr_freed_r <= 1'b0;
-      wr_age_fix_r <= 1'b0;
       wr_len_put_r <= '0;
       wr_data_r <= '0;
       wr_beat_r <= '0;
       wr_err_valid_r <= 1'b0;
     end else begin
-      wr_staged_r <= aw_take || (wr_staged_r && !wr_link);
+      wr_staged_r <= aw_take;
       wr_retire_r <= wr_done;
       wr_count_r <= wr_count_r + tab_ptr_t'(aw_take) - tab_ptr_t'(wr_done);
-      wr_used_r <= wr_used_r + tab_ptr_t'(wr_link) - tab_ptr_t'(wr_freed_r);
+      wr_used_r <= wr_used_r + tab_ptr_t'(wr_staged_r) - tab_ptr_t'(wr_freed_r);
       for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
         if (wr_gone[slot]) begin
           wr_valid_r[slot] <= 1'b0;
-        end else if (wr_link && wr_new_slot == slot_t'(slot)) begin
+        end else if (wr_staged_r && wr_new_slot == slot_t'(slot)) begin
           wr_valid_r[slot] <= 1'b1;
         end
       end
-      if (wr_link) begin
+      if (wr_staged_r) begin
         wr_free_get_r <= wr_free_get_next;
       end
       wr_freed_r <= wr_hit;
-      wr_age_fix_r <= wr_hit;
       if (wr_freed_r) begin
         wr_free_put_r <= wr_free_put_r + 1'b1;
       end
@@ -407,7 +413,7 @@ module rd2d_proto_sub
 
   // The head of the free list is read a cycle ahead into a register, which takes
   // the slot freed in the cycle where it lands at the head. Both possible heads
-  // are read from registers, and the late link only picks one.
+  // are read from registers, and the staged flag only picks one.
   assign wr_free_get_next = wr_free_get_r + 1'b1;
   assign wr_free_at_get = wr_freed_r && wr_free_put_r == wr_free_get_r ? wr_freed_slot_r :
       wr_free_r[TAB_W'(wr_free_get_r)];
@@ -424,13 +430,13 @@ module rd2d_proto_sub
       if (wr_freed_r) begin
         wr_free_r[TAB_W'(wr_free_put_r)] <= wr_freed_slot_r;
       end
-      wr_free_head_r <= wr_link ? wr_free_after_get : wr_free_at_get;
+      wr_free_head_r <= wr_staged_r ? wr_free_after_get : wr_free_at_get;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
-      if (wr_link && wr_new_slot == slot_t'(slot)) begin
+      if (wr_staged_r && wr_new_slot == slot_t'(slot)) begin
         wr_id_r[slot] <= wr_staged_id_r;
         wr_oldest_r[slot] <= wr_behind == '0;
         wr_newest_r[slot] <= 1'b1;
@@ -439,13 +445,11 @@ module rd2d_proto_sub
         if (wr_heir && wr_gone_next == slot_t'(slot)) begin
           wr_oldest_r[slot] <= 1'b1;
         end
-        if (wr_link && wr_behind[slot]) begin
+        if (wr_staged_r && wr_behind[slot]) begin
           wr_newest_r[slot] <= 1'b0;
           wr_next_r[slot]   <= wr_new_slot;
         end
-        if (wr_age_fix_r && wr_age_r[slot] > wr_age_gone_r) begin
-          wr_age_r[slot] <= wr_age_r[slot] - 1'b1;
-        end
+        wr_age_r[slot] <= wr_age_fixed[slot];
       end
     end
     if (aw_take) begin
@@ -457,7 +461,7 @@ module rd2d_proto_sub
     end
     if (wr_hit) begin
       wr_freed_slot_r <= wr_gone_slot;
-      wr_age_gone_r <= wr_gone_age - slot_t'(wr_age_fix_r && wr_gone_age > wr_age_gone_r);
+      wr_age_gone_r <= wr_gone_age;
     end
     if (wr_err_start) begin
       wr_err_id_r <= wr_first_id;
@@ -470,18 +474,25 @@ module rd2d_proto_sub
   slot_mask_t rd_behind;
   logic rd_hit;
   logic rd_heir;
-  logic rd_link;
   slot_t rd_gone_slot;
   slot_t rd_gone_next;
   slot_t rd_gone_age;
   slot_t rd_new_slot;
-  logic rd_free_any;
-  logic rd_freed_r;
+  logic [MAX_OUTSTANDING-1:0][TAB_W-1:0] rd_age_fixed;
   slot_t rd_freed_slot_r;
   slot_t rd_free_head_r;
   tab_ptr_t rd_free_get_next;
   slot_t rd_free_at_get;
   slot_t rd_free_after_get;
+
+  always_comb begin
+    for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
+      rd_age_fixed[slot] = rd_age_r[slot];
+      if (rd_freed_r && rd_age_r[slot] > rd_age_gone_r) begin
+        rd_age_fixed[slot] = rd_age_r[slot] - 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     rd_gone_next = '0;
@@ -492,7 +503,7 @@ module rd2d_proto_sub
       rd_gone[slot] = rd_target[slot] && rd_beat_last_r;
       if (rd_gone[slot]) begin
         rd_gone_next = rd_gone_next | rd_next_r[slot];
-        rd_gone_age  = rd_gone_age | rd_age_r[slot];
+        rd_gone_age  = rd_gone_age | rd_age_fixed[slot];
       end
       rd_behind[slot] = rd_valid_r[slot] && rd_newest_r[slot] && !rd_gone[slot] &&
           (rd_id_r[slot] == rd_staged_id_r);
@@ -502,8 +513,6 @@ module rd2d_proto_sub
   assign rd_hit = rd_gone != '0;
   assign rd_heir = rd_hit && ((rd_gone & rd_newest_r) == '0);
   assign rd_gone_slot = slot_of(rd_gone);
-  assign rd_free_any = (rd_free_get_r != rd_free_put_r) || rd_freed_r;
-  assign rd_link = rd_staged_r && rd_free_any;
   assign rd_new_slot = rd_free_get_r != rd_free_put_r ? rd_free_head_r : rd_freed_slot_r;
 
   always_ff @(posedge i_clk) begin
@@ -516,26 +525,24 @@ module rd2d_proto_sub
       rd_free_get_r <= '0;
       rd_free_put_r <= tab_ptr_t'(MAX_OUTSTANDING);
       rd_freed_r <= 1'b0;
-      rd_age_fix_r <= 1'b0;
       rd_err_valid_r <= 1'b0;
       rd_err_left_r <= '0;
     end else begin
-      rd_staged_r <= ar_take || (rd_staged_r && !rd_link);
+      rd_staged_r <= ar_take;
       rd_beat_r <= r_link_done || rd_err_done;
       rd_count_r <= rd_count_r + tab_ptr_t'(ar_take) - tab_ptr_t'(rd_done);
-      rd_used_r <= rd_used_r + tab_ptr_t'(rd_link) - tab_ptr_t'(rd_freed_r);
+      rd_used_r <= rd_used_r + tab_ptr_t'(rd_staged_r) - tab_ptr_t'(rd_freed_r);
       for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
         if (rd_gone[slot]) begin
           rd_valid_r[slot] <= 1'b0;
-        end else if (rd_link && rd_new_slot == slot_t'(slot)) begin
+        end else if (rd_staged_r && rd_new_slot == slot_t'(slot)) begin
           rd_valid_r[slot] <= 1'b1;
         end
       end
-      if (rd_link) begin
+      if (rd_staged_r) begin
         rd_free_get_r <= rd_free_get_next;
       end
       rd_freed_r <= rd_hit;
-      rd_age_fix_r <= rd_hit;
       if (rd_freed_r) begin
         rd_free_put_r <= rd_free_put_r + 1'b1;
       end
@@ -552,7 +559,7 @@ module rd2d_proto_sub
 
   // The head of the free list is read a cycle ahead into a register, which takes
   // the slot freed in the cycle where it lands at the head. Both possible heads
-  // are read from registers, and the late link only picks one.
+  // are read from registers, and the staged flag only picks one.
   assign rd_free_get_next = rd_free_get_r + 1'b1;
   assign rd_free_at_get = rd_freed_r && rd_free_put_r == rd_free_get_r ? rd_freed_slot_r :
       rd_free_r[TAB_W'(rd_free_get_r)];
@@ -569,13 +576,13 @@ module rd2d_proto_sub
       if (rd_freed_r) begin
         rd_free_r[TAB_W'(rd_free_put_r)] <= rd_freed_slot_r;
       end
-      rd_free_head_r <= rd_link ? rd_free_after_get : rd_free_at_get;
+      rd_free_head_r <= rd_staged_r ? rd_free_after_get : rd_free_at_get;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < int'(MAX_OUTSTANDING); slot++) begin
-      if (rd_link && rd_new_slot == slot_t'(slot)) begin
+      if (rd_staged_r && rd_new_slot == slot_t'(slot)) begin
         rd_id_r[slot] <= rd_staged_id_r;
         rd_left_r[slot] <= rd_staged_len_r;
         rd_oldest_r[slot] <= rd_behind == '0;
@@ -588,13 +595,11 @@ module rd2d_proto_sub
         if (rd_heir && rd_gone_next == slot_t'(slot)) begin
           rd_oldest_r[slot] <= 1'b1;
         end
-        if (rd_link && rd_behind[slot]) begin
+        if (rd_staged_r && rd_behind[slot]) begin
           rd_newest_r[slot] <= 1'b0;
           rd_next_r[slot]   <= rd_new_slot;
         end
-        if (rd_age_fix_r && rd_age_r[slot] > rd_age_gone_r) begin
-          rd_age_r[slot] <= rd_age_r[slot] - 1'b1;
-        end
+        rd_age_r[slot] <= rd_age_fixed[slot];
       end
     end
     if (ar_take) begin
@@ -607,7 +612,7 @@ module rd2d_proto_sub
     end
     if (rd_hit) begin
       rd_freed_slot_r <= rd_gone_slot;
-      rd_age_gone_r <= rd_gone_age - slot_t'(rd_age_fix_r && rd_gone_age > rd_age_gone_r);
+      rd_age_gone_r <= rd_gone_age;
     end
     if (rd_err_start) begin
       rd_err_id_r <= rd_first_id;
@@ -658,9 +663,10 @@ module rd2d_proto_sub
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_free_put_r - wr_free_get_r == tab_ptr_t'(MAX_OUTSTANDING) - wr_used_r &&
         rd_free_put_r - rd_free_get_r == tab_ptr_t'(MAX_OUTSTANDING) - rd_used_r);
-  a_staged_held :
+  a_staged_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(aw_take && wr_staged_r && !wr_link) && !(ar_take && rd_staged_r && !rd_link));
+    (wr_staged_r |-> wr_free_get_r != wr_free_put_r || wr_freed_r) and
+        (rd_staged_r |-> rd_free_get_r != rd_free_put_r || rd_freed_r));
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_retire_r |-> $onehot(wr_gone));
   a_r_known :
