@@ -61,22 +61,23 @@ Missed targets and weaknesses
   area against its own estimate, so these figures move by up to 140 ps
   between small changes, and the margin is not proven against the next
   change.
-- Synthesis of the bonded top (``make synth-bonded``, 881,994 cells) misses
-  the fabric clock by 10.3 ps at the slow corner, and meets the link clock
-  with 20 ps and the sideband clock with 1,939 ps. The failing path runs
-  from the subordinate port's registered R beat ID (``rd_beat_id_r``),
-  which drives 65 loads unbuffered, through the compare with the ID of every
-  read slot to the age of the freed slot (``rd_age_gone_r``). The bonded
-  protocol unit synthesized alone meets the fabric clock with 82 ps, and its
-  layout (``rd2d_proto_x128``, ``make pnr``) meets it in the subordinate
-  port with at least 99.4 ps at WC. No second attempt was made, because any
-  change of the RTL or of synthesis moves the port budgets of every unit
-  and would call for every layout again. The bonded top's worst link path
-  is the saturating add of the register file's held counter of stack 1
-  (``cnt_held_r`` of ``rd2d_regs``), whose carry and saturation run through
-  about 30 gates and which has missed the link clock by up to 129.1 ps in
-  earlier runs of the same RTL, so the bonded link margin is not proven
-  either. Its layout (``rd2d_regs_x128``) meets setup with 232.2 ps.
+- Synthesis of the bonded top (the top's step of ``make synth-bonded``,
+  878,528 cells) meets the fabric clock with 94 ps at the slow corner, the
+  link clock with 60 ps and the sideband clock with 1,759 ps. Its worst
+  fabric path ends at the subordinate port's read count (``rd_count_r``).
+  This figure is of the top alone: the bonded units of ``make synth-bonded``
+  and the x64 top of ``make synth`` were not synthesized again on the same
+  RTL, so the x64 figures above are of the RTL before the subordinate port's
+  age path was shortened. The bonded protocol unit synthesized alone meets
+  the fabric clock with 41 ps, on a path of the send queues, but neither its
+  layout (``rd2d_proto_x128``, ``make pnr``) nor the port budgets of the units
+  were made again, although any change of the RTL or of synthesis moves them.
+  The bonded top's worst link path is the saturating add of the register
+  file's held counter of stack 1 (``cnt_held_r`` of ``rd2d_regs``), whose
+  carry and saturation run through about 30 gates and which has missed the
+  link clock by up to 129.1 ps in earlier runs of the same RTL, so the bonded
+  link margin is not proven either. Its layout (``rd2d_regs_x128``) meets
+  setup with 232.2 ps.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
@@ -216,7 +217,8 @@ Missed targets and weaknesses
 - Synthesis of units alone under the unit constraints misses some paths
   that their layouts meet (``make synth`` and ``make synth-bonded``). On the
   link clock ``rd2d_proto`` misses by 4.1 ps from the AW queue's pop to its
-  Gray pointer, and with two stacks by 17.0 ps from the R queue's pop.
+  Gray pointer, and with two stacks by 20.5 ps from the R queue's pop to its
+  Gray pointer.
   ``rd2d_flit_rx`` misses by 83.7 ps from its flit input to its B end
   registers, ``rd2d_eye_sweep`` by 17.4 ps from its drift step input to a
   lane's dwell count, and the bonded sequencer by 90.8 ps from its reset
