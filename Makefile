@@ -134,6 +134,9 @@ PNR_UNITS ?= $(SYNTH_UNITS) rd2d_bond_xbar rd2d_regs_x128 rd2d_train_seq_x128 rd
 	rd2d_proto_x128
 PNR_JOBS ?= 2
 
+# the crypto units are synthesized and checked from their own file list
+$(foreach step,synth equiv,$(CRYPT_UNITS:%=$(BUILD)/pnr/%/$(step).done)): FLIST := $(CRYPT_FLIST)
+
 .PHONY: pnr
 pnr:
 	@mkdir -p $(BUILD)/pnr
