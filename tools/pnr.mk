@@ -8,8 +8,9 @@ PNR_CORES  ?= $(shell nproc)
 PNR_INPUTS := $(shell sed 's://.*::' $(FLIST)) syn/unit.sdc syn/unit_ports.tcl syn/unit_split.tcl $(SYNTH_SCRIPT)
 
 # A unit named MODULE_x128 is MODULE laid out with the bonded build's parameters,
-# PNR_PARAMS_MODULE_x128 (name=value words), in a folder of its own.
-pnr_module = $(patsubst %_x128,%,$(1))
+# PNR_PARAMS_MODULE_x128 (name=value words), in a folder of its own. A unit named
+# MODULE_reduced is MODULE at the smaller size that PNR_PARAMS_MODULE_reduced gives.
+pnr_module = $(patsubst %_reduced,%,$(patsubst %_x128,%,$(1)))
 
 # The stock flow writes some constraint files as side effects of other
 # targets, so each unit runs it serially even under make -j.

@@ -3,6 +3,7 @@
 set -u
 unit=$1
 module=${unit%_x128}
+module=${module%_reduced}
 dir=$(realpath "$2")
 shift 2
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
