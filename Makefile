@@ -135,7 +135,12 @@ PNR_UNITS ?= $(SYNTH_UNITS) rd2d_bond_xbar rd2d_regs_x128 rd2d_train_seq_x128 rd
 PNR_JOBS ?= 2
 
 # the crypto units are synthesized and checked from their own file list
-$(foreach step,synth equiv,$(CRYPT_UNITS:%=$(BUILD)/pnr/%/$(step).done)): FLIST := $(CRYPT_FLIST)
+$(foreach step,synth equiv,$(addprefix $(BUILD)/pnr/,$(CRYPT_UNITS:%=%/$(step).done) \
+	$(CRYPT_UNITS:%=%_reduced/$(step).done))): FLIST := $(CRYPT_FLIST)
+
+# The key store holds both sides, four streams and two sets, which the crypto
+# package fixes, so only the hash key's powers can shrink it.
+PNR_PARAMS_rd2d_crypt_key_reduced := POWERS=2
 
 .PHONY: pnr
 pnr:

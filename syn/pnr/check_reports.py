@@ -83,8 +83,9 @@ def check_unit(build, unit):
     unit_dir = build / unit
     reports = unit_dir / "reports" / "asap7" / unit / "base"
     figures = read_signoff(reports / "7_signoff.rpt")
-    # a bonded-build layout of a module is named for the module with _x128 added
-    if figures["design"] != unit.removesuffix("_x128"):
+    # a bonded-build layout of a module is named for the module with _x128 added,
+    # and a layout at a smaller size with _reduced
+    if figures["design"] != unit.removesuffix("_x128").removesuffix("_reduced"):
         raise ReportError(f"{reports / '7_signoff.rpt'}: design {figures['design']}, expected {unit}")
     figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     figures["equivalence"] = read_equivalence(unit_dir / "equiv" / "result")
