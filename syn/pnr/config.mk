@@ -31,6 +31,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),rd2d_bond_xbar)
 export DIE_AREA = 0 0 210 210
 export CORE_AREA = 2 2 208 208
+# The key unit's outputs carry every key set it holds, so at its reduced size
+# its 35,676 ports need a die edge of at least 1,712 um, and at 40% its edge
+# was 942 um. Its die is 480 by 480 um, which leaves about a tenth of the
+# pin positions free.
+else ifeq ($(DESIGN_NICKNAME),rd2d_crypt_key_reduced)
+export DIE_AREA = 0 0 480 480
+export CORE_AREA = 2 2 478 478
 else
 export CORE_UTILIZATION ?= 40
 endif
