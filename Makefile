@@ -125,22 +125,26 @@ sweep:
 	python3 dv/sweep.py --jobs $(SWEEP_JOBS) $(SWEEP_ARGS)
 
 # place and route of each unit at both corners, outside continuous integration; a unit named
-# MODULE_x128 is laid out with the bonded build's parameters below
+# MODULE_x128 is laid out with the bonded build's parameters below, and one named MODULE_reduced
+# at the smaller size below
 PNR_PARAMS_rd2d_regs_x128 := MODULES=2
 PNR_PARAMS_rd2d_train_seq_x128 := MODULES=2
 PNR_PARAMS_rd2d_deskew_x128 := NUM_LANES=136
 PNR_PARAMS_rd2d_proto_x128 := STACKS=2
+
+# The key store holds both sides, four streams and two sets, which the crypto
+# package fixes, so only the hash key's powers can shrink it.
+PNR_PARAMS_rd2d_crypt_key_reduced := POWERS=2
+
+# the crypto units, the key unit at its reduced size
+PNR_CRYPT_UNITS := rd2d_crypt_gfmul rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_powers rd2d_crypt_key_reduced
 PNR_UNITS ?= $(SYNTH_UNITS) rd2d_bond_xbar rd2d_regs_x128 rd2d_train_seq_x128 rd2d_deskew_x128 \
-	rd2d_proto_x128
+	rd2d_proto_x128 $(PNR_CRYPT_UNITS)
 PNR_JOBS ?= 2
 
 # the crypto units are synthesized and checked from their own file list
 $(foreach step,synth equiv,$(addprefix $(BUILD)/pnr/,$(CRYPT_UNITS:%=%/$(step).done) \
 	$(CRYPT_UNITS:%=%_reduced/$(step).done))): FLIST := $(CRYPT_FLIST)
-
-# The key store holds both sides, four streams and two sets, which the crypto
-# package fixes, so only the hash key's powers can shrink it.
-PNR_PARAMS_rd2d_crypt_key_reduced := POWERS=2
 
 .PHONY: pnr
 pnr:
