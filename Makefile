@@ -135,9 +135,14 @@ PNR_PARAMS_rd2d_proto_x128 := STACKS=2
 # The key store holds both sides, four streams and two sets, which the crypto
 # package fixes, so only the hash key's powers can shrink it.
 PNR_PARAMS_rd2d_crypt_key_reduced := POWERS=2
+# GHASH has a multiplier for each block of a flit, so its size follows the
+# slots. Three slots make four blocks, a power of two as the sixteen of the
+# full size are, so the power select is full as it is there.
+PNR_PARAMS_rd2d_crypt_ghash_reduced := SLOTS=3
 
-# the crypto units, the key unit at its reduced size
-PNR_CRYPT_UNITS := rd2d_crypt_gfmul rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_powers rd2d_crypt_key_reduced
+# the crypto units, the key and GHASH units at their reduced sizes
+PNR_CRYPT_UNITS := rd2d_crypt_gfmul rd2d_crypt_aes rd2d_crypt_expand rd2d_crypt_powers rd2d_crypt_key_reduced \
+	rd2d_crypt_ghash_reduced
 PNR_UNITS ?= $(SYNTH_UNITS) rd2d_bond_xbar rd2d_regs_x128 rd2d_train_seq_x128 rd2d_deskew_x128 \
 	rd2d_proto_x128 $(PNR_CRYPT_UNITS)
 PNR_JOBS ?= 2
