@@ -19,6 +19,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # edge, too narrow for the replay buffer's pins, so the halo is 10 um.
 export MACRO_PLACE_HALO = 10 10
 
+# In the protocol units the macro placer spread the macros of one send queue RAM
+# over the whole die (x 18 to 393 um in rd2d_proto), and the pop reached their
+# read addresses through 262 ps of repeaters, 108.2 ps late at WC. Every macro of
+# those units is placed by script instead, each queue beside its own ports. With
+# a halo of 10 um the soft blockages round the fixed macros covered the 16 um
+# channels that hold the queues' address and output buffers, so their halo is
+# 2 um, the distance at which the rows are cut.
+ifneq ($(filter rd2d_proto rd2d_proto_x128,$(DESIGN_NICKNAME)),)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/pnr/proto_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/pnr/proto_pins.tcl
+export MACRO_PLACE_HALO = 2 2
+endif
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
