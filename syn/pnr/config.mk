@@ -103,8 +103,12 @@ endif
 # input (i_body_slots) to the covered flags, and the bonded deskew unit 1.2 ps
 # short from an input (i_rx_data) to a lane's raw register. In both the
 # capturing clock arrives 10 to 12 ps after the reference register at BC, so
-# they are repaired to 25 ps as well.
-ifneq ($(filter rd2d_flit_tx rd2d_deskew_x128,$(DESIGN_NICKNAME)),)
+# they are repaired to 25 ps as well. With its send queues placed by script the
+# x64 protocol unit ended 3.4 ps short of hold at BC from an input
+# (i_rxb_r_data) to the write data of a receive buffer macro, whose clock
+# arrives 10.5 ps after the reference register and which holds for 50 ps, so
+# it is repaired to 25 ps too.
+ifneq ($(filter rd2d_flit_tx rd2d_deskew_x128 rd2d_proto,$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = 25
 endif
 export TNS_END_PERCENT = 100
