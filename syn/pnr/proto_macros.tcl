@@ -150,20 +150,24 @@ foreach inst [$block getInsts] {
   }
 }
 
-# bands from the bottom up, each a row of buffers
+# Bands from the bottom up, each stack's nearest its own edge. With three rows
+# to a band, the two-stack unit failed global routing over the channels of
+# the middle row, so every band has two rows.
+set rxb_rows 2
 if {$stacks == 1} {
-  set rxb_rows 2
   set bands {
     {{0 w}}
     {{0 s}}
     {{0 r}}
   }
 } else {
-  set rxb_rows 3
   set bands {
-    {{0 w} {0 s}}
-    {{0 r} {1 r}}
-    {{1 s} {1 w}}
+    {{0 w}}
+    {{0 s}}
+    {{0 r}}
+    {{1 r}}
+    {{1 s}}
+    {{1 w}}
   }
 }
 

@@ -1,6 +1,8 @@
-# The data ports of each send queue go on the die edge beside the queue's block
-# of macros (proto_macros.tcl), and its pop and valid ports to the middle of
-# that stretch, so that the data and the read address stay short.
+# The data ports of each send queue macro go on the die edge straight below or
+# above the macro's pair (proto_macros.tcl), and the queue's pop and valid
+# ports to the middle of the queue's block, so that the data and the read
+# address stay short. With one region for all data ports of a queue, the pin
+# placer put o_txq_s[4169] of the two-stack unit 117 um from its macro.
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
@@ -9,19 +11,31 @@ set die_lx [expr {[$die xMin] / double($dbu)}]
 set die_ly [expr {[$die yMin] / double($dbu)}]
 set die_ux [expr {[$die xMax] / double($dbu)}]
 set die_uy [expr {[$die yMax] / double($dbu)}]
-set overhang 10.0
+# reach of a pair's region past its macros, shared with the next pair
+set overhang 4.0
 # half the stretch for the pop and valid ports
 set middle 10.0
 
-# extent of each queue's block
+proc widen {box lx ly ux uy} {
+  if {$box eq {}} {
+    return [list $lx $ly $ux $uy]
+  }
+  lassign $box lx0 ly0 ux0 uy0
+  return [list [expr {min($lx, $lx0)}] [expr {min($ly, $ly0)}] [expr {max($ux, $ux0)}] [expr {max($uy, $uy0)}]]
+}
+
+# extent of each queue's block and of each pair of macros, and the data
+# ports that each pair drives
 set extent {}
+set pairs {}
 set stacks 0
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
   }
   set name [string map {\\ {}} [$inst getName]]
-  if {![regexp {g_stack\[(\d+)\]\.u_stack\.u_txq\.u_txq_([a-z]+)\.g_banked} $name -> stack queue]} {
+  if {![regexp {g_stack\[(\d+)\]\.u_stack\.u_txq\.u_txq_([a-z]+)\.g_banked\.g_port\[\d+\]\.u_ram\.g_macro\.g_row\[0\]\.g_col\[(\d+)\]} \
+      $name -> stack queue column]} {
     continue
   }
   set box [$inst getBBox]
@@ -29,15 +43,48 @@ foreach inst [$block getInsts] {
   set ly [expr {[$box yMin] / double($dbu)}]
   set ux [expr {[$box xMax] / double($dbu)}]
   set uy [expr {[$box yMax] / double($dbu)}]
+  set old {}
   if {[dict exists $extent $stack $queue]} {
-    lassign [dict get $extent $stack $queue] lx0 ly0 ux0 uy0
-    set lx [expr {min($lx, $lx0)}]
-    set ly [expr {min($ly, $ly0)}]
-    set ux [expr {max($ux, $ux0)}]
-    set uy [expr {max($uy, $uy0)}]
+    set old [dict get $extent $stack $queue]
   }
-  dict set extent $stack $queue [list $lx $ly $ux $uy]
+  dict set extent $stack $queue [widen $old $lx $ly $ux $uy]
+
+  set key [list $stack $queue $column]
+  set old {}
+  set ports {}
+  if {[dict exists $pairs $key]} {
+    lassign [dict get $pairs $key] old ports
+  }
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if {$net eq "NULL" || ![string match rdata_out* [[$iterm getMTerm] getName]]} {
+      continue
+    }
+    foreach term [$net getBTerms] {
+      lappend ports [$term getName]
+    }
+  }
+  dict set pairs $key [list [widen $old $lx $ly $ux $uy] $ports]
   set stacks [expr {max($stacks, $stack + 1)}]
+}
+
+# the blocks stand on the bottom and top edges
+proc block_edge {box} {
+  upvar die_ly die_ly die_uy die_uy
+  lassign $box lx ly ux uy
+  if {$ly - $die_ly < $die_uy - $uy} {
+    return bottom
+  }
+  return top
+}
+
+# data ports beside their pair
+dict for {key entry} $pairs {
+  lassign $entry box ports
+  lassign $box lx ly ux uy
+  set from [expr {max($die_lx, $lx - $overhang)}]
+  set to [expr {min($die_ux, $ux + $overhang)}]
+  set_io_pin_constraint -pin_names $ports -region [format "%s:%.2f-%.2f" [block_edge $box] $from $to]
 }
 
 # bits of each bus port
@@ -58,30 +105,16 @@ proc stack_share {bits bus stack stacks} {
   return $names
 }
 
+# pop and valid ports in the middle of the block
 dict for {stack queues} $extent {
   dict for {queue box} $queues {
     lassign $box lx ly ux uy
-
-    # the blocks stand on the bottom and top edges
-    if {$ly - $die_ly < $die_uy - $uy} {
-      set edge bottom
-    } else {
-      set edge top
-    }
-    set from [expr {max($die_lx, $lx - $overhang)}]
-    set to [expr {min($die_ux, $ux + $overhang)}]
-
-    set data [stack_share $bits o_txq_$queue $stack $stacks]
-    set region [format "%s:%.2f-%.2f" $edge $from $to]
-    puts "send queue $queue of stack $stack: [llength $data] data ports on $region"
-    set_io_pin_constraint -pin_names $data -region $region
-
     set control {}
     foreach bus [list o_txq_${queue}_valid i_txq_${queue}_pop] {
       lappend control {*}[stack_share $bits $bus $stack $stacks]
     }
-    set centre [expr {($from + $to) / 2}]
-    set region [format "%s:%.2f-%.2f" $edge [expr {$centre - $middle}] [expr {$centre + $middle}]]
+    set centre [expr {($lx + $ux) / 2}]
+    set region [format "%s:%.2f-%.2f" [block_edge $box] [expr {$centre - $middle}] [expr {$centre + $middle}]]
     puts "send queue $queue of stack $stack: [llength $control] pop and valid ports on $region"
     set_io_pin_constraint -pin_names $control -region $region
   }
