@@ -36,12 +36,26 @@ crypto build that are not built or not run:
   test measures a larger ``EPOCH`` or one channel alone at full rate in
   deterministic mode, where the sender can wait for credit.
 - ``make synth`` of the crypto top at full size was not run for either
-  ``MODULES`` value, and no layout of a crypto unit was made. The send and
-  receive units are each several million cells whole (17 AES-256 pipelines
-  and 4 and 7 GHASH units per link stack), and only their own logic, with
-  the cipher and GHASH units as black boxes or registers, has been
-  synthesized (see Verification). The area and timing of the crypto build
-  are therefore not known.
+  ``MODULES`` value. The send and receive units are each several million
+  cells whole (17 AES-256 pipelines and 4 and 7 GHASH units per link stack),
+  and only their own logic, with the cipher and GHASH units as black boxes
+  or registers, has been synthesized (see Verification). The area and
+  timing of the crypto build are therefore not known.
+- Layout of the crypto build (``make pnr``): the GHASH multiplier, the
+  AES-256 pipeline, the key expansion and the powers of the hash key are
+  laid out whole, the key unit at two powers of the hash key instead of 16
+  and the GHASH of one stream at three slots instead of 15 (Layout and
+  sign-off, Results). The send and receive units are not laid out: they
+  have no size parameter (``SLOTS`` comes from the package and ``STACK`` is
+  an index), and unit by unit they would need laid-out cipher and GHASH
+  blocks as macros beside their own logic of some 223,000 cells. The link
+  units that take ``CRYPTO`` (``rd2d_flit_tx``, ``rd2d_flit_rx``, the
+  sequencer and the register file) are laid out only at ``CRYPTO`` of 0.
+  The crypto units have no entry in the port budget table, because
+  ``make port-budget`` synthesizes the tops without the crypto build, so
+  every port of theirs is split at half the period. The reduced key unit
+  meets hold at BC by 0.4 ps, from ``i_wr_key`` to its key registers, whose
+  clock arrives 6 ps after the reference register.
 - The coverage of the new and changed RTL in the two-die crypto benches, the
   formal proof that no entry of an epoch is committed before its MACs check,
   and its concurrent form in the simulator are not done. The crypto benches
@@ -167,19 +181,19 @@ Missed targets and weaknesses
   tests that README names, the mixed-build coverage bench with its cover
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.
-- ``make regress`` on this tree: its Verilator lint of the bonded crypto
-  build passed on the tree before the last test and document commits, with
-  the same RTL. Its simulator and mutant parts were run on their own
-  (``make regress-steps REGRESS_STEPS="test mutants"`` on six cores), after
-  a first run had to be stopped while its coverage part held four of its six
-  job slots. The mutant part passed (114 rows caught or proved, and the two
-  waived rows). In the simulator part all 344 tests of ``dv/tests.txt`` ran:
-  339 passed, the four listed failures failed as listed, and
-  ``top_crypt_det_latency`` ran out of its 900 s of processor time, which
-  led to its entry in the list of failing tests. The coverage part was not
-  run, and the coverage run of continuous integration did not finish (the
-  item above), so no line, branch or cover-point figure was measured on
-  this tree. The README gives those of an earlier tree of this release.
+- ``make regress`` on this tree: its simulator, mutant and bonded crypto
+  lint parts were run on their own (``make regress-steps
+  REGRESS_STEPS="test mutants lint-verilator-bonded-crypto"`` on four cores,
+  on the RTL of this tree before the layout settings and document commits).
+  All three passed. In the simulator part all 344 tests of
+  ``dv/tests.txt`` ran: 340 passed and the four listed failures failed as
+  listed. ``top_crypt_det_latency`` passed in 916.8 s (882.1 s of processor
+  time, against its limit of 900 s). The mutant part caught or proved 114
+  rows, with the two waived rows. The coverage part was not run, because on
+  the earlier tree of this release it held most of the job slots and did
+  not finish, so no line, branch or cover-point figure of ``make regress``
+  was measured on this tree; the coverage subset of continuous integration
+  is the item above.
 
 - Coverage of the bonded build was measured over its unit tests and 18 of
   its 36 two-die tests (``dv/coverage/run.py`` with ``--by-file``), not over
@@ -244,10 +258,34 @@ Missed targets and weaknesses
   slot. Only the port's assertions, in simulation, see it.
 - Layout: the two-stack protocol unit (``rd2d_proto_x128``) needs a core
   utilization of 28% and a hold repair margin of 25 ps to route cleanly and
-  meet hold, the flit transmitter and the bonded deskew unit a hold repair
-  margin of 25 ps to meet hold at BC, and the flit transmitter buffers only
-  on its inputs to meet the 186 ps that the port budgets leave its path from
-  ``i_flit_en`` to ``o_marker_sent``. Each was set after a layout missed.
+  meet hold, the flit transmitter, the bonded deskew unit and the x64
+  protocol unit a hold repair margin of 25 ps to meet hold at BC, and the
+  flit transmitter buffers only on its inputs to meet the 186 ps that the
+  port budgets leave its path from ``i_flit_en`` to ``o_marker_sent``. The
+  macros of both protocol units are placed by script, with their send
+  queues' ports beside them (Layout and sign-off, Macros of the protocol
+  units). The script is written for these two units' RAMs and names; a
+  change of their RAM sizes, names or number of stacks needs it changed
+  too. Each setting was made after a layout missed.
+- The port budget table (``syn/unit_split.tcl``) was written by ``make
+  port-budget`` from the tree before the send queues' valids were
+  registered and the subordinate port's age path was shortened, and was not
+  written again, so it does not follow this tree's synthesized tops. Every
+  unit is laid out against the table as it stands, whose splits still add up
+  to at most one period along every path. The valids now leave the protocol
+  unit from a register, which would move their split, and those of the
+  packer, earlier if the table were written again.
+- The registered valids of the send queues (``rd2d_async_fifo``) were
+  checked against the combinational valids of the earlier tree outside the
+  repository: a comparison of both FIFOs side by side in the simulator, with
+  random pushes, pops and resets of either side, showed no difference in
+  any output over 80 runs of 200,000 read clocks and four of 5,000,000, at
+  both parameter sets of the send queues, and caught the faults planted to
+  test it; a bounded proof of the same comparison passed 400 steps for the
+  queues held in registers and had reached step 252 without a
+  counterexample for the banked queues when it was stopped. The FIFO's own
+  assertion compares the register with the old expression in every
+  simulation. No second designer reviewed the change.
 - The replay unit testbench and the replay unit proof hold ``i_chk_force``
   low, so the replay unit's handling of a forced drop (no accept, a NAK,
   the ack still taken) is checked only by the ``flit_rx_lock`` tests, which
