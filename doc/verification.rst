@@ -322,6 +322,38 @@ the protocol unit's tests passed with it, as did ``proto_sub_random``,
 one (see the known issues). A bounded proof of that copy at 4 slots and
 2-bit IDs found no fault up to step 25 and was stopped undecided in step 26.
 
+Send-queue valids
+=================
+
+The read-side valids of the clock-crossing FIFO (``rd2d_async_fifo``) that
+holds each send queue leave from a register, for the layout of the protocol
+unit. The register takes the valid of the next clock, formed for each pop
+value from the next synchronized write pointer, the next read pointers, the
+next head bank and the next state of the reset handshake, and gated by the
+read reset's next value (``i_rd_rst_n_next``, the D input of the protocol
+unit's ``link_run_r``). The FIFO's assertions ``a_rd_valid_now`` and
+``a_rd_rst_next`` compare, in every simulation from the read side's first
+reset on, the registered valid with the combinational valid of the earlier
+tree and the read reset with the past clock's next value.
+
+The registered FIFO was also compared with the FIFO of the earlier tree
+outside the repository, both side by side with the same inputs and every
+output compared in every clock, at the parameter sets of the send queues
+(16 entries, two banks and two ports; one bank, two ports and chasing
+pointers). In the simulator, random pushes and pops within the FIFO's rules
+and resets of either side at random times, including resets shorter than
+the specified 16 clocks, gave no difference over 80 runs of 200,000 read
+clocks and four of 5,000,000, and faults planted in a copy (a valid one
+clock late, the reset term left out) were caught. A bounded proof of the
+same comparison passed 400 steps for the queues held in registers and had
+reached step 252 without a counterexample for the banked queues when it was
+stopped, so neither is a full proof. The send-queue, latency, port-rate and
+reset tests of the two-die bench (22 tests, among them ``top_txq_stress``,
+``top_txq_pairs``, ``top_txq_stress_x128``, ``top_latency``,
+``top_det_latency_17g07``, ``top_bond_port_rate_rw_det`` and
+``top_reset_link_a``) passed on the changed RTL, and so did every test of
+``dv/tests.txt`` under ``make regress`` (Known issues).
+
 Two-die tests
 =============
 
