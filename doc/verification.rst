@@ -344,7 +344,8 @@ pointers). In the simulator, random pushes and pops within the FIFO's rules
 and resets of either side at random times, including resets shorter than
 the specified 16 clocks, gave no difference over 80 runs of 200,000 read
 clocks and four of 5,000,000, and faults planted in a copy (a valid one
-clock late, the reset term left out) were caught. A bounded proof of the
+clock late, the present read reset in place of its next value) were
+caught. A bounded proof of the
 same comparison passed 400 steps for the queues held in registers and had
 reached step 252 without a counterexample for the banked queues when it was
 stopped, so neither is a full proof. The send-queue, latency, port-rate and
