@@ -69,29 +69,29 @@ The other items of the later work are not built.
 Missed targets and weaknesses
 =============================
 
-- Timing margin: the full-size x64 top meets the link clock at the slow
-  corner with 89 ps (``make synth``, 459,426 cells), the fabric clock with
-  40 ps and the sideband clock with 2,208 ps. Synthesis trades slack for
-  area against its own estimate, so these figures move by up to 140 ps
-  between small changes, and the margin is not proven against the next
-  change.
-- Synthesis of the bonded top (the top's step of ``make synth-bonded``,
-  878,528 cells) meets the fabric clock with 94 ps at the slow corner, the
-  link clock with 60 ps and the sideband clock with 1,759 ps. Its worst
-  fabric path ends at the subordinate port's read count (``rd_count_r``).
-  This figure is of the top alone: the bonded units of ``make synth-bonded``
-  and the x64 top of ``make synth`` were not synthesized again on the same
-  RTL, so the x64 figures above are of the RTL before the subordinate port's
-  age path was shortened. The bonded protocol unit synthesized alone meets
-  the fabric clock with 41 ps, on a path of the send queues, but neither its
-  layout (``rd2d_proto_x128``, ``make pnr``) nor the port budgets of the units
-  were made again, although any change of the RTL or of synthesis moves them.
-  The bonded top's worst link path is the saturating add of the register
-  file's held counter of stack 1 (``cnt_held_r`` of ``rd2d_regs``), whose
-  carry and saturation run through about 30 gates and which has missed the
-  link clock by up to 129.1 ps in earlier runs of the same RTL, so the bonded
-  link margin is not proven either. Its layout (``rd2d_regs_x128``) meets
-  setup with 232.2 ps.
+- Synthesis of the full-size x64 top (``make synth``, 459,305 cells) misses
+  the link clock at the slow corner by 35.9 ps, and meets the fabric clock
+  with 73 ps and the sideband clock with 2,085 ps. The failing path runs in
+  the receiver's write stage, from a registered slot tag of stack 0
+  (``b_tags_r`` of ``rd2d_flit_rx``) through a chain of 16 AO32 gates that
+  picks a stream slot's data to ``o_s_data`` of ``rd2d_flit_rx_write``. That
+  RTL did not change on this tree; the earlier synthesis of the top met the
+  link clock with 89 ps. The receiver's layout meets setup
+  (``rd2d_flit_rx``, ``make pnr``). No attempt to shorten the chain was made
+  on this tree, for want of time to lay out and test the receiver again.
+  Synthesis trades slack for area against its own estimate, so these
+  figures move by up to 140 ps between small changes, and no margin is
+  proven against the next change.
+- Synthesis of the bonded top (``make synth-bonded``, 876,227 cells) meets
+  the link clock with 68 ps, the fabric clock with 175 ps and the sideband
+  clock with 1,874 ps at the slow corner, after the subordinate port's path
+  from the R beat ID to the freed slot's age was shortened (it missed the
+  fabric clock by 10.3 ps before). The worst link path is the saturating add
+  of the register file's held counter of stack 1 (``cnt_held_r`` of
+  ``rd2d_regs``), whose carry and saturation run through about 30 gates and
+  which has missed the link clock by up to 129.1 ps in earlier runs of the
+  same RTL, so the bonded link margin is not proven. Its layout
+  (``rd2d_regs_x128``) meets setup.
 - Layout (``make pnr``): the units are laid out one by one, and no layout
   of the whole top was made. The port budgets bound the paths between units
   only as the synthesized top times them: the wires of the top between units
@@ -230,17 +230,19 @@ Missed targets and weaknesses
   Results).
 - Synthesis of units alone under the unit constraints misses some paths
   that their layouts meet (``make synth`` and ``make synth-bonded``). On the
-  link clock ``rd2d_proto`` misses by 4.1 ps from the AW queue's pop to its
-  Gray pointer, and with two stacks by 20.5 ps from the R queue's pop to its
-  Gray pointer.
-  ``rd2d_flit_rx`` misses by 83.7 ps from its flit input to its B end
-  registers, ``rd2d_eye_sweep`` by 17.4 ps from its drift step input to a
-  lane's dwell count, and the bonded sequencer by 90.8 ps from its reset
-  input. The layouts of the receiver, the eye sweep and the sequencer meet
-  setup, and those of the protocol units miss it on the send queues' loop
-  (the layout item above). The slack of
-  such paths moves by up to about 100 ps when logic elsewhere in the unit
-  changes, because synthesis maps the unit anew.
+  link clock ``rd2d_proto`` misses by 14.8 ps from the R queue's pop to the
+  read address of its macros, and with two stacks by 54.8 ps from the AW
+  queue's pop to its Gray pointer; with two stacks it also misses the fabric
+  clock by 92.3 ps, from a receive buffer's read pointer to the stream
+  port's open flag (``u_stream.in_open_r``), a path that the earlier
+  synthesis of the same RTL met. ``rd2d_flit_rx`` misses by 83.7 ps
+  from its flit input to its B end registers, ``rd2d_eye_sweep`` by 17.4 ps
+  from its drift step input to a lane's dwell
+  count, and the bonded sequencer by 90.8 ps from its reset input. Synthesis
+  of the units alone does not see the placement, and the layouts of these
+  units (``make pnr``) meet setup. The slack of such paths moves by up to
+  about 100 ps when logic elsewhere in the unit changes, because synthesis
+  maps the unit anew.
 - ``proto_sub_held`` fails on seed 1008 (not its listed seed), where long
   bursts fill the write table with the held IDs' writes and the W channel
   is busy in 5,445 of the round's 6,000 clocks, so only 116 writes complete
