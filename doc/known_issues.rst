@@ -299,9 +299,11 @@ Missed targets and weaknesses
   mutant ``M35`` (the request never rises) is caught only by the two-die
   test ``top_drift_headroom``, which its row names.
 - The gate-level ``make gate`` run of the synthesized top takes about 15
-  minutes of processor time (856 s on this tree's netlist), so it runs
-  outside continuous integration. It and ``make xstart`` passed on this
-  tree's netlist of the x64 top. Neither was run on the bonded top.
+  minutes of processor time (856 s on an earlier netlist), so it runs
+  outside continuous integration. It and ``make xstart`` passed on the
+  netlist of the x64 top of the tree before the send queues' valids were
+  registered and the subordinate port's age path was shortened, and were not
+  run on this tree's netlist. Neither was run on the bonded top.
 - ``top_bond_dr13`` failed in the coverage build because Verilator shares
   the locals of an automatic task between forked calls, so the request watch
   of die A read die B's ports. That watch, ``watch_beats`` of the bonded
