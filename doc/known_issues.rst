@@ -284,10 +284,12 @@ Missed targets and weaknesses
   any output over 80 runs of 200,000 read clocks and four of 5,000,000, at
   both parameter sets of the send queues, and caught the faults planted to
   test it; a bounded proof of the same comparison passed 400 steps for the
-  queues held in registers and had reached step 252 without a
-  counterexample for the banked queues when it was stopped. The FIFO's own
-  assertion compares the register with the old expression in every
-  simulation. No second designer reviewed the change.
+  queues held in registers, and 251 steps for the banked queues, whose
+  step 252 was undecided when it was stopped. The FIFO's own assertion
+  compares the register with the old expression in every simulation. The
+  registered valids have no reset of their own: before the first link clock
+  edge they are unknown, and from that edge on, while the read reset is
+  held, they are 0. No second designer reviewed the change.
 - The replay unit testbench and the replay unit proof hold ``i_chk_force``
   low, so the replay unit's handling of a forced drop (no accept, a NAK,
   the ack still taken) is checked only by the ``flit_rx_lock`` tests, which

@@ -345,11 +345,12 @@ and resets of either side at random times, including resets shorter than
 the specified 16 clocks, gave no difference over 80 runs of 200,000 read
 clocks and four of 5,000,000, and faults planted in a copy (a valid one
 clock late, the present read reset in place of its next value) were
-caught. A bounded proof of the
-same comparison passed 400 steps for the queues held in registers and had
-reached step 252 without a counterexample for the banked queues when it was
-stopped, so neither is a full proof. The send-queue, latency, port-rate and
-reset tests of the two-die bench (22 tests, among them ``top_txq_stress``,
+caught. A bounded proof of the same comparison passed 400 steps for the
+queues held in registers, and 251 steps for the banked queues, whose step
+252 was undecided when it was stopped, so neither is a full proof. Before
+the first read clock edge the registered valid is unknown where the old one
+was 0; from that edge on, with the read reset held, it is 0. The send-queue,
+latency, port-rate and reset tests of the two-die bench (22 tests, among them ``top_txq_stress``,
 ``top_txq_pairs``, ``top_txq_stress_x128``, ``top_latency``,
 ``top_det_latency_17g07``, ``top_bond_port_rate_rw_det`` and
 ``top_reset_link_a``) passed on the changed RTL, and so did every test of
