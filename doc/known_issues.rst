@@ -213,21 +213,21 @@ Missed targets and weaknesses
   runs of ``top_bond_stack_errors_det``, which ``make regress`` runs,
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
-- Layout: the protocol unit misses setup at WC by 108.2 ps, and with two
-  stacks by 190.6 ps at WC and 57.4 ps at BC (``make pnr``), on the send
-  queues' loop through the packer. In the x64 unit the pop misses the read
-  address of the S queue's macros by 108.2 ps, and the valid of a queue's
-  first port, which compares the head bank's Gray pointers and selects by
-  the head, misses its output budget by up to 95.5 ps (``o_txq_w_valid``).
-  The queues' data meet their outputs by 1.4 ps or more. With two stacks the
-  pop misses by 190.6 ps, the valid by 183.4 ps and the data by 182.0 ps,
-  most of it in repeaters across the larger die. The loop has had its two
-  attempts (the queues' RAM per port, and the tree built without the port
-  delays), so a fix needs the RTL or the split into units: each bank's Gray
-  compare registered ahead of the valid, the pop made earlier in the packer
-  or the address select split per group of macros, and for two stacks each
-  stack's queues kept beside their own ports ("Layout and sign-off",
-  Results).
+- Layout (``make pnr``): the two-stack protocol unit (``rd2d_proto_x128``)
+  misses setup at WC by 87.6 ps (total -5,918.7 ps), so ``make pnr`` fails
+  on it; it meets setup at BC and hold at both corners. The worst path runs
+  from the pop input of stack 0's S queue to the read address of its
+  macros, through four hold buffers (133 ps) that the hold repair added
+  because those macros' clock pins are reached 53 ps before the reference
+  register; the next from ``i_link_rst_n`` through the read reset's next
+  value, 14 repeaters across the 612 um die, to the registered valids of the
+  R and AR queues (-60.0 and -57.5 ps). This is the best figure of this
+  tree's attempts, which placed every macro by script beside its ports and
+  registered the valids in the RTL; the unit missed by 190.6 ps at WC and
+  57.4 ps at BC before them. A tree that reaches the macros no earlier than
+  the registers, and the reset term formed beside each stack's queues, were
+  not tried ("Layout and sign-off", Results). The x64 protocol unit now
+  meets setup and hold at both corners.
 - Synthesis of units alone under the unit constraints misses some paths
   that their layouts meet (``make synth`` and ``make synth-bonded``). On the
   link clock ``rd2d_proto`` misses by 14.8 ps from the R queue's pop to the
@@ -237,8 +237,7 @@ Missed targets and weaknesses
   port's open flag (``u_stream.in_open_r``), a path that the earlier
   synthesis of the same RTL met. ``rd2d_flit_rx`` misses by 83.7 ps
   from its flit input to its B end registers, ``rd2d_eye_sweep`` by 17.4 ps
-  from its drift step input to a lane's dwell
-  count, and the bonded sequencer by 90.8 ps from its reset input. Synthesis
+  from its drift step input to a lane's dwell count, and the bonded sequencer by 90.8 ps from its reset input. Synthesis
   of the units alone does not see the placement, and the layouts of these
   units (``make pnr``) meet setup. The slack of such paths moves by up to
   about 100 ps when logic elsewhere in the unit changes, because synthesis
@@ -493,11 +492,10 @@ The crypto tests below fail on the tree that wires the crypto units into
   per ``EPOCH`` value, run past the processor-time limit of a test (900 s),
   so the run ends with the message ``timeout`` and no verdict of its checks.
 - ``top_crypt_det_latency``: 20 retrains with every stream secure take
-  900 to 1,070 s of processor time on a loaded machine, at the limit of a
+  880 to 1,070 s of processor time on a loaded machine, at the limit of a
   test (900 s), so a run can end with the message ``timeout`` and no verdict
-  of its checks. Run alone with a limit of 3,000 s it passed in 912.6 s on
-  this tree and in 1,066.5 s on the tree before the subordinate port's slot
-  pools, with the machine loaded alike.
+  of its checks. In ``make regress`` on this tree it passed with 882.1 s of
+  processor time.
 
 Failing in the coverage build
 =============================
