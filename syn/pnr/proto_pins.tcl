@@ -119,3 +119,13 @@ dict for {stack queues} $extent {
     set_io_pin_constraint -pin_names $control -region $region
   }
 }
+
+# With its clock port in a corner of the two-stack unit, the link clock
+# reached the first stack's queues on the far edge 80 to 90 ps after the
+# reference register once routed, so the clock ports go to the middle of the
+# left edge, halfway between the two stacks.
+if {$stacks > 1} {
+  set centre [expr {($die_ly + $die_uy) / 2}]
+  set_io_pin_constraint -pin_names {i_link_clk i_fab_clk} \
+    -region [format "left:%.2f-%.2f" [expr {$centre - $middle}] [expr {$centre + $middle}]]
+}
