@@ -214,20 +214,18 @@ Missed targets and weaknesses
   count held entries in deterministic mode. ``deskew_bond`` and
   ``deskew_bond_init`` did not run in the coverage build.
 - Layout (``make pnr``): the two-stack protocol unit (``rd2d_proto_x128``)
-  misses setup at WC by 87.6 ps (total -5,918.7 ps), so ``make pnr`` fails
-  on it; it meets setup at BC and hold at both corners. The worst path runs
-  from the pop input of stack 0's S queue to the read address of its
-  macros, through four hold buffers (133 ps) that the hold repair added
-  because those macros' clock pins are reached 53 ps before the reference
-  register; the next from ``i_link_rst_n`` through the read reset's next
-  value, 14 repeaters across the 612 um die, to the registered valids of the
-  R and AR queues (-60.0 and -57.5 ps). This is the best figure of this
-  tree's attempts, which placed every macro by script beside its ports and
-  registered the valids in the RTL; the unit missed by 190.6 ps at WC and
-  57.4 ps at BC before them. A tree that reaches the macros no earlier than
-  the registers, and the reset term formed beside each stack's queues, were
-  not tried ("Layout and sign-off", Results). The x64 protocol unit now
-  meets setup and hold at both corners.
+  misses setup at WC by 52.2 ps (total -5,731.2 ps), so ``make pnr`` fails
+  on it; it meets setup at BC and hold at both corners. The worst paths end
+  at the registered valids of the B and AW send queues of both stacks, from
+  ``i_link_rst_n`` through the read reset's next value, which runs across
+  the 612 um die to the queues of both stacks, and on the fabric clock at
+  ``o_s_axi_bid[7]`` (-17.9 ps). This is the best figure of this tree's
+  attempts, which placed every macro by script beside its ports, registered
+  the valids in the RTL and brought the clock ports to the middle of an
+  edge; the unit missed by 190.6 ps at WC and 57.4 ps at BC before them, and
+  by 87.6 ps after the first two. Forming the reset term beside each
+  stack's queues was not tried ("Layout and sign-off", Results). The x64
+  protocol unit now meets setup and hold at both corners.
 - Synthesis of units alone under the unit constraints misses some paths
   that their layouts meet (``make synth`` and ``make synth-bonded``). On the
   link clock ``rd2d_proto`` misses by 14.8 ps from the R queue's pop to the
