@@ -166,19 +166,22 @@ Missed targets and weaknesses
   unequal widths, on a shared module or across a link reset.
 - Continuous integration misses its aim of half an hour, and on this tree
   its limit of 100 minutes on two cores is not shown to hold. A run of
-  ``.ci/run`` on two pinned cores (``nproc`` giving 2), with the regression
-  on the other six cores for its first hour, had not finished after 112
-  minutes, when the work on this tree ended: lint had passed, and 106 tests
-  of the simulator subset and 7 of the 13 tests of the coverage subset had
-  passed, with no failure. Its coverage step built the x64 two-die bench in
-  4,783 s (4,167 s of processor time) and the bonded one in 3,065 s, side by
-  side, against 2,127 s and 3,127 s in the run of an earlier tree of this
-  release, which took 82 minutes in all. Most of either build is the one
-  file of some 51 MB that holds the testbench's initial blocks. Why the x64
-  build took twice as long was not traced, and the run was not repeated on
-  an idle machine. The estimate of Verification (Run time on two cores) was
-  not made again for the tests added to the simulator subset. Its subsets leave to ``make regress`` the two-die
-  tests that README names, the mixed-build coverage bench with its cover
+  ``.ci/run`` on two pinned cores (``nproc`` giving 2), with layouts and
+  synthesis on the other six cores, started again after the machine's disk
+  had filled and stopped a first run: Verilator lint passed in 535 s and the
+  simulator subset in 1,326 s, with no failure, and its coverage step had
+  built the bonded two-die bench in 2,857 s (2,526 s of processor time) and
+  was still building the x64 one when the work on this tree ended, about 100
+  minutes into the run, so the coverage tests, the mutant rows, the proofs,
+  slang lint and elaboration had not yet reported. Most of either build is
+  the one file of some 51 MB that holds the testbench's initial blocks; on
+  the earlier tree of this release the x64 build took 4,783 s and the bonded
+  one 3,065 s, against 2,127 s and 3,127 s on an earlier tree still, whose
+  run took 82 minutes in all. Why the x64 build grew was not traced, and
+  the run was not made on an idle machine. The estimate of Verification (Run
+  time on two cores) was not made again for the tests added to the
+  simulator subset. Its subsets leave to ``make regress`` the two-die tests
+  that README names, the mixed-build coverage bench with its cover
   point ``c_fail_build``, the Verilator lint of the bonded crypto build and
   the mutant rows proved by equivalence.
 - ``make regress`` on this tree: its simulator, mutant and bonded crypto
