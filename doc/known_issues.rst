@@ -290,6 +290,20 @@ Missed targets and weaknesses
   registered valids have no reset of their own: before the first link clock
   edge they are unknown, and from that edge on, while the read reset is
   held, they are 0. No second designer reviewed the change.
+- Clock crossing of the registered send-queue valids: the valid register
+  takes the first stage of the write pointer's two-stage synchronizer
+  (``o_q_next`` of ``rd2d_sync``) through a Gray compare and a select, in
+  parallel with the synchronizer's last stage. That stage can be
+  metastable, so the valid register has a clock less that logic's delay to
+  settle, not a whole clock, and it can settle to the new pointer while the
+  last stage keeps the old one for a clock. The valid then rises a clock
+  before the synchronized pointer, as it would had the first stage caught
+  the new pointer a clock earlier, and the entry was written before its
+  pointer left the write side, so no data is read early; but the mean time
+  between failures of that crossing is shorter than that of a plain
+  two-stage synchronizer and was not worked out. A third synchronizer stage
+  would restore it at one more link clock of queue latency, which was not
+  built.
 - The replay unit testbench and the replay unit proof hold ``i_chk_force``
   low, so the replay unit's handling of a forced drop (no accept, a NAK,
   the ack still taken) is checked only by the ``flit_rx_lock`` tests, which
