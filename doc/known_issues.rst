@@ -171,9 +171,10 @@ Missed targets and weaknesses
   had filled and stopped a first run: Verilator lint passed in 535 s and the
   simulator subset in 1,326 s, with no failure, and its coverage step had
   built the bonded two-die bench in 2,857 s (2,526 s of processor time) and
-  was still building the x64 one when the work on this tree ended, about 100
-  minutes into the run, so the coverage tests, the mutant rows, the proofs,
-  slang lint and elaboration had not yet reported. Most of either build is
+  the x64 one in 5,595 s (3,732 s), and had passed the first of its 13
+  tests when the work on this tree ended, 96 minutes into the run, so the
+  other coverage tests, the mutant rows, the proofs, slang lint and
+  elaboration had not yet reported. Most of either build is
   the one file of some 51 MB that holds the testbench's initial blocks; on
   the earlier tree of this release the x64 build took 4,783 s and the bonded
   one 3,065 s, against 2,127 s and 3,127 s on an earlier tree still, whose
